@@ -1,0 +1,1314 @@
+Azurite-GNSS interface specification
+####################################
+
+Azurite-GNSS is a dual-band GNSS acquisition and tracking baseband. Two front ends deliver complex
+4-bit samples at 40.92 MS/s in their own clock. The samples cross into the core clock (531.96 MHz,
+exactly 13 times the sample clock), where 104 time-shared tracking channels correlate them against
+locally generated codes and an FFT engine searches snapshots for new signals. Correlator dumps feed a
+hardware loop engine, a bit synchronizer and a ring in system memory. Firmware drives the block through
+AXI4-Lite registers and a command FIFO, and every result arrives in one of four rings in system memory.
+
+This document defines what you can observe at the ports and registers. It is written so that a
+transaction model and its tests can be built from it without the RTL. Where two requests can meet on
+one address or resource, the outcome is stated in `Requests that meet`_.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Ports
+*****
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 14 56
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``core_clk_i``
+     - in
+     - 1
+     - Core clock, 531.96 MHz (1,880 ps)
+   * - ``core_rst_ni``
+     - in
+     - 1
+     - Core reset, active low, asynchronous assertion
+   * - ``fe_clk_i``
+     - in
+     - 1
+     - Front-end sample clock, 40.92 MHz, exactly 1/13 of the core clock, unknown phase
+   * - ``fe_rst_ni``
+     - in
+     - 1
+     - Front-end reset, active low, asynchronous assertion
+   * - ``fe_valid_i``
+     - in
+     - 1
+     - Every band's sample on ``fe_sample_i`` is valid in this front-end cycle
+   * - ``fe_sample_i``
+     - in
+     - ``NUM_BANDS`` x 8
+     - Per band b, bits [8b+3:8b] are I and [8b+7:8b+4] are Q, 4-bit two's complement
+   * - ``s_axil_*``
+     - slave
+     - 32 data, 12 address
+     - AXI4-Lite registers and command port (AW, W, B, AR, R with PROT ignored)
+   * - ``m_axi_*``
+     - master
+     - 64 data, 64 address, 4 ID
+     - AXI4 to system memory. Writes carry the rings, reads carry code loads
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, registered in the core clock
+   * - ``pps_o``
+     - out
+     - 1
+     - PPS output, registered in the core clock
+   * - ``time_mark_i``
+     - in
+     - 1
+     - Asynchronous time-mark input, rising edge captured
+
+The AXI4 master uses ``ARID`` and ``AWID`` equal to 0, ``AxBURST`` INCR, ``AxSIZE`` 3 (8 bytes),
+``AxCACHE`` 0011, ``AxPROT`` 000, ``AxLOCK`` 0 and ``AxQOS`` 0. It never crosses a 4 KB boundary in a
+burst. It accepts ``BRESP`` and ``RRESP`` of OKAY, SLVERR and DECERR (EXOKAY is treated as OKAY).
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_BANDS``
+     - 2
+     - Sample ports (1 or 2). With 1, band 1 does not exist and a command naming it is rejected.
+   * - ``HAS_WEIL``
+     - 1
+     - Builds az_weil (Legendre tables, Weil codes, the 512-kbit code RAM). Without it, Weil and
+       memory codes, ``CODE_LOAD`` and ``LEGENDRE_BUILD`` are rejected with ``UNIT_ABSENT``.
+   * - ``HAS_LOOP``
+     - 1
+     - Builds az_loop. Without it, ``CHAN_LOOP`` and a loop-enable flag are rejected with
+       ``UNIT_ABSENT``, and firmware closes the loops from the dump ring with ``CHAN_UPDATE``.
+   * - ``NUM_SLICES``, ``CONTEXTS_PER_SLICE``
+     - 8, 13
+     - Correlator size, 104 channels. Other values are for formal proofs and unit tests only.
+
+The ``CONFIG`` register reports the parameters of the build.
+
+Clocks and resets
+*****************
+
+The two clocks come from one reference, so the core clock is exactly 13 sample periods but the phase
+between them is unknown. Each reset is synchronized into its own clock domain and into the other one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Reset
+     - Effect
+   * - ``core_rst_ni`` alone
+     - Every register, queue, channel, job and counter returns to its reset value. The sample FIFO
+       is held empty, so samples arriving in the front-end clock are dropped until the core leaves
+       reset. The sample counter restarts at 0 with the first sample after reset. No AXI4-Lite
+       transfer is accepted while the reset is asserted or in the two core cycles after it is
+       released. The AXI4 master issues nothing during that time. The attached interconnect ports
+       (AXI4-Lite and AXI4) must be reset by the same reset, because a burst that is open when
+       ``core_rst_ni`` asserts is abandoned and never completed.
+   * - ``fe_rst_ni`` alone
+     - The sample FIFO is emptied and held empty. The slot sequencer stops, so the time base
+       freezes (it counts samples) and no channel advances. Registers, channels, rings and the AXI
+       ports keep working. When the front end leaves reset, the sequencer realigns to the front-end
+       clock (`Slot sequencer`_), sample counting resumes from the frozen value, and a
+       ``SAMPLE_DISCONTINUITY`` event is raised.
+
+The first AXI4-Lite access after ``core_rst_ni`` releases is accepted from the third core cycle.
+``awready``, ``wready`` and ``arready`` are low before that.
+
+Sample path
+***********
+
+Front-end FIFO
+==============
+
+In every front-end cycle out of reset, one entry is pushed into a 16-deep asynchronous FIFO: both
+bands' samples and the ``fe_valid_i`` bit. A cycle with ``fe_valid_i`` low pushes an entry marked
+invalid, whose samples are taken as zero. An invalid sample is counted and processed exactly like a
+valid one (the NCOs advance, the sample counter counts it), so the mapping from sample count to sample
+time never slips. Invalid samples are counted in ``SAMPLE_GAP_COUNT``.
+
+DC removal and AGC statistics
+=============================
+
+Each band's I and Q pass through DC removal, enabled per band by ``FE_CTRL``. For each component
+x (4-bit) a signed 16-bit accumulator ``a`` is updated on every sample::
+
+    d = a >>> 11                    (arithmetic shift)
+    y = saturate(x - d, -8, 7)
+    a = a + x - d
+
+With DC removal off, y = x and ``a`` holds. ``a`` resets to 0. ``FE_DC`` shows d for I and Q.
+
+AGC statistics are kept per band over windows of 2^``FE_CTRL.AGC_LOG2`` samples (after DC removal):
+``FE_AGC_MAG`` holds the sum of |I| + |Q| of the last complete window, and ``FE_AGC_SAT`` the number
+of components equal to -8 or 7 in it.
+
+Slot sequencer
+==============
+
+A free-running counter divides the core clock by 13, and each count of 0 starts a slot. Once after
+either reset, the sequencer waits until the FIFO holds 4 entries (as seen in the core domain), then
+starts the counter with that cycle as the start of the first slot and pops one entry at every slot
+start. Because the clocks are locked, one entry is pushed per slot and the occupancy stays constant. The
+counter never realigns while samples flow, so every slot has exactly 13 cycles and jitter on the
+front-end clock cannot shorten one.
+
+The slot of the sample written on front-end rising edge n starts ``FE_TO_SLOT`` core cycles after
+that edge, where ``FE_TO_SLOT`` is 42 or 43 depending on the phase between the clocks. The value is
+fixed from the alignment until the next reset, so every sample after an alignment has the same delay
+to within that one core cycle.
+
+If the FIFO is empty at a slot start or full at a push, a sample is lost. The sequencer then raises
+``SAMPLE_DISCONTINUITY``, counts it in ``DISCONTINUITY_COUNT``, empties the FIFO and realigns. This
+cannot happen with locked clocks and is reported, never hidden.
+
+Sample numbering
+================
+
+Every popped sample (valid or invalid) gets a 64-bit sample count, 0 for the first sample after
+``core_rst_ni``, and one more for each sample after it. Every channel, the snapshot capture, the epoch
+generator and the PPS use this count, and the token that carries a sample into the correlator
+carries its count and its epoch mark, so every unit sees the same numbering.
+
+Register map
+************
+
+All registers are 32 bits at 32-bit aligned addresses. Unlisted addresses read 0 and ignore writes
+with OKAY. A write with partial ``WSTRB`` writes only the enabled bytes. Access types: RO read only,
+RW read and write, W1C write one to clear, WO write only (reads 0), RC cleared by reading.
+
+Global registers
+================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x415A4731
+     - Block identifier
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - build
+     - [1:0] NUM_BANDS, [2] HAS_WEIL, [3] HAS_LOOP, [15:8] channels (104), [19:16] slices - 1,
+       [27:20] contexts per slice
+   * - 0x008
+     - ``FE_CTRL``
+     - RW
+     - 0x0000_0C00
+     - [0] DC removal band 0, [1] DC removal band 1, [11:8] AGC_LOG2 (8 to 15, default 12)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] samples flowing, [1] dispatcher busy, [7:2] command FIFO level, [11:8] ring full (bit per
+       ring), [12] acquisition busy
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [3:0] ring r has records to report (coalesced), [4] error (any ``ERR_STATUS`` bit set),
+       [5] PPS edge, [6] time mark captured
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``. ``irq_o`` is high while any enabled status bit is set.
+   * - 0x018
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - Sticky: [0] command FIFO overflow, [1] command rejected, [2] sample discontinuity,
+       [3] sample gap, [4] dump lost (slice FIFO full), [5] dump ring copy lost, [6] events lost,
+       [7] measurement lost, [11:8] ring write error (bit per ring), [12] late start,
+       [13] loop input lost, [14] bit-sync input lost
+   * - 0x020 to 0x03C
+     - ``CMD_ARG0`` to ``CMD_ARG7``
+     - RW
+     - 0
+     - Argument words of the next command
+   * - 0x040
+     - ``CMD_OPCODE``
+     - WO
+     - \-
+     - [7:0] opcode. A write pushes {opcode, ``CMD_ARG0`` to ``CMD_ARG7``} into the command FIFO.
+   * - 0x044
+     - ``CMD_STATUS``
+     - RO
+     - 0
+     - [5:0] FIFO level (0 to 32), [15:8] opcode in execution (0 when idle), [31:16] number of the
+       next command to be accepted
+   * - 0x048
+     - ``CMD_OVERFLOW_COUNT``
+     - RC
+     - 0
+     - Pushes refused with SLVERR because the FIFO was full (saturates at 0xFFFF_FFFF)
+   * - 0x04C
+     - ``CMD_REJECT_COUNT``
+     - RC
+     - 0
+     - Commands rejected by the dispatcher
+   * - 0x050
+     - ``SAMPLE_COUNT_LO``
+     - RO
+     - 0
+     - Sample count of the most recent slot, low word. Reading it latches the high word.
+   * - 0x054
+     - ``SAMPLE_COUNT_HI``
+     - RO
+     - 0
+     - High word latched by the last read of ``SAMPLE_COUNT_LO``
+   * - 0x058
+     - ``EPOCH_COUNT_LO``
+     - RO
+     - 0
+     - Sample count of the most recent epoch, low word (reading latches the high word)
+   * - 0x05C
+     - ``EPOCH_COUNT_HI``
+     - RO
+     - 0
+     - High word
+   * - 0x060
+     - ``SAMPLE_GAP_COUNT``
+     - RC
+     - 0
+     - Invalid samples received
+   * - 0x064
+     - ``DISCONTINUITY_COUNT``
+     - RC
+     - 0
+     - Sample discontinuities
+   * - 0x068
+     - ``EVENTS_LOST_COUNT``
+     - RC
+     - 0
+     - Events that could not wait and found the events queue full
+   * - 0x06C
+     - ``MEAS_LOST_COUNT``
+     - RC
+     - 0
+     - Measurement records lost because a slice measurement FIFO was full
+   * - 0x070
+     - ``TIME_MARK_LO``
+     - RO
+     - 0
+     - Sample count of the last time mark, low word (reading latches the high word and phase)
+   * - 0x074
+     - ``TIME_MARK_HI``
+     - RO
+     - 0
+     - High word
+   * - 0x078
+     - ``TIME_MARK_PHASE``
+     - RO
+     - 0
+     - [3:0] core cycle within the slot (0 to 12) of the last time mark
+   * - 0x080 + 16b
+     - ``FE_AGC_MAG`` (band b)
+     - RO
+     - 0
+     - Sum of magnitudes of the last AGC window
+   * - 0x084 + 16b
+     - ``FE_AGC_SAT`` (band b)
+     - RO
+     - 0
+     - Saturated components of the last AGC window
+   * - 0x088 + 16b
+     - ``FE_DC`` (band b)
+     - RO
+     - 0
+     - [7:0] DC estimate d of I, [15:8] of Q, two's complement
+
+Ring registers
+==============
+
+Ring r (0 dumps, 1 measurements, 2 acquisition results, 3 events) has eight registers at
+0x100 + 0x20 x r.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 10 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - Base address bits [31:0]. Must be aligned to the record size. Bits below it read 0.
+   * - 0x04
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - Base address bits [63:32]
+   * - 0x08
+     - ``RING_CTRL``
+     - RW
+     - 0
+     - [0] enable, [4:1] size log2 in records (1 to 15), [31:16] write-index copy offset in bytes
+       from the base, 8-byte aligned (0 means no memory copy)
+   * - 0x0C
+     - ``RING_WRITE_INDEX``
+     - RO
+     - 0
+     - Records published since the ring was enabled (free running, 32 bits)
+   * - 0x10
+     - ``RING_READ_INDEX``
+     - RW
+     - 0
+     - Records consumed by firmware (free running, 32 bits)
+   * - 0x14
+     - ``RING_COALESCE``
+     - RW
+     - 0x0000_0001
+     - [15:0] record count threshold (0 acts as 1), [31:16] timeout in units of 256 core cycles
+       (0 means no timeout)
+   * - 0x18
+     - ``RING_FAIL_COUNT``
+     - RO
+     - 0
+     - Records whose write got SLVERR or DECERR
+   * - 0x1C
+     - ``RING_LAST_FAIL``
+     - RO
+     - 0
+     - Index of the last record whose write failed
+
+Channel registers
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 8 8 48
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x400 + 4c
+     - ``CHAN_STATUS`` (channel c, 0 to 103)
+     - RO
+     - 0
+     - [0] active, [4:1] generation, [5] phase lock, [6] code lock, [7] bit sync running,
+       [15:8] update tag, [31:16] C/N0 estimate in units of 1/256 dB-Hz (0 without az_loop)
+   * - 0x600 + 4c
+     - ``CHAN_LOSS`` (channel c)
+     - RC
+     - 0
+     - [15:0] dumps lost because the slice dump FIFO was full, [31:16] dump ring copies lost,
+       each saturating
+
+Commands
+********
+
+Firmware writes the argument words it needs into ``CMD_ARG0`` to ``CMD_ARG7`` and then writes the
+opcode into ``CMD_OPCODE``. The write pushes one entry into the 32-entry command FIFO and is
+answered OKAY, or SLVERR if the FIFO is full. A refused push changes nothing except
+``CMD_OVERFLOW_COUNT`` and ``ERR_STATUS[0]``. The argument registers keep their values, so you can
+push several commands that share arguments. Each accepted push gets a 16-bit command number, counted
+from 0 after reset, that events use to name it.
+
+The dispatcher executes commands strictly in FIFO order. A command either takes effect or is
+rejected. A rejected command raises a ``CMD_REJECTED`` event that names its number, opcode and cause,
+and the dispatcher waits until that event has entered the events queue before it takes the next
+command. When the events ring is full, the dispatcher therefore stalls, the command FIFO fills and the
+next push gets SLVERR. An unknown opcode is rejected with ``BAD_OPCODE``.
+
+Long work (acquisition jobs, bit sync, secondary searches) is queued in its unit, and a full queue
+rejects the command with ``QUEUE_FULL``. Code loads, secondary loads and Legendre builds hold the
+dispatcher until their data is in the RAM, so a later command sees it.
+
+.. list-table:: Opcodes
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Opcode
+     - Name
+     - Effect
+   * - 0x01
+     - ``CHAN_CODE``
+     - Stages the code definition of a channel (or of the acquisition pseudo-channel 104)
+   * - 0x02
+     - ``CHAN_START``
+     - Starts a channel at a named sample with the staged code
+   * - 0x03
+     - ``CHAN_STOP``
+     - Stops a channel at once
+   * - 0x04
+     - ``CHAN_UPDATE``
+     - Changes NCO rates, spacing, dump length, secondary phase or loop settings at the next
+       code-period boundary
+   * - 0x05
+     - ``CHAN_LOOP``
+     - Stages loop coefficients for the next ``CHAN_UPDATE``
+   * - 0x06
+     - ``CODE_LOAD``
+     - Copies a memory code from system memory into code RAM slots
+   * - 0x07
+     - ``SECONDARY_LOAD``
+     - Copies a secondary code from system memory into a secondary-code slot
+   * - 0x08
+     - ``LEGENDRE_BUILD``
+     - Builds a Legendre table for a prime into code RAM slots
+   * - 0x09
+     - ``ACQ``
+     - Queues an acquisition job
+   * - 0x0A
+     - ``BITSYNC``
+     - Starts bit synchronization on a channel
+   * - 0x0B
+     - ``SECONDARY_SEARCH``
+     - Starts a secondary-code phase search on a channel
+   * - 0x0C
+     - ``EPOCH``
+     - Programs the measurement epoch
+   * - 0x0D
+     - ``PPS``
+     - Programs the PPS output
+
+Reject causes
+=============
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Cause
+     - Meaning
+   * - 1
+     - ``BAD_OPCODE``
+     - Opcode not in the table
+   * - 2
+     - ``BAD_CHANNEL``
+     - Channel number out of range for the command
+   * - 3
+     - ``BAD_ARGUMENT``
+     - A field is outside its stated limits
+   * - 4
+     - ``UNIT_ABSENT``
+     - The command needs a unit or band that this build leaves out
+   * - 5
+     - ``CHANNEL_BUSY``
+     - ``CHAN_START`` on an active channel, or ``CHAN_CODE`` for pseudo-channel 104 while a job
+       runs
+   * - 6
+     - ``CHANNEL_IDLE``
+     - ``CHAN_UPDATE``, ``CHAN_LOOP``, ``BITSYNC`` or ``SECONDARY_SEARCH`` on a stopped channel
+   * - 7
+     - ``SLOT_IN_USE``
+     - A code load, secondary load or table build into a slot that an active channel or a queued
+       job uses
+   * - 8
+     - ``QUEUE_FULL``
+     - The unit's job queue is full
+   * - 9
+     - ``LOAD_ERROR``
+     - A code or secondary load read got SLVERR or DECERR (the slots hold partial data)
+   * - 10
+     - ``NO_CODE``
+     - ``CHAN_START`` or ``ACQ`` without a staged code for the channel
+
+CHAN_CODE
+=========
+
+Stages a code definition for channel c. It does not touch a running channel. The next
+``CHAN_START`` of c (or the next ``ACQ`` for c = 104) uses it. A second ``CHAN_CODE`` replaces the
+staged definition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - ARG0
+     - [6:0]
+     - channel c (0 to 104)
+   * - ARG0
+     - [9:8]
+     - code type: 0 LFSR, 1 Weil, 2 memory
+   * - ARG0
+     - [13:12]
+     - BOC: 0 none, 1 two subcarrier half-periods per chip (BOC(1,1) at 1.023 Mcps), 2 four, 3
+       eight
+   * - ARG0
+     - [16]
+     - secondary code enable
+   * - ARG0
+     - [19:18]
+     - secondary slot (0 to 3)
+   * - ARG0
+     - [24:20], [29:25], [30]
+     - LFSR A stages (2 to 17), B stages (2 to 17), B enable (Gold code A XOR B)
+   * - ARG1
+     - [16:0]
+     - code length L in chips (2 to 131,071). LFSR and memory codes: any length in range. Weil:
+       prime + 7.
+   * - LFSR
+     -
+     -
+   * - ARG2
+     - [16:0]
+     - A taps: bit i set means stage i+1 enters the feedback
+   * - ARG3
+     - [16:0]
+     - A initial state: bit i is stage i+1
+   * - ARG4
+     - [16:0]
+     - B taps
+   * - ARG5
+     - [16:0]
+     - B initial state
+   * - ARG6
+     - [16:0]
+     - A short-cycle length (0 means none)
+   * - ARG7
+     - [16:0]
+     - B short-cycle length (0 means none)
+   * - Weil
+     -
+     -
+   * - ARG2
+     - [13:0]
+     - prime p (Legendre table built for p, 7 to 16,383)
+   * - ARG3
+     - [13:0]
+     - Weil shift w (1 to p - 1)
+   * - ARG4
+     - [13:0], [22:16]
+     - insertion index (0 to p - 1), seven inserted chips (bit 22 first)
+   * - ARG5
+     - [6:0]
+     - first code RAM slot of the Legendre table
+   * - Memory
+     -
+     -
+   * - ARG2
+     - [6:0]
+     - first code RAM slot
+
+Secondary codes use a length given by ``SECONDARY_LOAD`` for the slot. Rejections: ``BAD_CHANNEL``,
+``BAD_ARGUMENT`` (stages, lengths, prime or a slot range beyond the RAM), ``UNIT_ABSENT`` (Weil or
+memory without az_weil), ``CHANNEL_BUSY``.
+
+CHAN_START
+==========
+
+Starts channel c at sample ``S`` with the staged code. The channel's generation increments, its
+update tag, dump sequence number and period counter restart at 0, and its first processed sample is
+``S``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - ARG0
+     - [6:0]
+     - channel c (0 to 103)
+   * - ARG0
+     - [8]
+     - band (0 or 1)
+   * - ARG0
+     - [12:9]
+     - spacing minus one, in sixteenths of a chip (0 is 1/16 chip, 15 is 1 chip)
+   * - ARG0
+     - [13]
+     - loop enable
+   * - ARG0
+     - [26:16]
+     - secondary index of the period that contains sample ``S``
+   * - ARG1
+     - [31:0]
+     - carrier rate (signed, cycles per sample x 2^32)
+   * - ARG2
+     - [31:0]
+     - code rate (chips per sample x 2^32, below 2^31)
+   * - ARG3
+     - [31:0]
+     - code phase fraction at ``S`` (x 2^32)
+   * - ARG4
+     - [16:0]
+     - prompt chip at ``S`` (0 to L - 1)
+   * - ARG4
+     - [31:24]
+     - dump periods (1 to 255)
+   * - ARG5
+     - [31:0]
+     - ``S`` bits [31:0]
+   * - ARG6
+     - [31:0]
+     - ``S`` bits [63:32]
+   * - ARG7
+     - [31:0]
+     - carrier phase at ``S`` (cycles x 2^32)
+
+The dispatcher loads the code context, slews the generators to the start phase and preloads both
+window halves. If that is not finished before the slot of sample ``S`` begins, the channel does not
+start and a ``LATE_START`` event names it. The preparation takes at most 8,192 core cycles plus one
+refill per channel already waiting, so a start 2,048 samples ahead of the current count is always in
+time on an otherwise idle dispatcher. Rejections: ``BAD_CHANNEL``, ``BAD_ARGUMENT`` (rate, chip or
+dump periods out of range, or a secondary index not below the slot's length), ``UNIT_ABSENT``
+(band or loop), ``CHANNEL_BUSY``, ``NO_CODE``.
+
+CHAN_STOP
+=========
+
+ARG0 [6:0] names channel c (0 to 103). The channel stops before the next slot that the dispatcher
+reaches. Its running dump is discarded and not delivered, its measurement stops, and any bit sync or
+secondary search on it ends with an ``ABORTED`` status event. Stopping a stopped channel has no
+effect. Rejection: ``BAD_CHANNEL``.
+
+CHAN_UPDATE
+===========
+
+Changes fields of running channel c. All changed fields apply together at the channel's next
+code-period boundary (`Code-period boundaries and dumps`_), never in mid-period. Fields whose
+enable bit is clear keep their values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - ARG0
+     - [6:0]
+     - channel c (0 to 103)
+   * - ARG0
+     - [8]
+     - enable: carrier rate (ARG1)
+   * - ARG0
+     - [9]
+     - enable: code rate (ARG2)
+   * - ARG0
+     - [10]
+     - enable: spacing (ARG3 [11:8])
+   * - ARG0
+     - [11]
+     - enable: dump periods (ARG3 [7:0])
+   * - ARG0
+     - [12]
+     - enable: secondary index (ARG3 [26:16])
+   * - ARG0
+     - [13]
+     - enable: loop settings staged by the last ``CHAN_LOOP`` for c
+   * - ARG1
+     - [31:0]
+     - carrier rate
+   * - ARG2
+     - [31:0]
+     - code rate
+   * - ARG3
+     - [7:0], [11:8], [26:16]
+     - dump periods (1 to 255), spacing minus one, secondary index of the period that starts at the
+       boundary
+
+Each ``CHAN_UPDATE`` takes the next value of the channel's 8-bit update tag. When it applies, the
+context's tag becomes that value, and every dump that starts at or after the boundary carries it.
+Two updates that reach the same boundary apply together: a field set by both takes the later value,
+and the dumps carry the later tag. Rejections: ``BAD_CHANNEL``, ``BAD_ARGUMENT``, ``CHANNEL_IDLE``,
+``UNIT_ABSENT`` (loop settings without az_loop).
+
+CHAN_LOOP
+=========
+
+Stages loop settings for channel c. They do nothing until a ``CHAN_UPDATE`` of c with ARG0 [13] set,
+which carries them to az_loop in order with the dumps. The coefficient format is in `Loops`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - ARG0
+     - [6:0]
+     - channel c
+   * - ARG0
+     - [8]
+     - loop enable
+   * - ARG0
+     - [9]
+     - third-order PLL (else second order)
+   * - ARG0
+     - [10]
+     - pilot channel (four-quadrant discriminator, else Costas)
+   * - ARG0
+     - [11]
+     - FLL assist enable
+   * - ARG0
+     - [23:16]
+     - C/N0 window in dumps (1 to 255)
+   * - ARG1 to ARG6
+     - [31:0]
+     - coefficients K1, K2, K3, F1, F2, D1
+   * - ARG7
+     - [15:0], [31:16]
+     - phase-lock threshold, code-lock threshold
+
+CODE_LOAD
+=========
+
+Copies n chips from system memory into code RAM slots s, s+1 and so on (4,096 chips a slot). Chip k
+is bit (k mod 64) of the 64-bit little-endian word at address ``src`` + 8 x floor(k / 64). The
+dispatcher waits until the data is in the RAM. Every cached code spectrum of a memory or Weil code is
+invalidated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - ARG0
+     - [6:0]
+     - first slot s
+   * - ARG1, ARG2
+     - [31:0]
+     - ``src`` low and high word (8-byte aligned)
+   * - ARG3
+     - [18:0]
+     - chips n (1 to 524,288, with s + ceil(n / 4096) at most 128)
+
+Rejections: ``BAD_ARGUMENT``, ``UNIT_ABSENT``, ``SLOT_IN_USE``, ``LOAD_ERROR``.
+
+SECONDARY_LOAD
+==============
+
+Copies a secondary code of m chips (1 to 2,048) into secondary slot q (0 to 3), in the same bit order
+as ``CODE_LOAD``. ARG0 [1:0] q, ARG1 and ARG2 ``src``, ARG3 [11:0] m - 1. Rejections:
+``BAD_ARGUMENT``, ``SLOT_IN_USE``, ``LOAD_ERROR``.
+
+LEGENDRE_BUILD
+==============
+
+Builds the Legendre sequence of prime p into code RAM slots from s. Bit k (0 to p - 1) is 1 when k is
+a nonzero quadratic residue modulo p and 0 otherwise, so bit 0 is 0. ARG0 [6:0] s, ARG1 [13:0] p (a
+prime from 7 to 16,383). The dispatcher waits until the table is written, and cached Weil and memory
+spectra are invalidated. The command does not check that p is prime. Rejections: ``BAD_ARGUMENT``,
+``UNIT_ABSENT``, ``SLOT_IN_USE``.
+
+ACQ
+===
+
+Queues an acquisition job (8 entries) for the code staged for pseudo-channel 104.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - ARG0
+     - [0]
+     - band
+   * - ARG0
+     - [1]
+     - capture a new snapshot first (else search the snapshot held)
+   * - ARG0
+     - [7:4]
+     - coherent milliseconds ``coh`` (1 to 16)
+   * - ARG0
+     - [15:8]
+     - non-coherent groups ``noncoh`` (1 to 16), with ``coh`` x ``noncoh`` at most 16
+   * - ARG0
+     - [23:16]
+     - job identifier, returned in the result
+   * - ARG1
+     - [31:0]
+     - first Doppler bin, signed Hz
+   * - ARG2
+     - [15:0]
+     - bin step in Hz
+   * - ARG2
+     - [22:16]
+     - bins (1 to 64)
+   * - ARG3
+     - [13:0]
+     - chips per millisecond (the code length must divide it)
+   * - ARG4
+     - [31:0]
+     - snapshot LO rate for a capture (band IF removal, cycles per input sample x 2^32)
+   * - ARG5, ARG6
+     - [31:0]
+     - sample count at which a capture starts (0 means at the next sample)
+
+Rejections: ``BAD_ARGUMENT`` (including ``coh`` x ``noncoh`` above 16), ``UNIT_ABSENT``,
+``QUEUE_FULL``, ``NO_CODE``.
+
+BITSYNC
+=======
+
+Starts bit synchronization on channel c in one of 32 bit-sync slots. ARG0 [6:0] c, ARG0 [8] sum length
+(0 for 1 ms, 1 for 3 ms), ARG0 [15:10] periods per bit minus one (default 19), ARG1 [15:0] margin in
+normalized squared-error units x 256, ARG2 [15:0] minimum sums, ARG2 [31:16] maximum sums. The
+channel must run with 1 ms dumps of one 1 ms code period each. Rejections: ``BAD_CHANNEL``,
+``BAD_ARGUMENT``, ``CHANNEL_IDLE``, ``QUEUE_FULL`` (all slots busy).
+
+SECONDARY_SEARCH
+================
+
+Searches channel c's secondary-code phase. ARG0 [6:0] c, ARG0 [8] apply the phase found at the next
+code-period boundary, ARG1 [11:0] periods to correlate (1 to 4,095). One search runs at a time, and
+another is rejected with ``QUEUE_FULL``.
+
+EPOCH
+=====
+
+ARG0 and ARG1 give the period N in samples (low and high word, 0 stops the epoch), ARG2 and ARG3 the
+sample count ``E`` of the first epoch. Epochs fall on samples ``E`` + kN. A new ``EPOCH`` replaces the
+old schedule from the next sample. ``E`` must not lie in the past. Rejections: ``BAD_ARGUMENT``.
+
+PPS
+===
+
+ARG0 and ARG1 give the sample count ``P`` of the first edge, ARG2 [3:0] the core-cycle phase phi (0 to
+12) within that sample's slot, ARG3 the period in samples (0 means 40,920,000), ARG4 [15:0] the pulse
+width in samples (1 to 65,535). ``pps_o`` rises exactly ``FE_TO_SLOT`` + phi + 1 core cycles after the
+front-end edge that wrote sample ``P``, and again every period. ``P`` equal to 0 with ARG3 equal to
+0xFFFF_FFFF stops the output. Rejections: ``BAD_ARGUMENT``.
+
+Tracking channels
+*****************
+
+Channel c lives in slice c / 13, context c mod 13. In every slot each context processes the slot's
+sample of its band.
+
+NCOs and carrier wipe-off
+=========================
+
+Each channel has a 32-bit carrier phase ``cp`` and rate ``cr`` and a code phase made of the prompt
+chip ``k`` (within the period, 0 to L - 1), a 32-bit fraction ``f`` and a 32-bit rate ``kr``. Sample
+n is processed with the phases that the channel holds at n. After it, ``cp += cr`` (mod 2^32) and
+``f += kr``, and a carry out of ``f`` advances ``k`` by one chip (wrapping to 0 after L - 1). The code
+rate is below half a chip per sample, so at most one chip advances per sample.
+
+The carrier table index is ``cp[31:29]``. With cos = (14, 6, -6, -14, -14, -6, 6, 14) and sin = (6,
+14, 14, 6, -6, -14, -14, -6) for index 0 to 7, the wiped sample is::
+
+    I' = I cos + Q sin
+    Q' = Q cos - I sin
+
+Taps
+====
+
+Positions are counted in sixteenths of a chip. The prompt position is 16k + ``f[31:28]``. Tap j (very
+early j = +2, early +1, prompt 0, late -1, very late -2) sits at prompt + j x (spacing + 1), so an early
+tap reads a higher chip index. The tap's chip is its position divided by 16 (floor), taken modulo L
+into the neighbouring period if needed, and its sixteenth is the position modulo 16.
+
+The tap's sign is the XOR of:
+
+- the primary chip (0 is +1, 1 is -1),
+- the secondary chip of the tap's own period, when the secondary code is enabled: the period of the
+  prompt, the previous one for a tap position below 0, or the next one for a position of 16L or
+  above,
+- the BOC subcarrier, when enabled: for m half-periods per chip (2, 4 or 8), bit (4 - log2 m) of the
+  tap's sixteenth, so the subcarrier is +1 in the first half-period of every chip.
+
+Each tap adds sign x I' and sign x Q' into its own pair of 28-bit accumulators.
+
+Code-period boundaries and dumps
+================================
+
+A code-period boundary is the sample at which the prompt chip ``k`` has just wrapped from L - 1 to
+0. The first sample ``S`` of a channel is a boundary only if its prompt chip is 0. The secondary
+index advances by one (mod the secondary length) at every boundary.
+
+A dump covers ``dump periods`` whole code periods from one boundary to another, and the boundary
+sample belongs to the next dump. Samples before the first boundary of a channel form a first dump
+that has fewer periods and the short flag. Pending changes (`CHAN_UPDATE`_, loop rate writes and a
+secondary phase found by a search) apply at a boundary: the boundary sample and every later one use
+the new values. When a ``CHAN_UPDATE`` or a secondary phase applies before the dump has reached its
+dump periods, that dump closes at this boundary with the periods it has, its old update tag and the
+short flag, and the next dump starts with the boundary under the new settings. A loop rate write
+changes only the rates and never closes a dump. az_loop does not use short dumps.
+
+A dump longer than 818,400 samples (20 ms) can overflow its 28-bit sums. It is still delivered, with
+the long flag set.
+
+Measurements
+============
+
+On an epoch sample every active channel latches its code phase (period count, ``k``, ``f``), carrier
+phase (integer cycles and ``cp``) and both rates as they stand at the start of that sample, before any
+change that applies on it. The period count is the number of boundaries passed since ``CHAN_START``,
+and the integer carrier cycles count the carries out of ``cp`` since ``CHAN_START``. All 104 channels
+therefore latch on the same sample.
+
+Update tags and generations
+===========================
+
+The 4-bit generation of a channel increments with each ``CHAN_START``. Every dump, measurement and
+event carries the generation of the run it belongs to, and a unit discards any result whose
+generation no longer matches the channel, so nothing in flight for a stopped channel reaches its
+successor.
+
+Code generation
+***************
+
+LFSR codes
+==========
+
+Each LFSR is a Fibonacci register of n stages (2 to 17). Bit i of the state is stage i+1. One step
+computes the feedback as the XOR of the stages whose tap bit is set, shifts every stage up by one
+(stage i+1 takes stage i) and puts the feedback into stage 1. The output chip of a step is stage n
+before the step. For taps from the polynomial x^n + ... + 1, set tap bits n-1 and every bit i-1 for
+each term x^i. The GPS C/A G1 register (1 + x^3 + x^10, all ones) is n = 10, taps 0x204, state 0x3FF.
+
+Chip 0 of every code period is the output of the initial state. Register A restarts from its initial
+state after every A short-cycle length chips (counted from the period start), and likewise B. Both
+restart at every period boundary, every L chips. The chip is A's output, XOR B's output when B is
+enabled (a Gold code). A truncated code is an m-sequence with L below 2^n - 1.
+
+Weil codes
+==========
+
+With Legendre bit l(k) of prime p, insertion index i and inserted chips b0 to b6 (b0 in ARG4 [22]),
+the Weil chip t of a code of length L = p + 7 is::
+
+    w(k) = l(k) XOR l((k + w) mod p),  k in 0 .. p - 1
+    chip(t) = w(t)          for t < i
+    chip(t) = b(t - i)      for i <= t < i + 7
+    chip(t) = w(t - 7)      for t >= i + 7
+
+Memory codes
+============
+
+Chip t of a memory code is bit t of the code as loaded, counting from the first slot.
+
+Secondary codes
+===============
+
+A secondary slot holds up to 2,048 chips. The chip for code period q of a channel is chip (s0 + q) mod
+m of the slot, where s0 is the secondary index given at ``CHAN_START`` and m the slot's length.
+
+Acquisition
+***********
+
+A capture mixes one band's samples (after DC removal) with the job's LO rate, filters and decimates
+by 5 to 8.184 MS/s and keeps 130,944 samples (16 ms) of 4-bit I and Q in the snapshot. A job searches
+``bins`` Doppler bins from the first bin in steps. For every bin and every millisecond segment of the
+snapshot, the 8,184 samples of the segment are read as 8,192 points: point n of segment s reads
+snapshot sample 8184 s + floor(1023 n / 1024). The Doppler is removed with a phase computed from that
+absolute snapshot index, so coherent segments join without a phase step. The code replica has 8,192
+points per millisecond, point n being chip floor(n x chips per ms / 8192) mod L. Its spectrum is
+cached under the code's definition.
+
+Each cell (bin, code phase n of 8,192) accumulates the coherent sum of ``coh`` segments' circular
+correlations and then the sum of the squared magnitudes of ``noncoh`` such sums. The result gives the
+three strongest cells, where a cell within one chip (8,192 / chips per ms points, circularly) of a
+stronger cell in the same bin does not count, and the noise floor, the mean of all cells of the last
+bin searched. The fixed-point arithmetic of the transforms is az_acqfft's and is documented with that
+unit. The model is bit-exact to it.
+
+Loops
+*****
+
+For every dump of a channel with loops enabled that is not short, az_loop computes from prompt P,
+early E, late L and the previous prompt:
+
+- phase error e_p in cycles: atan(Q_P / I_P) / 2 pi for Costas, atan2(Q_P, I_P) / 2 pi for a pilot,
+- frequency error e_f in cycles per dump: atan2(cross, dot) / 2 pi with cross = I' Q - Q' I and dot =
+  I' I + Q' Q of the previous prompt (I', Q') and P, halved into the Costas range for data channels,
+- code error e_c: (|E| - |L|) / (|E| + |L|).
+
+Each coefficient word holds a signed mantissa in [23:0] and a right shift in [28:24], and the product
+of a coefficient with an error in units of 2^-16 is (mantissa x error) >>> shift, in carrier or code
+rate units (2^-32 cycles or chips per sample). The second-order state v (start: the carrier rate at
+``CHAN_START``) and third-order state a (start: 0) update as::
+
+    a  = a + K3 e_p + F2 e_f              (third order only, F2 only with FLL assist)
+    v  = v + a + K2 e_p + F1 e_f          (F1 only with FLL assist)
+    carrier rate = v + K1 e_p
+    code rate    = code rate at start + D1 e_c
+
+The new rates are written to the channel's pending set and apply at the next boundary. The
+narrow-band to wide-band power ratio over the C/N0 window gives the C/N0 estimate. Phase lock is
+declared when the window's normalized cos 2 e_p estimate exceeds the phase-lock threshold / 2^16, and
+code lock when the power ratio exceeds the code-lock threshold / 2^8. Each change of either lock
+raises a ``LOCK`` event.
+
+Bit synchronization
+*******************
+
+az_bsync forms sums x_i of ``tint`` (1 or 3) consecutive 1 ms prompt I values, starting with the first
+dump that begins after the command. The sums are scaled to the reference method's scale (a whole bit
+in a 3 ms sum is +3 or -3) by an amplitude estimate. For alignment a (0 to ppb - 1, ppb = periods per
+bit) and a data sequence d, millisecond m belongs to bit floor((m - a - 1) / ppb) + 1 and the template
+value of a sum is the sum of its milliseconds' bits. The squared-error metric of a hypothesis is
+Sigma (x_i - template_i)^2. A 40-state trellis (alignment times current sign) keeps, for each state,
+the best metric of any data sequence, so its decision equals the exhaustive search over every
+alignment and every sequence.
+
+The search decides once at least the minimum number of sums are in and the best alignment's metric
+beats every other alignment's best metric by the margin. It reports ``BITSYNC`` with status decided,
+the edge a (the index, counted from 0 at the start of the first sum, of the last millisecond of the
+old bit), the decided data signs, and the dump sequence number of the first summed dump. An all-ones
+(or all-minus-ones) stream gives every alignment the same metric, so it stays undecided and ends with
+status undecided at the maximum number of sums. For the reference method's worked sequence of 3 ms
+sums +3, +3, +1, -3 (six times), +1, +3, +3, +3 the edges are 7 and 27 ms and the bits +1, -1, +1.
+
+The secondary-code search correlates the channel's 1 ms prompt signs against its secondary code at
+every phase and reports the phase with the largest correlation in a ``SECONDARY`` event. With apply
+set, that phase enters the channel's pending set.
+
+Time base
+*********
+
+az_time counts samples, marks epoch samples, drives ``pps_o`` (`PPS`_) and captures time marks. The
+rising edge of ``time_mark_i`` is synchronized into the core clock and recorded as the sample count of
+the current slot and the core cycle within it (0 to 12) in which the synchronized edge is seen, which
+is 2 or 3 core cycles after the input edge. The capture goes to the ``TIME_MARK`` registers and a
+``TIME_MARK`` event. A mark is ignored while the front end is in reset.
+
+Rings
+*****
+
+Each ring is an array of 2^size records at its base address. Record i is written at base + (i mod
+2^size) x record size as one INCR burst (8 beats for 64 bytes, 4 for 32, 2 for 16). A ring is full
+when write index minus read index equals 2^size. Firmware consumes records and then writes the new
+read index.
+
+The write index advances only after every beat of a record has been answered OKAY, or after it has
+failed. Responses return in order (one AXI ID), so indexes advance in record order. When the ring
+has a write-index copy, the new index is written as a 4-byte write at base + copy offset after the
+register advances. Copies can be merged, so memory may skip intermediate values but never shows an
+index ahead of the register.
+
+Every record starts with a 32-bit header word: [15:0] per-ring sequence number (0 for the first
+record after the ring is enabled, counting every record including failed ones), [23:16] record type,
+[31:24] as the record defines.
+
+Each ring has its own input queue, so a full or failing ring never blocks another. When a ring is
+full, its queue waits, ``STATUS`` shows it, and a ``RING_FULL`` event is raised once each time the
+ring becomes full. A disabled ring discards its records and counts nothing, so enable rings before
+starting channels.
+
+A record whose write gets SLVERR or DECERR on any beat is not retried. Its slot is skipped (the index
+advances past it), ``RING_FAIL_COUNT`` counts it, ``RING_LAST_FAIL`` holds its index,
+``ERR_STATUS[8+r]`` is set and, except for the events ring, a ``RING_ERROR`` event is raised. A failed
+write of the events ring raises no event, because that event could fail again without end.
+
+Interrupt coalescing
+====================
+
+Each ring counts records published since its interrupt bit was last set. ``IRQ_STATUS[r]`` is set
+when the count reaches the threshold, or when at least one record is pending and the timeout has
+elapsed since the first of them was published. Setting the bit clears the count. Clearing the bit
+does not clear the count.
+
+Dump record (ring 0, 64 bytes)
+==============================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Word
+     - Contents
+   * - 0
+     - [15:0] ring sequence, [23:16] type 0x01, [30:24] channel
+   * - 1
+     - [3:0] generation, [4] short, [5] long, [6] a previous dump of this channel was lost,
+       [15:8] update tag, [23:16] periods in the dump
+   * - 2
+     - [15:0] channel dump sequence number (0 for the first dump after ``CHAN_START``, counting lost
+       dumps too)
+   * - 3
+     - reserved, 0
+   * - 4, 5
+     - sample count of the boundary that closed the dump (the first sample of the next dump)
+   * - 6 to 15
+     - very early I, Q, early I, Q, prompt I, Q, late I, Q, very late I, Q, each 28 bits sign-extended
+       to 32
+
+Measurement record (ring 1, 32 bytes)
+=====================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Word
+     - Contents
+   * - 0
+     - [15:0] ring sequence, [23:16] type 0x02, [30:24] channel
+   * - 1
+     - [3:0] generation, [31:16] epoch number (counted from 0 after each ``EPOCH`` command)
+   * - 2
+     - [16:0] prompt chip ``k``, [31:17] period count bits [14:0]
+   * - 3
+     - code phase fraction ``f``
+   * - 4
+     - carrier phase ``cp``
+   * - 5
+     - integer carrier cycles
+   * - 6
+     - carrier rate
+   * - 7
+     - code rate
+
+The epoch's sample count is in ``EPOCH_COUNT`` and in the ``EPOCH`` event.
+
+Acquisition record (ring 2, 64 bytes)
+=====================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Word
+     - Contents
+   * - 0
+     - [15:0] ring sequence, [23:16] type 0x03, [31:24] job identifier
+   * - 1
+     - [7:0] status (0 done, 1 rejected at start), [15:8] bins, [19:16] coh, [27:20] noncoh
+   * - 2, 3
+     - sample count of the snapshot's first sample
+   * - 4
+     - noise floor
+   * - 5, 6
+     - peak 1 value, then [12:0] code phase point (0 to 8,191) and [22:16] bin index
+   * - 7, 8
+     - peak 2
+   * - 9, 10
+     - peak 3
+   * - 11
+     - first Doppler bin in Hz
+   * - 12 to 15
+     - reserved, 0
+
+Event record (ring 3, 16 bytes)
+===============================
+
+Word 0 is [15:0] ring sequence, [23:16] event type, [30:24] channel where one applies. Words 2 and 3
+hold the sample count of the slot in which the event was raised, unless the type says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Type
+     - Name
+     - Word 1
+   * - 0x10
+     - ``CMD_REJECTED``
+     - [7:0] opcode, [15:8] cause, [31:16] command number
+   * - 0x11
+     - ``LATE_START``
+     - [3:0] generation, [31:16] command number
+   * - 0x12
+     - ``CMD_DONE``
+     - [7:0] opcode, [31:16] command number (``CODE_LOAD``, ``SECONDARY_LOAD`` and
+       ``LEGENDRE_BUILD`` only)
+   * - 0x20
+     - ``SAMPLE_DISCONTINUITY``
+     - [0] front-end reset, [1] FIFO empty at a slot, [2] FIFO full at a push
+   * - 0x21
+     - ``DUMP_LOST``
+     - [3:0] generation (raised when ``ERR_STATUS[4]`` goes from 0 to 1)
+   * - 0x22
+     - ``DUMP_COPY_LOST``
+     - [3:0] generation (raised when ``ERR_STATUS[5]`` goes from 0 to 1)
+   * - 0x23
+     - ``RING_FULL``
+     - [1:0] ring
+   * - 0x24
+     - ``RING_ERROR``
+     - [1:0] ring, [2] DECERR (else SLVERR); words 2 and 3: failed record index, 0
+   * - 0x30
+     - ``LOCK``
+     - [0] phase lock, [1] code lock, [3:0] of word 2 generation
+   * - 0x31
+     - ``BITSYNC``
+     - [1:0] status (1 decided, 2 undecided, 3 aborted), [6:2] edge, [31:16] first dump sequence; words
+       2 and 3: 64 decided data signs, first bit in bit 0 (1 is -1)
+   * - 0x32
+     - ``SECONDARY``
+     - [10:0] phase found, [11] applied, [31:16] correlation magnitude
+   * - 0x40
+     - ``EPOCH``
+     - [31:0] epoch number; words 2 and 3: epoch sample count
+   * - 0x41
+     - ``TIME_MARK``
+     - [3:0] slot phase; words 2 and 3: sample count
+
+Sources that can wait (the dispatcher, acquisition, bit sync) stall until their event is accepted.
+Sources that cannot wait (sample discontinuities, dump and copy losses, lock changes, epochs, time
+marks, ring full and ring error) find the events queue full, count the event in
+``EVENTS_LOST_COUNT`` and set ``ERR_STATUS[6]``. Their causes stay visible in the status bits and
+counters.
+
+Requests that meet
+******************
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Requests
+     - Outcome
+   * - ``CHAN_UPDATE`` and a loop rate write for one channel before the same boundary
+     - The command's fields win. The loop's rates are discarded for that boundary.
+   * - A pending write and the boundary's apply in the same cycle
+     - The apply takes the pending set as it stood before the write. The write stays pending for the
+       next boundary.
+   * - ``CHAN_UPDATE``, a short-cycle restart, a secondary wrap and an epoch on one sample
+     - The epoch latches the values before the update. The update applies on that sample, which is
+       also the first sample of the next dump.
+   * - ``CHAN_STOP`` then ``CHAN_START`` of one channel with refills, dumps or loop results in flight
+     - Results of the old generation are discarded wherever they land. The new run starts clean.
+   * - ``CODE_LOAD`` or ``LEGENDRE_BUILD`` and a refill on the code RAM
+     - Refills have priority. The command is rejected if an active channel or queued job uses a slot
+       it writes, so a refill never reads a slot being written.
+   * - ``SECONDARY_LOAD`` and a secondary fetch on one slot
+     - The load is rejected while an active channel uses the slot.
+   * - Two rings on the AXI master
+     - The order between rings is free. Records of one ring are written and published in order.
+   * - An AXI4-Lite read and write in the same cycle
+     - Both proceed. A read of a register written in the same cycle returns the old value.
+   * - A firmware write of ``RING_READ_INDEX`` and a record publication
+     - Both take effect. Fullness uses the new read index from the next cycle.
+   * - A W1C write and a new status event on the same bit
+     - The bit stays set.
+   * - Two channels' dumps on the collector
+     - Round robin between slices, so the order between channels is free. One channel's dumps stay
+       in order.
