@@ -1,0 +1,2 @@
+rtl/az_fe.sv
+rtl/az_time.sv

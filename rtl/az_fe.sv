@@ -1,0 +1,387 @@
+// Front-end sample input and slot sequencer
+
+`include "az_assert.svh"
+
+module az_fe
+  import az_pkg::*;
+#(
+    parameter int unsigned NUM_BANDS = 2
+) (
+    input  logic                               fe_clk_i,
+    input  logic                               fe_rst_ni,
+    input  logic                               fe_valid_i,
+    input  logic     [  NUM_BANDS*8-1:0]       fe_sample_i,
+    input  logic                               core_clk_i,
+    input  logic                               core_rst_ni,
+    input  logic     [NUM_BANDS_MAX-1:0]       dc_enable_i,
+    input  logic     [              3:0]       agc_log2_i,
+    input  logic     [      COUNT_W-1:0]       sample_count_i,
+    output logic                               slot_start_o,
+    output logic     [ SLOT_PHASE_W-1:0]       slot_phase_o,
+    output fe_slot_t                           slot_o,
+    output logic                               running_o,
+    output logic                               fe_in_reset_o,
+    output logic                               gap_o,
+    output logic                               discontinuity_o,
+    output logic     [NUM_BANDS_MAX-1:0][31:0] agc_mag_o,
+    output logic     [NUM_BANDS_MAX-1:0][31:0] agc_sat_o,
+    output logic     [NUM_BANDS_MAX-1:0][15:0] dc_o,
+    output logic                               ev_valid_o,
+    output event_t                             ev_o,
+    input  logic                               ev_ready_i
+);
+
+  localparam int unsigned LEVEL_W = FE_FIFO_DEPTH_LOG2 + 1;
+  localparam logic [SLOT_PHASE_W-1:0] LAST_PHASE = SLOT_PHASE_W'(SLOT_CYCLES - 1);
+  localparam int unsigned DC_W = 16;
+  localparam int unsigned DC_SHIFT = 11;
+  localparam int unsigned AGC_COUNT_W = 16;
+  localparam int unsigned AGC_SUM_W = 21;
+
+  typedef struct packed {
+    logic     lost_before;
+    fe_word_t word;
+  } fe_entry_t;
+
+  typedef enum logic [1:0] {
+    SEQ_IDLE,
+    SEQ_FLUSH,
+    SEQ_ALIGN,
+    SEQ_RUN
+  } seq_state_e;
+
+  // Front-end side
+  logic fe_rst_n;
+  logic fe_full;
+  logic fe_lost_q;
+  fe_entry_t fe_entry;
+  fe_word_t fe_word;
+
+  az_reset_sync u_fe_reset_sync (
+      .clk_i (fe_clk_i),
+      .rst_ni(fe_rst_ni),
+      .rst_no(fe_rst_n)
+  );
+
+  // Pack both bands, band 1 zero in a one-band build
+  always_comb begin
+    fe_word = '0;
+    fe_word.valid = fe_valid_i;
+    for (int band = 0; band < int'(NUM_BANDS); band++) begin
+      if (fe_valid_i) begin
+        fe_word.sample[band] = fe_sample_i[band*8+:8];
+      end
+    end
+  end
+
+  assign fe_entry = '{lost_before: fe_lost_q, word: fe_word};
+
+  // Remember a push refused by a full FIFO
+  always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
+    if (!fe_rst_n) begin
+      fe_lost_q <= 1'b0;
+    end else begin
+      fe_lost_q <= fe_full;
+    end
+  end
+
+  // Cross into the core clock
+  logic core_pop;
+  fe_entry_t core_entry;
+  logic core_empty;
+  logic [LEVEL_W-1:0] core_level;
+  logic [LEVEL_W-1:0] fe_level;
+
+  az_async_fifo #(
+      .WIDTH     ($bits(fe_entry_t)),
+      .DEPTH_LOG2(FE_FIFO_DEPTH_LOG2)
+  ) u_fifo (
+      .wr_clk_i  (fe_clk_i),
+      .wr_rst_ni (fe_rst_n),
+      .wr_push_i (!fe_full),
+      .wr_data_i (fe_entry),
+      .wr_full_o (fe_full),
+      .wr_level_o(fe_level),
+      .rd_clk_i  (core_clk_i),
+      .rd_rst_ni (core_rst_ni),
+      .rd_pop_i  (core_pop),
+      .rd_data_o (core_entry),
+      .rd_empty_o(core_empty),
+      .rd_level_o(core_level)
+  );
+
+  // See the front-end reset in the core clock
+  logic fe_reset_core_n;
+
+  az_reset_sync u_fe_reset_core_sync (
+      .clk_i (core_clk_i),
+      .rst_ni(fe_rst_ni),
+      .rst_no(fe_reset_core_n)
+  );
+
+  assign fe_in_reset_o = !fe_reset_core_n;
+
+  // Slot sequencer
+  seq_state_e state_q;
+  seq_state_e state_d;
+  logic [SLOT_PHASE_W-1:0] phase_q;
+  logic [SLOT_PHASE_W-1:0] phase_d;
+  logic slot_due;
+  logic ran_q;
+  logic ran_d;
+  logic discontinuity;
+  logic [2:0] discontinuity_cause;
+
+  assign slot_due = (state_q == SEQ_ALIGN && core_level >= LEVEL_W'(FE_START_LEVEL))
+      || (state_q == SEQ_RUN && phase_q == LAST_PHASE);
+
+  always_comb begin
+    state_d = state_q;
+    phase_d = phase_q;
+    ran_d = ran_q;
+    core_pop = 1'b0;
+    discontinuity = 1'b0;
+    discontinuity_cause = '0;
+
+    unique case (state_q)
+      SEQ_IDLE: begin
+        if (!fe_in_reset_o) begin
+          state_d = SEQ_FLUSH;
+        end
+      end
+
+      SEQ_FLUSH: begin
+        core_pop = !core_empty;
+        if (core_empty) begin
+          state_d = SEQ_ALIGN;
+        end
+      end
+
+      SEQ_ALIGN: begin
+        if (slot_due) begin
+          state_d  = SEQ_RUN;
+          phase_d  = '0;
+          core_pop = 1'b1;
+        end
+      end
+
+      SEQ_RUN: begin
+        phase_d = (phase_q == LAST_PHASE) ? '0 : phase_q + 1'b1;
+        if (slot_due) begin
+          ran_d = 1'b1;
+          if (core_empty) begin
+            state_d = SEQ_FLUSH;
+            discontinuity = 1'b1;
+            discontinuity_cause[1] = 1'b1;
+          end else begin
+            core_pop = 1'b1;
+            if (core_entry.lost_before) begin
+              state_d = SEQ_FLUSH;
+              discontinuity = 1'b1;
+              discontinuity_cause[2] = 1'b1;
+            end
+          end
+        end
+      end
+
+      default: state_d = SEQ_IDLE;
+    endcase
+
+    // Stop at once on a front-end reset and report it when samples return
+    if (fe_in_reset_o) begin
+      state_d  = SEQ_IDLE;
+      phase_d  = '0;
+      core_pop = 1'b0;
+    end else if (state_q == SEQ_IDLE && ran_q) begin
+      discontinuity = 1'b1;
+      discontinuity_cause[0] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      state_q <= SEQ_IDLE;
+      phase_q <= '0;
+      ran_q   <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      phase_q <= phase_d;
+      ran_q   <= ran_d;
+    end
+  end
+
+  // DC removal per band and component
+  logic signed [NUM_BANDS_MAX-1:0][1:0][DC_W-1:0] dc_acc_q;
+  logic signed [NUM_BANDS_MAX-1:0][1:0][DC_W-1:0] dc_acc_d;
+  logic signed [NUM_BANDS_MAX-1:0][1:0][SAMPLE_W:0] dc_estimate;
+  sample_t [NUM_BANDS_MAX-1:0] cleaned;
+  logic slot_take;
+  logic slot_present;
+
+  assign slot_take = core_pop && (state_q != SEQ_FLUSH);
+  assign slot_present = slot_take && !core_empty;
+
+  function automatic logic signed [SAMPLE_W-1:0] saturate(logic signed [SAMPLE_W+1:0] value);
+    if (value > 7) begin
+      return SAMPLE_W'(7);
+    end else if (value < -8) begin
+      return SAMPLE_W'(-8);
+    end
+    return value[SAMPLE_W-1:0];
+  endfunction
+
+  always_comb begin
+    dc_acc_d = dc_acc_q;
+    cleaned  = core_entry.word.sample;
+    for (int band = 0; band < int'(NUM_BANDS_MAX); band++) begin
+      for (int part = 0; part < 2; part++) begin
+        logic signed [SAMPLE_W-1:0] raw;
+        raw = (part == 0) ? core_entry.word.sample[band].i : core_entry.word.sample[band].q;
+        dc_estimate[band][part] = (SAMPLE_W + 1)'(dc_acc_q[band][part] >>> DC_SHIFT);
+        if (dc_enable_i[band] && core_entry.word.valid) begin
+          if (part == 0) begin
+            cleaned[band].i =
+                saturate((SAMPLE_W + 2)'(raw) - (SAMPLE_W + 2)'(dc_estimate[band][part]));
+          end else begin
+            cleaned[band].q =
+                saturate((SAMPLE_W + 2)'(raw) - (SAMPLE_W + 2)'(dc_estimate[band][part]));
+          end
+          dc_acc_d[band][part] = dc_acc_q[band][part] + DC_W'(raw) - DC_W'(dc_estimate[band][part]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      dc_acc_q <= '0;
+    end else if (slot_present) begin
+      dc_acc_q <= dc_acc_d;
+    end
+  end
+
+  // Register the slot
+  logic slot_start_q;
+  fe_slot_t slot_q;
+  logic gap_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      slot_start_q <= 1'b0;
+      slot_q       <= '0;
+      gap_q        <= 1'b0;
+    end else begin
+      slot_start_q <= slot_present;
+      gap_q        <= slot_present && !core_entry.word.valid;
+      if (slot_present) begin
+        slot_q.present <= 1'b1;
+        slot_q.gap     <= !core_entry.word.valid;
+        slot_q.sample  <= cleaned;
+      end
+    end
+  end
+
+  assign slot_start_o = slot_start_q;
+  assign slot_o = slot_q;
+  assign slot_phase_o = phase_q;
+  assign running_o = (state_q == SEQ_RUN);
+  assign gap_o = gap_q;
+
+  // Keep AGC statistics over windows of valid samples
+  logic [NUM_BANDS_MAX-1:0][AGC_COUNT_W-1:0] agc_count_q;
+  logic [NUM_BANDS_MAX-1:0][AGC_SUM_W-1:0] agc_mag_sum_q;
+  logic [NUM_BANDS_MAX-1:0][AGC_SUM_W-1:0] agc_sat_sum_q;
+  logic [NUM_BANDS_MAX-1:0][AGC_SUM_W-1:0] agc_mag_q;
+  logic [NUM_BANDS_MAX-1:0][AGC_SUM_W-1:0] agc_sat_q;
+  logic [AGC_COUNT_W-1:0] agc_last;
+
+  assign agc_last = AGC_COUNT_W'((32'd1 << agc_log2_i) - 1);
+
+  function automatic logic [SAMPLE_W:0] magnitude(logic signed [SAMPLE_W-1:0] value);
+    return value[SAMPLE_W-1] ? (SAMPLE_W + 1)'(-value) : (SAMPLE_W + 1)'(value);
+  endfunction
+
+  function automatic logic is_saturated(logic signed [SAMPLE_W-1:0] value);
+    return (value == SAMPLE_W'(7)) || (value == SAMPLE_W'(-8));
+  endfunction
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      agc_count_q   <= '0;
+      agc_mag_sum_q <= '0;
+      agc_sat_sum_q <= '0;
+      agc_mag_q     <= '0;
+      agc_sat_q     <= '0;
+    end else if (slot_start_q && !slot_q.gap) begin
+      for (int band = 0; band < int'(NUM_BANDS_MAX); band++) begin
+        logic [AGC_SUM_W-1:0] mag_sum;
+        logic [AGC_SUM_W-1:0] sat_sum;
+        mag_sum = agc_mag_sum_q[band] + AGC_SUM_W'(magnitude(slot_q.sample[band].i)) +
+            AGC_SUM_W'(magnitude(slot_q.sample[band].q));
+        sat_sum = agc_sat_sum_q[band] + AGC_SUM_W'(is_saturated(slot_q.sample[band].i)) +
+            AGC_SUM_W'(is_saturated(slot_q.sample[band].q));
+        if (agc_count_q[band] >= agc_last) begin
+          agc_count_q[band]   <= '0;
+          agc_mag_sum_q[band] <= '0;
+          agc_sat_sum_q[band] <= '0;
+          agc_mag_q[band]     <= mag_sum;
+          agc_sat_q[band]     <= sat_sum;
+        end else begin
+          agc_count_q[band]   <= agc_count_q[band] + 1'b1;
+          agc_mag_sum_q[band] <= mag_sum;
+          agc_sat_sum_q[band] <= sat_sum;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int band = 0; band < int'(NUM_BANDS_MAX); band++) begin
+      agc_mag_o[band] = 32'(agc_mag_q[band]);
+      agc_sat_o[band] = 32'(agc_sat_q[band]);
+      dc_o[band] = {8'(signed'(dc_estimate[band][1])), 8'(signed'(dc_estimate[band][0]))};
+    end
+  end
+
+  // Report discontinuities
+  logic discontinuity_q;
+  logic [2:0] discontinuity_cause_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      discontinuity_q       <= 1'b0;
+      discontinuity_cause_q <= '0;
+    end else begin
+      discontinuity_q       <= discontinuity;
+      discontinuity_cause_q <= discontinuity_cause;
+    end
+  end
+
+  assign discontinuity_o = discontinuity_q;
+  assign ev_valid_o = discontinuity_q;
+
+  always_comb begin
+    ev_o = '0;
+    ev_o.event_type = EV_SAMPLE_DISCONTINUITY;
+    ev_o.word1 = 32'(discontinuity_cause_q);
+    ev_o.words23 = sample_count_i;
+  end
+
+  `AZ_ASSERT(
+      slot_every_thirteen_cycles, core_clk_i, core_rst_ni,
+      slot_start_q |-> ##1 (!slot_start_q [* (SLOT_CYCLES - 1)]) ##1
+             (slot_start_q || !running_o || fe_in_reset_o || discontinuity_q))
+
+  `AZ_ASSERT(slot_on_phase_zero, core_clk_i, core_rst_ni, slot_start_q |-> phase_q == '0)
+
+  `AZ_ASSERT(phase_in_range, core_clk_i, core_rst_ni, phase_q <= LAST_PHASE)
+
+  `AZ_ASSERT(pop_only_when_present, core_clk_i, core_rst_ni, core_pop |-> !core_empty)
+
+  `AZ_COVER(discontinuity_seen, core_clk_i, core_rst_ni, discontinuity_q)
+
+  // Event port is a pulse that cannot wait
+  logic unused;
+  assign unused = ev_ready_i ^ (|fe_level);
+
+endmodule
