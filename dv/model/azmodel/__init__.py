@@ -1,0 +1,1 @@
+# Azurite-GNSS transaction model
