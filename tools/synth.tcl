@@ -1,0 +1,43 @@
+# Full-size synthesis at the slow corner
+# Words: top, file list, SDC, output folder, then NAME=VALUE parameters and LIB= Liberty files
+
+lassign $argv top file_list sdc out
+set libs {}
+
+# Split the words into parameters and libraries
+foreach word [lrange $argv 4 end] {
+  if {[string match LIB=* $word]} {
+    lappend libs [string range $word 4 end]
+  } else {
+    read_rtl -parameter $word
+  }
+}
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
+
+# Read the file list
+set channel [open $file_list]
+foreach word [regsub -all -line {(//|#).*$} [read $channel] {}] {
+  if {[string match +incdir+* $word]} {
+    foreach dir [split [string range $word 8 end] +] {
+      if {$dir ne ""} { read_rtl -include $dir }
+    }
+  } else {
+    read_rtl -top $top $word
+  }
+}
+close $channel
+
+set_design_rules -same_polarity
+set_thread_count 2
+read_sdc $sdc
+synthesize
+write_netlist $out/$top.v
+
+# Report timing and area
+report_worst_slack -max -digits 0 > $out/worst_slack.txt
+report_tns -max -digits 0 >> $out/worst_slack.txt
+report_checks -path_count 20 -format end > $out/endpoints.txt
+report_checks > $out/worst_path.txt
+report_cell_usage > $out/cells.txt
+report_results > $out/results.txt
+puts "worst setup slack: [worst_slack -max] ps"
