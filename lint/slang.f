@@ -1,0 +1,1 @@
+// Waivers for slang, one a line, each with its reason

@@ -1,0 +1,28 @@
+# Azurite-GNSS layout configuration for OpenROAD-flow-scripts on ASAP7
+
+export DESIGN_NAME = az_top
+export DESIGN_NICKNAME = azurite
+export PLATFORM = asap7
+
+# Read the design from its file list
+AZ_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES = $(addprefix $(AZ_HOME)/,$(filter %.sv,$(shell grep -v '^\s*//' $(AZ_HOME)/rtl/az_top.f)))
+export VERILOG_INCLUDE_DIRS = $(AZ_HOME)/rtl
+export SDC_FILE = $(AZ_HOME)/syn/constraints.sdc
+
+# Place the RAM macros that the wrappers instantiate
+AZ_MACROS = $(basename $(notdir $(shell grep -v '^\s*//' $(AZ_HOME)/rtl/az_macros_sim.f)))
+export ADDITIONAL_LEFS = $(foreach m,$(AZ_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(AZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Time the slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Size the core
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60

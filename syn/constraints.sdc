@@ -1,0 +1,30 @@
+# Azurite-GNSS timing constraints (picoseconds)
+
+set core_period 1880
+set fe_period [expr {13 * $core_period}]
+
+# Define the clocks
+create_clock -name core_clk -period $core_period [get_ports core_clk_i]
+create_clock -name fe_clk -period $fe_period [get_ports fe_clk_i]
+set_clock_uncertainty 40 [get_clocks {core_clk fe_clk}]
+
+# Group the ports by clock
+set fe_inputs [get_ports {fe_rst_ni fe_valid_i fe_sample_i*}]
+set core_inputs [get_ports -filter "direction == input" {core_rst_ni time_mark_i s_axil_* m_axi_*}]
+set core_outputs [get_ports -filter "direction == output" {s_axil_* m_axi_* irq_o pps_o}]
+
+# Budget 30% of the period outside the block, and at least 5% for hold
+set_input_delay -max [expr {0.30 * $core_period}] -clock core_clk $core_inputs
+set_input_delay -min [expr {0.05 * $core_period}] -clock core_clk $core_inputs
+set_output_delay -max [expr {0.30 * $core_period}] -clock core_clk $core_outputs
+set_output_delay -min [expr {-0.05 * $core_period}] -clock core_clk $core_outputs
+set_input_delay -max [expr {0.30 * $fe_period}] -clock fe_clk $fe_inputs
+set_input_delay -min [expr {0.05 * $fe_period}] -clock fe_clk $fe_inputs
+
+# Cross between the clocks only into the synchronizer wrappers (instances named u_*_sync)
+set_false_path -from [get_clocks fe_clk] -to [get_cells -hierarchical *_sync.*]
+set_false_path -from [get_clocks core_clk] -to [get_cells -hierarchical *_sync.*]
+
+# The sample FIFO word is read two synchronizer stages after its write, so it is stable by then
+set_false_path -from [get_clocks fe_clk] -through [get_pins -hierarchical *memory_q*/Q*] \
+  -to [get_clocks core_clk]
