@@ -1,0 +1,269 @@
+// Ring queue, indexes and interrupt coalescing
+
+`include "az_assert.svh"
+
+module az_dma_ring
+  import az_pkg::*;
+#(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 8,
+    parameter int unsigned RECORD_BYTES_LOG2 = 6,
+    parameter bit DROP_WHEN_FULL = 1'b0
+) (
+    input logic      clk_i,
+    input logic      rst_ni,
+    input ring_cfg_t cfg_i,
+
+    input  logic             in_valid_i,
+    output logic             in_ready_o,
+    input  logic [WIDTH-1:0] in_data_i,
+    output logic             drop_o,
+
+    output logic                  record_request_o,
+    input  logic                  record_grant_i,
+    output logic [     WIDTH-1:0] record_data_o,
+    output logic [     SEQ_W-1:0] record_seq_o,
+    output logic [AXI_ADDR_W-1:0] record_address_o,
+    output logic                  session_o,
+
+    output logic                  copy_request_o,
+    input  logic                  copy_grant_i,
+    output logic [AXI_ADDR_W-1:0] copy_address_o,
+    output logic [          31:0] copy_index_o,
+
+    input logic       publish_i,
+    input logic       publish_session_i,
+    input logic [1:0] publish_resp_i,
+
+    output ring_status_t        status_o,
+    output logic                irq_o,
+    output logic                error_o,
+    output logic                error_decerr_o,
+    output logic         [31:0] error_index_o,
+    output logic                full_event_o,
+    output logic                published_ok_o
+);
+
+  localparam int unsigned INDEX_W = 32;
+  localparam int unsigned SLOT_W = 15;
+  localparam int unsigned TIMER_W = 24;
+  localparam int unsigned TIMER_UNIT_LOG2 = 8;
+  localparam logic [AXI_ADDR_W-1:0] RECORD_MASK = AXI_ADDR_W'((1 << RECORD_BYTES_LOG2) - 1);
+
+  logic awake_q;
+  logic enable;
+  logic enable_q;
+  logic session_q;
+  logic cooldown_q;
+
+  logic queue_in_valid;
+  logic queue_in_ready;
+  logic queue_out_valid;
+  logic queue_pop;
+  logic [$clog2(DEPTH+1)-1:0] unused_queue_level;
+
+  logic [INDEX_W-1:0] size_mask_q;
+  logic [INDEX_W-1:0] issue_q;
+  logic [INDEX_W-1:0] write_q;
+  logic room_q;
+  logic full_d;
+  logic full_q;
+  logic full_event_q;
+
+  logic publish;
+  logic publish_failed;
+  logic [INDEX_W-1:0] fail_count_q;
+  logic [INDEX_W-1:0] last_fail_q;
+  logic error_q;
+  logic error_decerr_q;
+  logic published_ok_q;
+  logic copy_pending_q;
+
+  logic [15:0] threshold_m1_q;
+  logic [15:0] count_q;
+  logic [TIMER_W-1:0] timer_q;
+  logic fire_count;
+  logic fire_timeout;
+  logic irq_q;
+
+  assign enable = cfg_i.enable;
+  assign publish = publish_i && (publish_session_i == session_q) && enable;
+  assign publish_failed = publish && publish_resp_i[1];
+
+  // Hold the input closed for the first cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_q <= 1'b0;
+    end else begin
+      awake_q <= 1'b1;
+    end
+  end
+
+  // Queue the ring's records
+  assign queue_in_valid = in_valid_i && enable && awake_q;
+  assign queue_pop = record_grant_i || !enable;
+
+  az_fifo #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (queue_in_valid),
+      .in_ready_o (queue_in_ready),
+      .in_data_i  (in_data_i),
+      .out_valid_o(queue_out_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (record_data_o),
+      .level_o    (unused_queue_level)
+  );
+
+  // Accept or drop the input
+  if (DROP_WHEN_FULL) begin : gen_drop
+    assign in_ready_o = awake_q && (!enable || queue_in_ready || !room_q);
+    assign drop_o = in_valid_i && awake_q && enable && !queue_in_ready && !room_q;
+  end else begin : gen_wait
+    assign in_ready_o = awake_q && (!enable || queue_in_ready);
+    assign drop_o = 1'b0;
+  end
+
+  // Compare the published records with the read index
+  assign full_d = enable && (((write_q - cfg_i.read_index) & ~size_mask_q) != '0);
+
+  // Request a record burst
+  assign record_request_o = queue_out_valid && enable && room_q && !cooldown_q;
+  assign record_seq_o = issue_q[SEQ_W-1:0];
+  assign record_address_o = (cfg_i.base & ~RECORD_MASK) +
+      (AXI_ADDR_W'(issue_q[SLOT_W-1:0] & size_mask_q[SLOT_W-1:0]) << RECORD_BYTES_LOG2);
+  assign session_o = session_q;
+
+  // Request a write-index copy
+  assign copy_request_o = copy_pending_q && enable;
+  assign copy_address_o = (cfg_i.base & ~RECORD_MASK) + AXI_ADDR_W'({cfg_i.copy_offset[15:3], 3'b000});
+  assign copy_index_o = write_q;
+
+  // Track the session, issue and write indexes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      session_q <= 1'b0;
+      cooldown_q <= 1'b0;
+      size_mask_q <= '0;
+      issue_q <= '0;
+      write_q <= '0;
+      room_q <= 1'b0;
+      full_q <= 1'b0;
+      full_event_q <= 1'b0;
+      copy_pending_q <= 1'b0;
+    end else begin
+      enable_q <= enable;
+      cooldown_q <= record_grant_i;
+      size_mask_q <= (INDEX_W'(1) << cfg_i.size_log2) - 1'b1;
+      room_q <= ((issue_q - cfg_i.read_index) & ~size_mask_q) == '0;
+      full_q <= full_d;
+      full_event_q <= full_d && !full_q;
+      if (enable && !enable_q) begin
+        session_q <= !session_q;
+      end
+      if (!enable) begin
+        issue_q <= '0;
+        write_q <= '0;
+        copy_pending_q <= 1'b0;
+      end else begin
+        if (record_grant_i) begin
+          issue_q <= issue_q + 1'b1;
+        end
+        if (publish) begin
+          write_q <= write_q + 1'b1;
+        end
+        if (publish && cfg_i.copy_offset != '0) begin
+          copy_pending_q <= 1'b1;
+        end else if (copy_grant_i) begin
+          copy_pending_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Record failed writes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_count_q <= '0;
+      last_fail_q <= '0;
+      error_q <= 1'b0;
+      error_decerr_q <= 1'b0;
+      published_ok_q <= 1'b0;
+    end else begin
+      error_q <= publish_failed;
+      error_decerr_q <= publish_resp_i == AXI_RESP_DECERR;
+      published_ok_q <= publish && !publish_resp_i[1];
+      if (publish_failed) begin
+        last_fail_q <= write_q;
+        if (fail_count_q != '1) begin
+          fail_count_q <= fail_count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Coalesce interrupts by count or timeout
+  assign fire_count = publish && (count_q >= threshold_m1_q);
+  assign fire_timeout = (count_q != '0) && (cfg_i.coalesce_timeout != '0) &&
+      (timer_q[TIMER_W-1:TIMER_UNIT_LOG2] >= cfg_i.coalesce_timeout);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      threshold_m1_q <= '0;
+      count_q <= '0;
+      timer_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      threshold_m1_q <= (cfg_i.coalesce_count == '0) ? '0 : cfg_i.coalesce_count - 1'b1;
+      irq_q <= enable && (fire_count || fire_timeout);
+      if (!enable || fire_count || fire_timeout) begin
+        count_q <= '0;
+        timer_q <= '0;
+      end else begin
+        if (publish && count_q != '1) begin
+          count_q <= count_q + 1'b1;
+        end
+        if (count_q == '0) begin
+          timer_q <= '0;
+        end else if (timer_q != '1) begin
+          timer_q <= timer_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Drive the status
+  assign status_o.write_index = write_q;
+  assign status_o.fail_count = fail_count_q;
+  assign status_o.last_fail = last_fail_q;
+  assign status_o.full = full_q;
+  assign irq_o = irq_q;
+  assign error_o = error_q;
+  assign error_decerr_o = error_decerr_q;
+  assign error_index_o = last_fail_q;
+  assign full_event_o = full_event_q;
+  assign published_ok_o = published_ok_q;
+
+  `AZ_ASSERT(grant_only_when_requested, clk_i, rst_ni, record_grant_i |-> record_request_o)
+
+  `AZ_ASSERT(copy_grant_only_when_requested, clk_i, rst_ni, copy_grant_i |-> copy_request_o)
+
+  `AZ_ASSERT(publish_behind_issue, clk_i, rst_ni, (issue_q - write_q) <= INDEX_W'(AXI_MAX_WRITES))
+
+  `AZ_ASSERT(input_held, clk_i, rst_ni, in_valid_i && !in_ready_o |=> in_valid_i && $stable
+                                        (in_data_i))
+
+  `AZ_ASSERT(record_in_one_page, clk_i, rst_ni,
+             record_request_o |-> (record_address_o[11:0] & 12'(RECORD_MASK)) == '0)
+
+  `AZ_COVER(ring_became_full, clk_i, rst_ni, full_event_q)
+
+  `AZ_COVER(copy_dropped, clk_i, rst_ni, drop_o)
+
+  `AZ_COVER(interrupt_by_timeout, clk_i, rst_ni, fire_timeout && !fire_count)
+
+endmodule
