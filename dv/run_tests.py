@@ -14,7 +14,9 @@ import time
 import xml.etree.ElementTree as ElementTree
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TEST_FOLDERS = ("dv/tests", "dv/unit")
 RUNNING = re.compile(r"running (\S+)\.(\w+) \(\d+/\d+\)")
+USES_COCOTB = re.compile(r"^\s*(import|from) cocotb\b", re.MULTILINE)
 COCOTB = {}
 
 
@@ -31,7 +33,7 @@ def load_table(path):
             rows.append({
                 "name": name,
                 "top": top,
-                "sources": sources.split(","),
+                "sources": [] if sources == "-" else sources.split(","),
                 "modules": modules,
                 "params": dict(p.split("=", 1) for p in params.split(",")) if params != "-" else {},
             })
@@ -47,6 +49,16 @@ def load_known(path):
                 key, _, reason = line.partition(" ")
                 known[key] = reason.strip()
     return known
+
+
+def row_modules(row):
+    if row["modules"] == "-":
+        return ["-"]
+    found = sorted(m for pattern in row["modules"].split(",")
+                   for m in glob.glob(os.path.join(ROOT, pattern)))
+
+    # Leave modules without cocotb to the pytest rows, and the reverse
+    return [m for m in found if bool(USES_COCOTB.search(open(m).read())) == (row["top"] != "-")]
 
 
 def absolute_list(source, out):
@@ -77,7 +89,7 @@ def run_logged(command, cwd, env, log_path, timeout):
         log.write("$ " + " ".join(command) + "\n")
         log.flush()
         process = subprocess.Popen(command, cwd=cwd, env=env, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -91,37 +103,55 @@ def cocotb_config(*words):
                           text=True).stdout.strip()
 
 
-def cocotb_env(row, module, seed, results):
+def test_env(row, module, seed, results):
     env = dict(os.environ)
-    env.update({
-        "COCOTB_TEST_MODULES": os.path.splitext(os.path.basename(module))[0],
-        "COCOTB_TOPLEVEL": row["top"],
-        "COCOTB_RANDOM_SEED": str(seed),
-        "COCOTB_RESULTS_FILE": results,
-        "COCOTB_ANSI_OUTPUT": "0",
-        "PYGPI_PYTHON_BIN": COCOTB["python"],
-        "GPI_USERS": f"{COCOTB['libpython']};{COCOTB['entry']}",
-        "PYTHONPATH": os.pathsep.join([os.path.dirname(module), os.path.join(ROOT, "dv"), ROOT,
-                                       os.environ.get("PYTHONPATH", "")]),
-    })
+    env["PYTHONPATH"] = os.pathsep.join([os.path.dirname(module), os.path.join(ROOT, "dv"), ROOT,
+                                         env.get("PYTHONPATH", "")])
+    if row["top"] != "-":
+        env.update({
+            "COCOTB_TEST_MODULES": os.path.splitext(os.path.basename(module))[0],
+            "COCOTB_TOPLEVEL": row["top"],
+            "COCOTB_RANDOM_SEED": str(seed),
+            "COCOTB_RESULTS_FILE": results,
+            "COCOTB_ANSI_OUTPUT": "0",
+            "PYGPI_PYTHON_BIN": COCOTB["python"],
+            "GPI_USERS": f"{COCOTB['libpython']};{COCOTB['entry']}",
+        })
     return env
 
 
+def read_results(results):
+    outcomes = {}
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        bad = case.find("failure")
+        if bad is None:
+            bad = case.find("error")
+        if case.find("skipped") is not None:
+            outcomes[case.get("name")] = (None, "skipped")
+        elif bad is not None:
+            outcomes[case.get("name")] = (False, (bad.get("message") or "failed").splitlines()[0][:160])
+        else:
+            outcomes[case.get("name")] = (True, "")
+    return outcomes
+
+
 def run_module(hook, row, sources, module, run_dir, args):
-    """Run one test module and return a list of (test, passed, detail)."""
+    """Run one test module and return its name, time, log and a list of (test, passed, detail)."""
     os.makedirs(run_dir, exist_ok=True)
     results = os.path.join(run_dir, "results.xml")
     if os.path.exists(results):
         os.remove(results)
-    is_cocotb = module != "-"
-    env = cocotb_env(row, module, args.seed, results) if is_cocotb else dict(os.environ)
-    command = hook.run(row["top"], sources, row["params"], run_dir, args.seed, is_cocotb)
+    env = test_env(row, module, args.seed, results)
+    if row["top"] == "-":
+        command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                   f"--junitxml={results}", module]
+    else:
+        command = hook.run(row["top"], sources, row["params"], run_dir, args.seed, module != "-")
     log_path = os.path.join(run_dir, "log.txt")
     start = time.time()
     code = run_logged(command, run_dir, env, log_path, args.timeout)
     seconds = time.time() - start
-    name = os.path.splitext(os.path.basename(module))[0] if is_cocotb else row["top"]
-    outcomes = {}
+    name = row["top"] if module == "-" else os.path.splitext(os.path.basename(module))[0]
     errors = {}
     current = "(setup)"
     saw_pass = False
@@ -132,38 +162,51 @@ def run_module(hook, row, sources, module, run_dir, args):
             found = RUNNING.search(line)
             if found:
                 current = found.group(2)
-            elif hook.ERROR_LINE.search(line):
+            elif row["top"] != "-" and hook.ERROR_LINE.search(line):
                 errors.setdefault(current, line.strip())
             elif line.strip() == "PASS":
                 saw_pass = True
 
-    if is_cocotb and os.path.exists(results):
-        for case in ElementTree.parse(results).getroot().iter("testcase"):
-            bad = case.find("failure")
-            if bad is None:
-                bad = case.find("error")
-            if case.find("skipped") is not None:
-                outcomes[case.get("name")] = (None, "skipped")
-            elif bad is not None:
-                outcomes[case.get("name")] = (False, (bad.get("message") or "failed").splitlines()[0][:160])
-            else:
-                outcomes[case.get("name")] = (True, "")
-    elif is_cocotb:
-        outcomes["(results)"] = (False, "no results file")
-    elif not saw_pass:
-        outcomes["(testbench)"] = (False, "no PASS line")
+    if module == "-":
+        outcomes = {"(testbench)": (True, "") if saw_pass else (False, "no PASS line")}
+    elif os.path.exists(results):
+        outcomes = read_results(results)
     else:
-        outcomes["(testbench)"] = (True, "")
+        outcomes = {} if code is None else {"(results)": (False, "no results file")}
     for test, line in errors.items():
         outcomes[test] = (False, line)
     if code is None:
-        outcomes.pop("(results)", None)
         outcomes["(timeout)"] = (False, f"timed out after {args.timeout} s")
     elif code != 0 and not any(o[0] is False for o in outcomes.values()):
         outcomes["(exit)"] = (False, f"exit code {code}")
     if not outcomes:
         outcomes["(results)"] = (False, "no test ran")
     return name, seconds, log_path, [(f"{name}::{t}",) + o for t, o in outcomes.items()]
+
+
+def prepare(row, modules, hook, args):
+    """Write the row's absolute file list and build it once; return the list or an error."""
+    build_dir = os.path.join(os.path.abspath(args.out), row["name"])
+    os.makedirs(build_dir, exist_ok=True)
+    if row["top"] == "-":
+        return None, None
+    sources = os.path.join(build_dir, "sources.f")
+    try:
+        words = []
+        for source in row["sources"]:
+            absolute_list(os.path.join(ROOT, source), words)
+    except FileNotFoundError as missing:
+        return None, str(missing)
+    with open(sources, "w") as listing:
+        listing.write("\n".join(words) + "\n")
+    print(f"[{row['name']}] building {row['top']}", *(f"{k}={v}" for k, v in row["params"].items()),
+          flush=True)
+    log_path = os.path.join(build_dir, "build.log")
+    code = run_logged(hook.build(row["top"], sources, row["params"], build_dir), build_dir,
+                      dict(os.environ), log_path, args.timeout)
+    if code != 0:
+        return None, f"build failed, see {os.path.relpath(log_path, ROOT)}"
+    return sources, None
 
 
 def main():
@@ -186,51 +229,43 @@ def main():
     known = load_known(args.known)
     rows = load_table(args.table)
     failures = []
+    known_failed = []
     passed = 0
     skipped = 0
     jobs = []
 
+    # Refuse test modules that no row runs
+    registered = {m for row in rows for m in row_modules(row)}
+    if not args.only:
+        for folder in TEST_FOLDERS:
+            for module in glob.glob(os.path.join(ROOT, folder, "**", "test_*.py"), recursive=True):
+                if module not in registered:
+                    print(f"FAIL {os.path.relpath(module, ROOT)} is in no row of the test table")
+                    failures.append((os.path.relpath(module, ROOT), "not in the test table"))
+
     # Build each configuration once
     for row in rows:
-        modules = ["-"] if row["modules"] == "-" else sorted(
-            m for pattern in row["modules"].split(",") for m in glob.glob(os.path.join(ROOT, pattern)))
+        modules = row_modules(row)
         names = [os.path.splitext(os.path.basename(m))[0] for m in modules]
-        if args.only and row["name"] not in args.only and not set(names) & set(args.only):
-            continue
         if args.only and row["name"] not in args.only:
             modules = [m for m, n in zip(modules, names) if n in args.only]
-        build_dir = os.path.join(os.path.abspath(args.out), row["name"])
-        os.makedirs(build_dir, exist_ok=True)
+            if not modules:
+                continue
         if not modules:
             print(f"[{row['name']}] FAIL no test module matches {row['modules']}", flush=True)
             failures.append((f"{row['name']}::(modules)", "no test module"))
             continue
-        sources = os.path.join(build_dir, "sources.f")
-        try:
-            words = []
-            for source in row["sources"]:
-                absolute_list(os.path.join(ROOT, source), words)
-            with open(sources, "w") as listing:
-                listing.write("\n".join(words) + "\n")
-        except FileNotFoundError as missing:
-            print(f"[{row['name']}] FAIL {missing}", flush=True)
-            failures += [(f"{row['name']}::(build)", str(missing))] * len(modules)
-            continue
-        print(f"[{row['name']}] building {row['top']}", *(f"{k}={v}" for k, v in row["params"].items()),
-              flush=True)
-        log_path = os.path.join(build_dir, "build.log")
-        code = run_logged(hook.build(row["top"], sources, row["params"], build_dir), build_dir,
-                          dict(os.environ), log_path, args.timeout)
-        if code != 0:
-            print(f"[{row['name']}] FAIL build, see {os.path.relpath(log_path, ROOT)}", flush=True)
-            failures += [(f"{row['name']}::(build)", "build failed")] * len(modules)
+        sources, error = prepare(row, modules, hook, args)
+        if error:
+            print(f"[{row['name']}] FAIL {error}", flush=True)
+            failures += [(f"{row['name']} {os.path.basename(m)}", error) for m in modules]
             continue
         for module in modules:
             run_name = os.path.splitext(os.path.basename(module))[0] if module != "-" else "sv"
-            jobs.append((row, sources, module, os.path.join(build_dir, run_name)))
+            jobs.append((row, sources, module, os.path.join(os.path.abspath(args.out), row["name"],
+                                                            run_name)))
 
     # Run the test modules
-    known_failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_module, hook, *job, args): job for job in jobs}
         for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
@@ -249,10 +284,10 @@ def main():
                 else:
                     failures.append((f"{row['name']} {test}", detail))
                     print(f"    FAIL {test}: {detail} ({os.path.relpath(log_path, ROOT)})", flush=True)
-            for test, result, detail in outcomes:
-                if result is True and test in known:
-                    print(f"    note: {test} passed but is listed as a known issue", flush=True)
+            for test in (o[0] for o in good if o[0] in known):
+                print(f"    note: {test} passed but is listed as a known issue", flush=True)
 
+    # Summarize
     for test, reason in known_failed:
         print(f"known failure: {test} ({reason})")
     for test, detail in failures:
