@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/az_sync.sv
+rtl/az_reset_sync.sv
+rtl/az_pulse_sync.sv
+rtl/az_ram_1p.sv
+rtl/az_ram_1r1w.sv
+rtl/az_fifo.sv
+rtl/az_skid.sv
+rtl/az_async_fifo.sv
