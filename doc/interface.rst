@@ -154,9 +154,11 @@ x (4-bit) a signed 16-bit accumulator ``a`` is updated on every sample::
     y = saturate(x - d, -8, 7)
     a = a + x - d
 
-With DC removal off, y = x and ``a`` holds. ``a`` resets to 0. ``FE_DC`` shows d for I and Q.
+With DC removal off, y = x and ``a`` holds. An invalid sample stays zero and leaves ``a`` as it is.
+``a`` resets to 0. ``FE_DC`` shows d for I and Q.
 
-AGC statistics are kept per band over windows of 2^``FE_CTRL.AGC_LOG2`` samples (after DC removal):
+AGC statistics are kept per band over windows of 2^``FE_CTRL.AGC_LOG2`` valid samples (after DC
+removal):
 ``FE_AGC_MAG`` holds the sum of |I| + |Q| of the last complete window, and ``FE_AGC_SAT`` the number
 of components equal to -8 or 7 in it.
 
@@ -170,10 +172,11 @@ start. Because the clocks are locked, one entry is pushed per slot and the occup
 counter never realigns while samples flow, so every slot has exactly 13 cycles and jitter on the
 front-end clock cannot shorten one.
 
-The slot of the sample written on front-end rising edge n starts ``FE_TO_SLOT`` core cycles after
-that edge, where ``FE_TO_SLOT`` is 42 or 43 depending on the phase between the clocks. The value is
-fixed from the alignment until the next reset, so every sample after an alignment has the same delay
-to within that one core cycle.
+The sample presented on front-end rising edge t (the edge that samples ``fe_valid_i`` and
+``fe_sample_i``) has its slot start at the first core clock edge later than t + 42 core cycles, so
+between 42 and 43 core cycles after t (``FE_TO_SLOT``). In silicon a synchronizer can resolve one
+cycle late at the alignment, so the delay is stated to within one core cycle, but it is fixed from the
+alignment until the next reset, and every sample after an alignment has the same delay.
 
 If the FIFO is empty at a slot start or full at a push, a sample is lost. The sequencer then raises
 ``SAMPLE_DISCONTINUITY``, counts it in ``DISCONTINUITY_COUNT``, empties the FIFO and realigns. This
@@ -900,10 +903,10 @@ PPS
 ===
 
 ARG0 and ARG1 give the sample count ``P`` of the first edge, ARG2 [3:0] the core-cycle phase phi (0 to
-12) within that sample's slot, ARG3 the period in samples (0 means 40,920,000), ARG4 [15:0] the pulse
-width in samples (1 to 65,535). ``pps_o`` rises exactly ``FE_TO_SLOT`` + phi + 1 core cycles after the
-front-end edge that wrote sample ``P``, and again every period. ``P`` equal to 0 with ARG3 equal to
-0xFFFF_FFFF stops the output. Rejections: ``BAD_ARGUMENT``.
+12) within that sample's slot, ARG2 [8] stops the output when set, ARG3 the period in samples (0 means
+40,920,000), ARG4 [15:0] the pulse width in samples (1 to 65,535, below the period). ``pps_o`` rises
+phi + 1 core cycles after the start of the slot of sample ``P`` (`Slot sequencer`_), stays high for
+width samples, and rises again every period. Rejections: ``BAD_ARGUMENT``.
 
 Tracking channels
 *****************
@@ -1095,8 +1098,8 @@ Time base
 
 az_time counts samples, marks epoch samples, drives ``pps_o`` (`PPS`_) and captures time marks. The
 rising edge of ``time_mark_i`` is synchronized into the core clock and recorded as the sample count of
-the current slot and the core cycle within it (0 to 12) in which the synchronized edge is seen, which
-is 2 or 3 core cycles after the input edge. The capture goes to the ``TIME_MARK`` registers and a
+the current slot and the core cycle within it (0 to 12) in which the synchronized edge is seen. That
+cycle begins at the second core clock edge after the input edge. The capture goes to the ``TIME_MARK`` registers and a
 ``TIME_MARK`` event. A mark is ignored while the front end is in reset.
 
 Rings
