@@ -1,0 +1,3 @@
+rtl/az_pkg.sv
+-f rtl/az_wrappers.f
+-f rtl/az_dma.f

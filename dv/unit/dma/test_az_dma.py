@@ -1,0 +1,524 @@
+# Unit tests of az_dma
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from dma_env import (ACQ, CAN_WAIT, DECERR, DUMP, EV_CMD_REJECTED, EV_DUMP_COPY_LOST, EV_EPOCH,
+                     EV_LOCK, EV_RING_ERROR, EV_RING_FULL, EVENTS, LOSS_RING_COPY, MEAS, RECORD_BYTES,
+                     SLVERR, SOURCE_ACQ, SOURCE_BSYNC, SOURCE_CORR, SOURCE_DISPATCH, SOURCE_FE,
+                     SOURCE_LOOP, SOURCE_TIME, Bits, expected_words, DmaEnv, random_acq, random_dump,
+                     random_event, random_meas)
+
+CYCLES_PER_100_US = 53196
+
+
+def expect_records(env, ring, items, first_index=0):
+    for offset, item in enumerate(items):
+        index = first_index + offset
+        got = env.read_record(ring, index)
+        want = expected_words(ring, item, index & 0xFFFF)
+        assert got == want, (f"ring {ring} record {index}:\n got  {[hex(w) for w in got]}\n"
+                             f" want {[hex(w) for w in want]}")
+
+
+def events_of_type(env, count, event_type):
+    return [words for words in env.event_records(count) if (words[0] >> 16) & 0xFF == event_type]
+
+
+@cocotb.test()
+async def test_record_layouts(dut):
+    """Every record type lands in memory laid out as the specification says."""
+    env = DmaEnv(dut)
+    await env.start()
+    for ring in range(4):
+        env.configure(ring, enable=1, size_log2=4)
+    rng = random.Random(11)
+    dumps = [random_dump(rng) for _ in range(6)]
+    meas = [random_meas(rng) for _ in range(6)]
+    acqs = [random_acq(rng) for _ in range(3)]
+    events = [random_event(rng, EV_LOCK) for _ in range(5)]
+    for item in dumps:
+        env.send(DUMP, item)
+    for item in meas:
+        env.send(MEAS, item)
+    for item in acqs:
+        env.send(ACQ, item)
+    for item in events:
+        env.events.send(SOURCE_DISPATCH, item)
+    for ring, items in ((DUMP, dumps), (MEAS, meas), (ACQ, acqs), (EVENTS, events)):
+        await env.wait_index(ring, len(items))
+    await env.settle(50)
+    for ring, items in ((DUMP, dumps), (MEAS, meas), (ACQ, acqs), (EVENTS, events)):
+        expect_records(env, ring, items)
+        dut._log.info("ring %d: %d records match the specification's layout", ring, len(items))
+    for ring in range(4):
+        assert env.status(ring)["write_index"] == len([dumps, meas, acqs, events][ring])
+    env.bus.check()
+
+
+@cocotb.test()
+async def test_ring_wrap_and_full(dut):
+    """A full ring stalls its own queue, raises RING_FULL once per filling and wraps when read."""
+    env = DmaEnv(dut)
+    await env.start()
+    env.configure(MEAS, enable=1, size_log2=2)
+    env.configure(ACQ, enable=1, size_log2=3)
+    env.configure(EVENTS, enable=1, size_log2=5)
+    rng = random.Random(12)
+    meas = [random_meas(rng) for _ in range(11)]
+    for item in meas:
+        env.send(MEAS, item)
+    await env.wait_index(MEAS, 4)
+    await env.settle(100)
+    status = env.status(MEAS)
+    assert status["write_index"] == 4 and status["full"] == 1, status
+    assert Bits.get(dut.ring_full_o) == 1 << MEAS
+    dut._log.info("measurement ring full after 4 records, queue holds the rest")
+
+    # The full ring does not block another ring
+    acqs = [random_acq(rng) for _ in range(5)]
+    for item in acqs:
+        env.send(ACQ, item)
+    await env.wait_index(ACQ, 5)
+    assert env.status(MEAS)["write_index"] == 4
+
+    # Consume and let the ring wrap twice
+    env.configure(MEAS, read_index=4)
+    await env.wait_index(MEAS, 8)
+    await env.settle(100)
+    assert env.status(MEAS)["full"] == 1
+    expect_records(env, MEAS, meas[4:8], first_index=4)
+    env.configure(MEAS, read_index=8)
+    await env.wait_index(MEAS, 11)
+    await env.settle(100)
+    assert env.status(MEAS)["full"] == 0
+    expect_records(env, MEAS, meas[8:11], first_index=8)
+    expect_records(env, ACQ, acqs)
+
+    full_events = events_of_type(env, env.status(EVENTS)["write_index"], EV_RING_FULL)
+    rings = [words[1] & 3 for words in full_events]
+    assert rings == [MEAS, MEAS], f"RING_FULL events for rings {rings}"
+    for words in full_events:
+        assert words[2] | words[3] << 32 == env.sample_count
+    dut._log.info("RING_FULL raised once per filling: %s", rings)
+    env.bus.check()
+
+
+@cocotb.test()
+async def test_dump_copy_dropped(dut):
+    """At a full dump ring with a full queue, copies are accepted, dropped and reported."""
+    env = DmaEnv(dut)
+    await env.start()
+    env.configure(DUMP, enable=1, size_log2=2)
+    env.configure(EVENTS, enable=1, size_log2=5)
+    rng = random.Random(13)
+    kept = [random_dump(rng) for _ in range(12)]
+    for item in kept:
+        env.send(DUMP, item)
+    await env.wait_index(DUMP, 4)
+    while not env.drivers[DUMP].idle():
+        await RisingEdge(dut.core_clk_i)
+    await env.settle(50)
+    assert env.losses == []
+
+    # Every further copy is taken at once and lost
+    dropped = [random_dump(rng) for _ in range(5)]
+    start = env.cycle
+    for item in dropped:
+        env.send(DUMP, item)
+    while not env.drivers[DUMP].idle():
+        await RisingEdge(dut.core_clk_i)
+    assert env.cycle - start <= 2 * len(dropped) + 2, "dump input held while dropping"
+    await env.settle(20)
+    assert env.losses == [(LOSS_RING_COPY, d["channel"], d["gen"]) for d in dropped], env.losses
+    copy_lost = events_of_type(env, env.status(EVENTS)["write_index"], EV_DUMP_COPY_LOST)
+    assert len(copy_lost) == 1, f"{len(copy_lost)} DUMP_COPY_LOST events"
+    assert copy_lost[0][1] == dropped[0]["gen"] and (copy_lost[0][0] >> 24) == dropped[0]["channel"]
+
+    # Drain, write a copy, then lose again for a second event
+    env.configure(DUMP, read_index=4)
+    await env.wait_index(DUMP, 8)
+    expect_records(env, DUMP, kept[4:8], first_index=4)
+    env.configure(DUMP, read_index=8)
+    await env.wait_index(DUMP, 12)
+    expect_records(env, DUMP, kept[8:12], first_index=8)
+    env.configure(DUMP, read_index=12)
+    more = [random_dump(rng) for _ in range(4 + 8 + 2)]
+    for item in more:
+        env.send(DUMP, item)
+    while not env.drivers[DUMP].idle():
+        await RisingEdge(dut.core_clk_i)
+    await env.settle(50)
+    assert len(env.losses) == 5 + 2
+    copy_lost = events_of_type(env, env.status(EVENTS)["write_index"], EV_DUMP_COPY_LOST)
+    assert len(copy_lost) == 2, f"{len(copy_lost)} DUMP_COPY_LOST events"
+    dut._log.info("%d copies dropped and reported, %d DUMP_COPY_LOST events", len(env.losses),
+                  len(copy_lost))
+    env.bus.check()
+
+
+async def error_run(dut, error_ring, resp, error_index, beat):
+    env = DmaEnv(dut, memory="error")
+    await env.start()
+    for ring in range(4):
+        env.configure(ring, enable=1, size_log2=3, copy_offset=0x400)
+    rng = random.Random(14)
+    address = (env.cfg[error_ring]["base"] + error_index * RECORD_BYTES[error_ring] + 8 * beat)
+    env.memory.write_errors[address] = resp
+    items = {DUMP: [random_dump(rng) for _ in range(6)], MEAS: [random_meas(rng) for _ in range(6)]}
+    if error_ring == EVENTS:
+        items = {EVENTS: [random_event(rng, EV_EPOCH) for _ in range(5)]}
+        for item in items[EVENTS]:
+            env.events.send(SOURCE_TIME, item)
+    else:
+        for ring, records in items.items():
+            for item in records:
+                env.send(ring, item)
+    for ring, records in items.items():
+        await env.wait_index(ring, len(records))
+    await env.settle(100)
+    status = env.status(error_ring)
+    assert status["fail_count"] == 1 and status["last_fail"] == error_index, status
+    assert env.errors[error_ring] == 1 and sum(env.errors) == 1, env.errors
+    assert env.read_copy(error_ring) == len(items[error_ring])
+    for ring, records in items.items():
+        good = [k for k in range(len(records)) if not (ring == error_ring and k == error_index)]
+        for k in good:
+            expect_records(env, ring, [records[k]], first_index=k)
+    return env, items
+
+
+@cocotb.test()
+async def test_slverr_mid_record(dut):
+    """SLVERR on a middle beat: the slot is skipped, counted and reported by an event."""
+    env, _ = await error_run(dut, DUMP, SLVERR, error_index=2, beat=3)
+    errors = events_of_type(env, env.status(EVENTS)["write_index"], EV_RING_ERROR)
+    assert [(w[1], w[2], w[3]) for w in errors] == [(DUMP, 2, 0)], errors
+    assert env.status(DUMP)["write_index"] == 6
+    dut._log.info("dump record 2 failed with SLVERR, index advanced to 6")
+    env.bus.check()
+
+
+@cocotb.test()
+async def test_decerr_mid_record(dut):
+    """DECERR on a middle beat of a measurement record, with the event's DECERR bit set."""
+    env, _ = await error_run(dut, MEAS, DECERR, error_index=4, beat=2)
+    errors = events_of_type(env, env.status(EVENTS)["write_index"], EV_RING_ERROR)
+    assert [(w[1], w[2], w[3]) for w in errors] == [(MEAS | 4, 4, 0)], errors
+    dut._log.info("measurement record 4 failed with DECERR")
+    env.bus.check()
+
+
+@cocotb.test()
+async def test_events_ring_error_raises_no_event(dut):
+    """A failed write of the events ring is counted and flagged but raises no event."""
+    env, items = await error_run(dut, EVENTS, SLVERR, error_index=1, beat=1)
+    await env.settle(200)
+    count = env.status(EVENTS)["write_index"]
+    assert count == len(items[EVENTS]), f"events ring holds {count} records"
+    records = env.event_records(count)
+    types = [(w[0] >> 16) & 0xFF for k, w in enumerate(records) if k != 1]
+    assert types == [EV_EPOCH] * (count - 1), [hex(t) for t in types]
+    dut._log.info("events ring failure counted, no event raised")
+    env.bus.check()
+
+
+@cocotb.test()
+async def test_publication_order_under_backpressure(dut):
+    """Indexes advance only over complete records and the memory copy never runs ahead."""
+    env = DmaEnv(dut)
+    await env.start()
+    rng = random.Random(15)
+    ram = env.memory
+    ram.write_if.aw_channel.set_pause_generator(iter(lambda: rng.random() < 0.5, None))
+    ram.write_if.w_channel.set_pause_generator(iter(lambda: rng.random() < 0.6, None))
+    ram.write_if.b_channel.set_pause_generator(iter(lambda: rng.random() < 0.5, None))
+    for ring in range(4):
+        env.configure(ring, enable=1, size_log2=3, copy_offset=0x800, count=rng.randrange(1, 4))
+    items = {DUMP: [random_dump(rng) for _ in range(40)], MEAS: [random_meas(rng) for _ in range(40)],
+             ACQ: [random_acq(rng) for _ in range(12)],
+             EVENTS: [random_event(rng, EV_CMD_REJECTED) for _ in range(30)]}
+    for ring in (DUMP, MEAS, ACQ):
+        env.drivers[ring].gap = 0.3
+        for item in items[ring]:
+            env.send(ring, item)
+    for item in items[EVENTS]:
+        env.events.send(SOURCE_ACQ, item)
+
+    published = [0] * 4
+    checked = 0
+    for _ in range(60000):
+        await RisingEdge(dut.core_clk_i)
+        for ring in range(4):
+            index = env.status(ring)["write_index"]
+            copy = env.read_copy(ring)
+            assert copy <= index, f"ring {ring} memory copy {copy} ahead of the register {index}"
+            while published[ring] < index:
+                expect_records(env, ring, [items[ring][published[ring]]], published[ring])
+                published[ring] += 1
+                checked += 1
+            # Firmware consumes two records behind the writer
+            if index - env.cfg[ring]["read_index"] >= 6:
+                env.configure(ring, read_index=index - 2)
+        if published == [len(items[r]) for r in range(4)]:
+            break
+    assert published == [len(items[r]) for r in range(4)], published
+    await env.settle(300)
+    for ring in range(4):
+        assert env.read_copy(ring) == len(items[ring]), f"ring {ring} copy {env.read_copy(ring)}"
+    dut._log.info("%d publications checked against complete records in memory", checked)
+    env.bus.check()
+
+
+@cocotb.test()
+async def test_eight_writes_outstanding(dut):
+    """Eight record bursts go out before the first response, never a ninth."""
+    env = DmaEnv(dut, memory="error")
+    await env.start()
+    env.configure(DUMP, enable=1, size_log2=5)
+    env.memory.hold_responses = True
+    rng = random.Random(16)
+    dumps = [random_dump(rng) for _ in range(12)]
+    for item in dumps:
+        env.send(DUMP, item)
+    await env.settle(300)
+    assert env.bus.outstanding == 8, f"{env.bus.outstanding} writes outstanding"
+    assert env.bus.write_beats == 8 * 8
+    assert env.status(DUMP)["write_index"] == 0
+    env.memory.release()
+    await env.wait_index(DUMP, 12)
+    await env.settle(50)
+    assert env.bus.max_outstanding == 8
+    expect_records(env, DUMP, dumps)
+    dut._log.info("8 writes outstanding at most, all 12 records published in order")
+    env.bus.check()
+
+
+@cocotb.test()
+async def test_no_burst_crosses_4k(dut):
+    """Rings that end at 4 KB boundaries and index copies beside them never cross a page."""
+    env = DmaEnv(dut)
+    await env.start()
+    bases = [0x0FC0 - 0x40 * 3, 0x1FE0 - 0x20 * 3, 0x3FC0, 0x4FF0 - 0x10 * 5]
+    for ring in range(4):
+        env.configure(ring, enable=1, size_log2=3, base=bases[ring], copy_offset=0x200)
+    rng = random.Random(17)
+    items = {DUMP: [random_dump(rng) for _ in range(20)], MEAS: [random_meas(rng) for _ in range(20)],
+             ACQ: [random_acq(rng) for _ in range(6)]}
+    for ring, records in items.items():
+        for item in records:
+            env.send(ring, item)
+    for _ in range(40000):
+        await RisingEdge(dut.core_clk_i)
+        done = True
+        for ring, records in items.items():
+            index = env.status(ring)["write_index"]
+            env.configure(ring, read_index=index)
+            done = done and index == len(records)
+        if done:
+            break
+    assert done
+    pages = {address >> 12 for address, _ in env.bus.write_bursts}
+    dut._log.info("%d write bursts over pages %s", len(env.bus.write_bursts), sorted(pages))
+    env.bus.check()
+
+
+@cocotb.test()
+async def test_coalesce_by_count(dut):
+    """The ring interrupt fires at every third record and clears its count."""
+    env = DmaEnv(dut)
+    await env.start()
+    env.configure(MEAS, enable=1, size_log2=5, count=3)
+    rng = random.Random(18)
+    for _ in range(8):
+        env.send(MEAS, random_meas(rng))
+    await env.wait_index(MEAS, 8)
+    await env.settle(2000)
+    assert env.irq[MEAS] == 2, f"{env.irq[MEAS]} interrupts for 8 records at a count of 3"
+    for _ in range(1):
+        env.send(MEAS, random_meas(rng))
+    await env.wait_index(MEAS, 9)
+    await env.settle(50)
+    assert env.irq[MEAS] == 3
+    env.configure(MEAS, count=0)
+    env.send(MEAS, random_meas(rng))
+    await env.wait_index(MEAS, 10)
+    await env.settle(50)
+    assert env.irq[MEAS] == 4, "a count of 0 acts as 1"
+    dut._log.info("count coalescing: %d interrupts", env.irq[MEAS])
+
+
+@cocotb.test()
+async def test_coalesce_by_timeout(dut):
+    """A lone record raises the interrupt once the timeout has run from its publication."""
+    env = DmaEnv(dut)
+    await env.start()
+    timeout = 3
+    env.configure(ACQ, enable=1, size_log2=4, count=100, timeout=timeout)
+    rng = random.Random(19)
+    env.send(ACQ, random_acq(rng))
+    await env.wait_index(ACQ, 1)
+    published = env.cycle
+    await ClockCycles(dut.core_clk_i, 256 * timeout + 50)
+    assert env.irq[ACQ] == 1, f"{env.irq[ACQ]} interrupts"
+    delay = env.irq_cycles[ACQ][0] - published
+    assert 256 * timeout <= delay <= 256 * timeout + 4, f"interrupt {delay} cycles after publication"
+    dut._log.info("timeout interrupt %d cycles after publication (timeout %d)", delay, 256 * timeout)
+
+    # Records arriving later restart the timing from the first of them
+    env.send(ACQ, random_acq(rng))
+    await env.wait_index(ACQ, 2)
+    published = env.cycle
+    await ClockCycles(dut.core_clk_i, 200)
+    env.send(ACQ, random_acq(rng))
+    await ClockCycles(dut.core_clk_i, 256 * timeout)
+    assert env.irq[ACQ] == 2
+    delay = env.irq_cycles[ACQ][1] - published
+    assert 256 * timeout <= delay <= 256 * timeout + 4, f"interrupt {delay} cycles after publication"
+
+
+async def read_command(env, address, words, ready_rate=1.0, rng=None):
+    dut = env.dut
+    dut.rd_cmd_addr_i.value = address
+    dut.rd_cmd_words_i.value = words
+    dut.rd_cmd_valid_i.value = 1
+    while True:
+        await RisingEdge(dut.core_clk_i)
+        if Bits.get(dut.rd_cmd_ready_o):
+            break
+    dut.rd_cmd_valid_i.value = 0
+    data = []
+    error = None
+    while True:
+        ready = rng.random() < ready_rate if rng else 1
+        dut.rd_data_ready_i.value = int(ready)
+        await RisingEdge(dut.core_clk_i)
+        if ready and Bits.get(dut.rd_data_valid_o):
+            data.append(Bits.get(dut.rd_data_o))
+            last = Bits.get(dut.rd_data_last_o)
+            assert last == (len(data) == words), f"last flag on word {len(data)} of {words}"
+            if last:
+                error = Bits.get(dut.rd_data_error_o)
+                break
+    dut.rd_data_ready_i.value = 1
+    return data, error
+
+
+@cocotb.test()
+async def test_read_path(dut):
+    """Code loads read in bursts of up to 16 beats inside a page, with errors reported."""
+    env = DmaEnv(dut, memory="error")
+    await env.start()
+    rng = random.Random(20)
+    image = bytes(rng.randrange(256) for _ in range(0x6000))
+    env.memory.mem[0x20000:0x26000] = image
+    cases = [(0x20000, 1), (0x20000, 16), (0x20008, 37), (0x20F80, 40), (0x20FF8, 3),
+             (0x21000 - 8 * 20, 600), (0x22008, 2000)]
+    for address, words in cases:
+        before = len(env.bus.read_bursts)
+        data, error = await read_command(env, address, words, ready_rate=0.7, rng=rng)
+        offset = address - 0x20000
+        want = [int.from_bytes(image[offset + 8 * k:offset + 8 * k + 8], "little")
+                for k in range(words)]
+        assert data == want, f"read {address:#x}+{words} returned other data"
+        assert error == 0
+        bursts = env.bus.read_bursts[before:]
+        assert sum(length for _, length in bursts) == words
+        dut._log.info("read %#x + %d words in %d bursts", address, words, len(bursts))
+
+    # An error on one beat reports with the last word and the read still ends
+    env.memory.read_errors[0x20F88] = SLVERR
+    data, error = await read_command(env, 0x20F80, 40)
+    assert len(data) == 40 and error == 1
+    env.memory.read_errors = {0x23000: DECERR}
+    data, error = await read_command(env, 0x22FF0, 3)
+    assert len(data) == 3 and error == 1
+    data, error = await read_command(env, 0x22FF0, 2)
+    assert error == 0, "error flag carried into the next command"
+    dut._log.info("read errors reported on the last word")
+    env.bus.check()
+
+
+@cocotb.test()
+async def test_events_lost_and_waiting_sources(dut):
+    """With the events ring full, pulse sources lose events and count them, waiting sources hold."""
+    env = DmaEnv(dut)
+    await env.start()
+    env.configure(EVENTS, enable=1, size_log2=2)
+    rng = random.Random(21)
+    waiting = {s: [random_event(rng, EV_CMD_REJECTED) for _ in range(6)]
+               for s in (SOURCE_DISPATCH, SOURCE_BSYNC, SOURCE_ACQ)}
+    pulsed = {s: [random_event(rng, EV_LOCK) for _ in range(10)]
+              for s in (SOURCE_CORR, SOURCE_FE, SOURCE_TIME, SOURCE_LOOP)}
+    for source, items in list(waiting.items()) + list(pulsed.items()):
+        for item in items:
+            env.events.send(source, item)
+    await env.settle(400)
+    lost = sum(len(x) for x in env.events.lost)
+    assert lost > 0, "no event was lost with the events ring full"
+    assert env.events.lost_pulses == lost, f"{env.events.lost_pulses} pulses for {lost} lost events"
+    for source in CAN_WAIT:
+        assert env.events.lost[source] == []
+    dut._log.info("%d events lost and counted while the ring was full", lost)
+
+    # Drain the ring and check every accepted event arrives once, each source in order
+    records = []
+    quiet = 0
+    for _ in range(40000):
+        await RisingEdge(dut.core_clk_i)
+        index = env.status(EVENTS)["write_index"]
+        quiet = 0 if len(records) < index else quiet + 1
+        while len(records) < index:
+            records.append(env.read_record(EVENTS, len(records)))
+        env.configure(EVENTS, read_index=len(records))
+        if env.events.idle() and quiet > 300:
+            break
+    assert [w[0] & 0xFFFF for w in records] == list(range(len(records))), "sequence numbers skip"
+    owner = {}
+    for source, items in enumerate(env.events.accepted):
+        for item in items:
+            owner[item["word1"]] = source
+    received = [[] for _ in range(8)]
+    full_events = 0
+    for words in records:
+        if (words[0] >> 16) & 0xFF == EV_RING_FULL:
+            full_events += 1
+            assert words[1] == EVENTS
+            continue
+        received[owner[words[1]]].append(words)
+    for source, items in enumerate(env.events.accepted):
+        want = [expected_words(EVENTS, item, 0)[1:] for item in items]
+        assert [w[1:] for w in received[source]] == want, f"source {source} events differ"
+    for source in CAN_WAIT:
+        assert len(env.events.accepted[source]) == len(waiting[source])
+    assert full_events >= 1
+    dut._log.info("%d events delivered in order per source, %d RING_FULL events", len(records),
+                  full_events)
+    env.bus.check()
+
+
+@cocotb.test()
+async def test_throughput_at_quarter_write_ready(dut):
+    """Dumps sustain far more than 104 per 100 us with write-ready held at 25%."""
+    env = DmaEnv(dut)
+    await env.start()
+    rng = random.Random(22)
+    env.memory.write_if.w_channel.set_pause_generator(iter(lambda: rng.random() >= 0.25, None))
+    env.configure(DUMP, enable=1, size_log2=10, copy_offset=0x0)
+    env.configure(MEAS, enable=1, size_log2=10)
+    for _ in range(600):
+        env.send(DUMP, random_dump(rng))
+    for _ in range(40):
+        env.send(MEAS, random_meas(rng))
+    await env.wait_index(DUMP, 20)
+    start_cycle, start_index = env.cycle, env.status(DUMP)["write_index"]
+    window = 8000
+    await ClockCycles(dut.core_clk_i, window)
+    done = env.status(DUMP)["write_index"] - start_index
+    per_100_us = done * CYCLES_PER_100_US / (env.cycle - start_cycle)
+    dut._log.info("sustained %.0f dumps per 100 us at 25%% write-ready (%d in %d cycles)",
+                  per_100_us, done, env.cycle - start_cycle)
+    assert per_100_us >= 104, f"{per_100_us:.0f} dumps per 100 us"
+    env.bus.check()
