@@ -522,3 +522,104 @@ async def test_throughput_at_quarter_write_ready(dut):
                   per_100_us, done, env.cycle - start_cycle)
     assert per_100_us >= 104, f"{per_100_us:.0f} dumps per 100 us"
     env.bus.check()
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A core reset abandons open bursts, holds every port closed and restarts the rings at 0."""
+    env = DmaEnv(dut)
+    await env.start()
+    for ring in range(4):
+        env.configure(ring, enable=1, size_log2=4, copy_offset=0x800)
+    rng = random.Random(23)
+    env.memory.write_if.w_channel.set_pause_generator(iter(lambda: rng.random() < 0.5, None))
+    for _ in range(10):
+        env.send(DUMP, random_dump(rng))
+        env.send(MEAS, random_meas(rng))
+    for _ in range(40):
+        await RisingEdge(dut.core_clk_i)
+        if Bits.get(dut.m_axi_wvalid_o) and not Bits.get(dut.m_axi_wlast_o):
+            break
+    assert Bits.get(dut.m_axi_wvalid_o), "no burst open to cut"
+    for driver in env.drivers:
+        driver.queue.clear()
+
+    # Hold reset in the middle of a burst
+    dut.core_rst_ni.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.core_clk_i)
+        closed = {name: Bits.get(getattr(dut, name)) for name in (
+            "dump_ready_o", "meas_ready_o", "acq_ready_o", "ev_ready_o", "rd_cmd_ready_o",
+            "m_axi_awvalid_o", "m_axi_wvalid_o", "m_axi_arvalid_o", "m_axi_bready_o",
+            "m_axi_rready_o", "ring_irq_o", "ring_error_o", "loss_valid_o")}
+        assert not any(closed.values()), f"ports open in reset: {closed}"
+    for ring in range(4):
+        assert env.status(ring) == {"write_index": 0, "fail_count": 0, "last_fail": 0, "full": 0}
+
+    # Present records from the first cycle after reset
+    dumps = [random_dump(rng) for _ in range(5)]
+    events = [random_event(rng, EV_CMD_REJECTED) for _ in range(3)]
+    for item in dumps:
+        env.send(DUMP, item)
+    for item in events:
+        env.events.send(SOURCE_DISPATCH, item)
+    dut.core_rst_ni.value = 1
+    for cycle in range(2):
+        await RisingEdge(dut.core_clk_i)
+        issued = [Bits.get(dut.m_axi_awvalid_o), Bits.get(dut.m_axi_wvalid_o),
+                  Bits.get(dut.m_axi_arvalid_o)]
+        assert issued == [0, 0, 0], f"AXI master active in cycle {cycle} after reset"
+    await env.wait_index(DUMP, 5)
+    await env.wait_index(EVENTS, 3)
+    await env.settle(100)
+    expect_records(env, DUMP, dumps)
+    expect_records(env, EVENTS, events)
+    assert env.read_copy(DUMP) == 5
+    assert env.status(MEAS)["write_index"] == 0
+    dut._log.info("reset in mid-burst: rings restarted at 0 and the first records after reset landed")
+    env.bus.check()
+
+
+@cocotb.test()
+async def test_disabled_ring_discards(dut):
+    """A disabled ring takes its records, writes nothing and counts nothing."""
+    env = DmaEnv(dut)
+    await env.start()
+    env.configure(EVENTS, enable=1, size_log2=4)
+    rng = random.Random(24)
+    for _ in range(20):
+        env.send(DUMP, random_dump(rng))
+        env.send(ACQ, random_acq(rng))
+    await env.settle(100)
+    assert env.drivers[DUMP].idle() and env.drivers[ACQ].idle()
+    assert env.bus.write_bursts == [] and env.losses == []
+    assert env.status(DUMP)["write_index"] == 0 and env.status(EVENTS)["write_index"] == 0
+
+    # Enabling later starts at index and sequence 0
+    env.configure(DUMP, enable=1, size_log2=3)
+    dumps = [random_dump(rng) for _ in range(3)]
+    for item in dumps:
+        env.send(DUMP, item)
+    await env.wait_index(DUMP, 3)
+    await env.settle(50)
+    expect_records(env, DUMP, dumps)
+
+    # Disabling with records waiting at a full ring flushes them
+    more = [random_dump(rng) for _ in range(10)]
+    for item in more:
+        env.send(DUMP, item)
+    await env.wait_index(DUMP, 8)
+    await env.settle(50)
+    env.configure(DUMP, enable=0)
+    await env.settle(20)
+    assert env.status(DUMP)["write_index"] == 0
+    env.configure(DUMP, enable=1, read_index=0)
+    late = [random_dump(rng) for _ in range(2)]
+    for item in late:
+        env.send(DUMP, item)
+    await env.wait_index(DUMP, 2)
+    await env.settle(50)
+    assert env.status(DUMP)["write_index"] == 2, "flushed records were written after re-enable"
+    expect_records(env, DUMP, late)
+    dut._log.info("disabled rings discard their records")
+    env.bus.check()
