@@ -1,0 +1,1 @@
+dv/tb/az_tb.sv
