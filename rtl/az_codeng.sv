@@ -1,0 +1,529 @@
+// Shared code engine
+
+`include "az_assert.svh"
+
+module az_codeng
+  import az_pkg::*;
+  import az_codeng_pkg::*;
+#(
+    parameter int unsigned STEPS_PER_STAGE = 4
+) (
+    input  logic                             core_clk_i,
+    input  logic                             core_rst_ni,
+    input  logic                             cmd_valid_i,
+    input  codeng_cmd_t                      cmd_i,
+    output logic                             cmd_ready_o,
+    output logic                             cmd_done_o,
+    input  logic                             refill_req_valid_i,
+    input  refill_req_t                      refill_req_i,
+    output logic                             refill_req_ready_o,
+    output logic                             refill_rsp_valid_o,
+    output refill_rsp_t                      refill_rsp_o,
+    input  logic                             sec_req_valid_i,
+    input  sec_req_t                         sec_req_i,
+    output logic                             sec_req_ready_o,
+    output logic                             sec_rsp_valid_o,
+    output sec_rsp_t                         sec_rsp_o,
+    input  logic                             sec_wr_valid_i,
+    input  logic        [               1:0] sec_wr_slot_i,
+    input  logic        [    SEC_WORD_W-1:0] sec_wr_word_i,
+    input  logic        [SEC_WORD_CHIPS-1:0] sec_wr_data_i,
+    output logic                             weil_req_valid_o,
+    output weil_req_t                        weil_req_o,
+    input  logic                             weil_req_ready_i,
+    input  logic                             weil_rsp_valid_i,
+    input  weil_rsp_t                        weil_rsp_i,
+    output logic        [     LATENCY_W-1:0] max_refill_latency_o
+);
+
+  typedef enum logic [1:0] {
+    CMD_IDLE,
+    CMD_ISSUE,
+    CMD_WAIT
+  } cmd_state_e;
+
+  // Slot phase and cycle count
+  logic                               running_q;
+  logic                               issue_slot_q;
+  logic          [     LATENCY_W-1:0] cycle_q;
+
+  // Generation table
+  logic          [NUM_REQUESTERS-1:0] run_live_q;
+  logic          [NUM_REQUESTERS-1:0] run_live_d;
+  logic          [         GEN_W-1:0] run_gen_q         [NUM_REQUESTERS];
+  logic          [         GEN_W-1:0] run_gen_d         [NUM_REQUESTERS];
+
+  // Command sequencer
+  cmd_state_e                         cmd_state_q;
+  cmd_state_e                         cmd_state_d;
+  // The BOC and secondary fields belong to az_corr, and the start chip is kept in slew_left_q
+  /* verilator lint_off UNUSEDSIGNAL */
+  codeng_cmd_t                        cmd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [        CHIP_W-1:0] slew_left_q;
+  logic          [        CHIP_W-1:0] slew_left_d;
+  logic                               first_pass_q;
+  logic                               cmd_done_q;
+  logic                               cmd_done_d;
+  logic                               cmd_accept;
+  logic                               pass_issue;
+  logic          [     ADVANCE_W-1:0] pass_advance;
+  code_context_t                      setup_context;
+
+  // Issue
+  logic                               refill_accept;
+  logic                               issue_valid;
+  pass_tag_t                          issue_tag;
+  logic          [     ADVANCE_W-1:0] issue_advance;
+  logic                               request_waiting_q;
+  logic          [     LATENCY_W-1:0] request_stamp_q;
+  logic          [     LATENCY_W-1:0] request_stamp;
+
+  // Context read
+  logic                               read_valid_q;
+  pass_tag_t                          read_tag_q;
+  logic          [     ADVANCE_W-1:0] read_advance_q;
+  code_context_t                      ram_rdata;
+  code_context_t                      read_context;
+  pass_tag_t                          read_tag;
+
+  // Jump input
+  logic                               jump_in_valid_q;
+  pass_tag_t                          jump_in_tag_q;
+  logic          [     ADVANCE_W-1:0] jump_in_advance_q;
+  lfsr_code_t                         jump_in_code_q;
+  lfsr_state_t                        jump_in_state_q;
+
+  // Jump output
+  logic                               jump_valid;
+  pass_tag_t                          jump_tag;
+  lfsr_code_t                         jump_code;
+  lfsr_state_t                        jump_state;
+  logic          [    HALF_CHIPS-1:0] jump_chips;
+  logic                               jump_write;
+
+  // Write-back
+  logic                               wb_write_q;
+  logic          [     CHANNEL_W-1:0] wb_channel_q;
+  code_context_t                      wb_context_q;
+  logic                               pass_done_q;
+  logic                               rsp_valid_q;
+  refill_rsp_t                        rsp_q;
+  logic          [     LATENCY_W-1:0] rsp_stamp_q;
+  logic                               latency_valid_q;
+  logic          [     LATENCY_W-1:0] latency_q;
+  logic          [     LATENCY_W-1:0] max_latency_q;
+
+  // Context RAM port
+  logic                               ram_enable;
+  logic          [     CHANNEL_W-1:0] ram_addr;
+
+  // Build a register mask of the given stage count
+  function automatic logic [LFSR_W-1:0] stage_mask(logic [STAGES_W-1:0] stages);
+    return LFSR_W'((1 << stages) - 1);
+  endfunction
+
+  // Toggle the slot phase and count cycles
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      running_q    <= 1'b0;
+      issue_slot_q <= 1'b0;
+      cycle_q      <= '0;
+    end else begin
+      running_q    <= 1'b1;
+      issue_slot_q <= !issue_slot_q;
+      cycle_q      <= cycle_q + LATENCY_W'(1);
+    end
+  end
+
+  // Accept refills on issue slots, ahead of commands
+  assign refill_req_ready_o = issue_slot_q;
+  assign refill_accept = refill_req_valid_i && issue_slot_q;
+  assign pass_issue = issue_slot_q && !refill_req_valid_i && cmd_state_q == CMD_ISSUE;
+
+  // Remember when a waiting request was first presented
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      request_waiting_q <= 1'b0;
+      request_stamp_q   <= '0;
+    end else begin
+      request_waiting_q <= refill_req_valid_i && !refill_accept;
+      if (!request_waiting_q) begin
+        request_stamp_q <= cycle_q;
+      end
+    end
+  end
+
+  assign request_stamp = request_waiting_q ? request_stamp_q : cycle_q;
+
+  // Build the context of a new run at chip 0
+  always_comb begin
+    logic [LFSR_W-1:0] a_mask;
+    logic [LFSR_W-1:0] b_mask;
+    a_mask = stage_mask(cmd_q.cfg.a_stages);
+    b_mask = stage_mask(cmd_q.cfg.b_stages);
+    setup_context.code_type = cmd_q.cfg.code_type;
+    setup_context.code.a_taps = cmd_q.cfg.a_taps & a_mask;
+    setup_context.code.b_taps = cmd_q.cfg.b_taps & b_mask;
+    setup_context.code.a_init = cmd_q.cfg.a_init & a_mask;
+    setup_context.code.b_init = cmd_q.cfg.b_init & b_mask;
+    setup_context.code.a_short = cmd_q.cfg.a_short;
+    setup_context.code.b_short = cmd_q.cfg.b_short;
+    setup_context.code.length = cmd_q.cfg.length;
+    setup_context.code.a_stages = cmd_q.cfg.a_stages;
+    setup_context.code.b_stages = cmd_q.cfg.b_stages;
+    setup_context.code.b_enable = cmd_q.cfg.b_enable;
+    setup_context.state.a_state = cmd_q.cfg.a_init & a_mask;
+    setup_context.state.b_state = cmd_q.cfg.b_init & b_mask;
+    setup_context.state.period_left = cmd_q.cfg.length;
+    setup_context.state.a_left = cmd_q.cfg.a_short;
+    setup_context.state.b_left = cmd_q.cfg.b_short;
+  end
+
+  // Slew up to one half per pass
+  assign pass_advance = (slew_left_q >= CHIP_W'(HALF_CHIPS)) ? ADVANCE_W'(HALF_CHIPS) :
+      ADVANCE_W'(slew_left_q);
+
+  assign cmd_accept = cmd_valid_i && cmd_ready_o;
+  assign cmd_ready_o = running_q && cmd_state_q == CMD_IDLE;
+
+  // Sequence setup passes and teardowns
+  always_comb begin
+    cmd_state_d = cmd_state_q;
+    slew_left_d = slew_left_q;
+    cmd_done_d  = 1'b0;
+    case (cmd_state_q)
+      CMD_IDLE: begin
+        if (cmd_accept) begin
+          cmd_state_d = CMD_ISSUE;
+          slew_left_d = (cmd_i.cfg.code_type == CODE_LFSR) ? cmd_i.first_chip : '0;
+        end
+      end
+      CMD_ISSUE: begin
+        if (pass_issue) begin
+          if (cmd_q.op == CODENG_TEARDOWN) begin
+            cmd_state_d = CMD_IDLE;
+            cmd_done_d  = 1'b1;
+          end else begin
+            cmd_state_d = CMD_WAIT;
+            slew_left_d = slew_left_q - CHIP_W'(pass_advance);
+          end
+        end
+      end
+      CMD_WAIT: begin
+        if (pass_done_q) begin
+          if (slew_left_q == '0) begin
+            cmd_state_d = CMD_IDLE;
+            cmd_done_d  = 1'b1;
+          end else begin
+            cmd_state_d = CMD_ISSUE;
+          end
+        end
+      end
+      default: cmd_state_d = CMD_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      cmd_state_q  <= CMD_IDLE;
+      slew_left_q  <= '0;
+      first_pass_q <= 1'b0;
+      cmd_done_q   <= 1'b0;
+    end else begin
+      cmd_state_q <= cmd_state_d;
+      slew_left_q <= slew_left_d;
+      cmd_done_q  <= cmd_done_d;
+      if (cmd_accept) begin
+        first_pass_q <= 1'b1;
+      end else if (pass_issue) begin
+        first_pass_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk_i) begin
+    if (cmd_accept) begin
+      cmd_q <= cmd_i;
+    end
+  end
+
+  assign cmd_done_o = cmd_done_q;
+
+  // Update the generation table when a command issues
+  always_comb begin
+    run_live_d = run_live_q;
+    run_gen_d  = run_gen_q;
+    if (pass_issue) begin
+      if (cmd_q.op == CODENG_TEARDOWN) begin
+        run_live_d[cmd_q.channel] = 1'b0;
+      end else if (first_pass_q) begin
+        run_live_d[cmd_q.channel] = 1'b1;
+        run_gen_d[cmd_q.channel]  = cmd_q.gen;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      run_live_q <= '0;
+      for (int c = 0; c < NUM_REQUESTERS; c++) begin
+        run_gen_q[c] <= '0;
+      end
+    end else begin
+      run_live_q <= run_live_d;
+      run_gen_q  <= run_gen_d;
+    end
+  end
+
+  // Issue a refill or a command pass
+  assign issue_valid = refill_accept || (pass_issue && cmd_q.op == CODENG_SETUP);
+
+  always_comb begin
+    issue_tag.code_type = CODE_LFSR;
+    if (refill_accept) begin
+      issue_tag.kind = PASS_REFILL;
+      issue_tag.channel = refill_req_i.channel;
+      issue_tag.gen = refill_req_i.gen;
+      issue_tag.half = refill_req_i.half;
+      issue_tag.live = run_live_q[refill_req_i.channel] &&
+          run_gen_q[refill_req_i.channel] == refill_req_i.gen;
+      issue_tag.stamp = request_stamp;
+      issue_advance = ADVANCE_W'(HALF_CHIPS);
+    end else begin
+      issue_tag.kind = first_pass_q ? PASS_SETUP : PASS_SLEW;
+      issue_tag.channel = cmd_q.channel;
+      issue_tag.gen = cmd_q.gen;
+      issue_tag.half = 1'b0;
+      issue_tag.live = 1'b1;
+      issue_tag.stamp = cycle_q;
+      issue_advance = pass_advance;
+    end
+  end
+
+  // Share the context RAM port, reads on issue slots and writes between them
+  assign ram_enable = issue_valid || wb_write_q;
+  assign ram_addr   = wb_write_q ? wb_channel_q : issue_tag.channel;
+
+  az_ram_1p #(
+      .WIDTH($bits(code_context_t)),
+      .DEPTH(NUM_REQUESTERS)
+  ) u_context_ram (
+      .clk_i  (core_clk_i),
+      .en_i   (ram_enable),
+      .we_i   (wb_write_q),
+      .addr_i (ram_addr),
+      .wdata_i(wb_context_q),
+      .rdata_o(ram_rdata)
+  );
+
+  // Take the stored context or the new run's
+  always_comb begin
+    read_context = (read_tag_q.kind == PASS_SETUP) ? setup_context : ram_rdata;
+    read_tag = read_tag_q;
+    read_tag.code_type = read_context.code_type;
+    read_tag.live = read_tag_q.live && read_context.code_type == CODE_LFSR;
+  end
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk_i) begin
+    if (issue_valid) begin
+      read_tag_q     <= issue_tag;
+      read_advance_q <= issue_advance;
+    end
+  end
+
+  // Register the context as it leaves the RAM
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      jump_in_valid_q <= 1'b0;
+    end else begin
+      jump_in_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge core_clk_i) begin
+    if (read_valid_q) begin
+      jump_in_tag_q     <= read_tag;
+      jump_in_advance_q <= read_advance_q;
+      jump_in_code_q    <= read_context.code;
+      jump_in_state_q   <= read_context.state;
+    end
+  end
+
+  // Step the generators
+  az_codeng_lfsr_jump #(
+      .STEPS_PER_STAGE(STEPS_PER_STAGE)
+  ) u_jump (
+      .clk_i    (core_clk_i),
+      .rst_ni   (core_rst_ni),
+      .valid_i  (jump_in_valid_q),
+      .tag_i    (jump_in_tag_q),
+      .code_i   (jump_in_code_q),
+      .state_i  (jump_in_state_q),
+      .advance_i(jump_in_advance_q),
+      .valid_o  (jump_valid),
+      .tag_o    (jump_tag),
+      .code_o   (jump_code),
+      .state_o  (jump_state),
+      .chips_o  (jump_chips)
+  );
+
+  // Write back only into the run that the pass belongs to
+  assign jump_write = jump_valid && (jump_tag.kind != PASS_REFILL || jump_tag.live) &&
+      run_live_d[jump_tag.channel] && run_gen_d[jump_tag.channel] == jump_tag.gen;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      wb_write_q  <= 1'b0;
+      pass_done_q <= 1'b0;
+      rsp_valid_q <= 1'b0;
+    end else begin
+      wb_write_q  <= jump_write;
+      pass_done_q <= jump_valid && jump_tag.kind != PASS_REFILL;
+      rsp_valid_q <= jump_valid && jump_tag.kind == PASS_REFILL;
+    end
+  end
+
+  always_ff @(posedge core_clk_i) begin
+    if (jump_valid) begin
+      wb_channel_q           <= jump_tag.channel;
+      wb_context_q.code_type <= jump_tag.code_type;
+      wb_context_q.code      <= jump_code;
+      wb_context_q.state     <= jump_state;
+      rsp_q.channel          <= jump_tag.channel;
+      rsp_q.gen              <= jump_tag.gen;
+      rsp_q.half             <= jump_tag.half;
+      rsp_q.chips            <= jump_tag.live ? jump_chips : '0;
+      rsp_stamp_q            <= jump_tag.stamp;
+    end
+  end
+
+  assign refill_rsp_valid_o = rsp_valid_q;
+  assign refill_rsp_o = rsp_q;
+
+  // Measure the refill latency from presentation to response
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      latency_valid_q <= 1'b0;
+      latency_q       <= '0;
+      max_latency_q   <= '0;
+    end else begin
+      latency_valid_q <= rsp_valid_q;
+      if (rsp_valid_q) begin
+        latency_q <= cycle_q - rsp_stamp_q;
+      end
+      if (latency_valid_q && latency_q > max_latency_q) begin
+        max_latency_q <= latency_q;
+      end
+    end
+  end
+
+  assign max_refill_latency_o = max_latency_q;
+
+  // Answer secondary-code fetches
+  az_codeng_secondary u_secondary (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_ni),
+      .req_valid_i(sec_req_valid_i),
+      .req_i      (sec_req_i),
+      .req_ready_o(sec_req_ready_o),
+      .rsp_valid_o(sec_rsp_valid_o),
+      .rsp_o      (sec_rsp_o),
+      .wr_valid_i (sec_wr_valid_i),
+      .wr_slot_i  (sec_wr_slot_i),
+      .wr_word_i  (sec_wr_word_i),
+      .wr_data_i  (sec_wr_data_i)
+  );
+
+  // Leave Weil and memory windows to a later build
+  assign weil_req_valid_o = 1'b0;
+  assign weil_req_o = '0;
+
+  // The Weil port is tied off in this build
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic weil_unused;
+  assign weil_unused = weil_req_ready_i ^ (|weil_rsp_i);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  // Track refills between acceptance and response
+  logic [NUM_REQUESTERS-1:0] outstanding_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      if (rsp_valid_q) begin
+        outstanding_q[rsp_q.channel] <= 1'b0;
+      end
+      if (refill_accept) begin
+        outstanding_q[refill_req_i.channel] <= 1'b1;
+      end
+    end
+  end
+
+  `AZ_ASSERT(one_refill_per_channel, core_clk_i, core_rst_ni,
+             refill_accept |-> !outstanding_q[refill_req_i.channel])
+
+  // Track the command between acceptance and done
+  logic command_open_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      command_open_q <= 1'b0;
+    end else if (cmd_accept) begin
+      command_open_q <= 1'b1;
+    end else if (cmd_done_o) begin
+      command_open_q <= 1'b0;
+    end
+  end
+
+  `AZ_ASSERT(one_done_per_command, core_clk_i, core_rst_ni, cmd_done_o |-> command_open_q)
+`endif
+
+  `AZ_ASSERT(refill_request_held, core_clk_i, core_rst_ni,
+             refill_req_valid_i && !refill_req_ready_o |=> refill_req_valid_i && $stable
+             (refill_req_i))
+
+  `AZ_ASSERT(command_held, core_clk_i, core_rst_ni,
+             cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(cmd_i))
+
+  `AZ_ASSERT(refill_channel_in_range, core_clk_i, core_rst_ni,
+             refill_req_valid_i |-> 32'(refill_req_i.channel) < NUM_REQUESTERS)
+
+  `AZ_ASSERT(command_channel_in_range, core_clk_i, core_rst_ni,
+             cmd_valid_i |-> 32'(cmd_i.channel) < NUM_REQUESTERS)
+
+  `AZ_ASSERT(lfsr_codes_only, core_clk_i, core_rst_ni,
+             cmd_valid_i && cmd_i.op == CODENG_SETUP |-> cmd_i.cfg.code_type == CODE_LFSR)
+
+  `AZ_ASSERT(
+      setup_in_range, core_clk_i, core_rst_ni,
+      cmd_valid_i && cmd_i.op == CODENG_SETUP && cmd_i.cfg.code_type == CODE_LFSR |-> cmd_i.cfg.a_stages >= 2 && 32'(cmd_i.cfg.a_stages) <= LFSR_W && cmd_i.cfg.b_stages >= 2 && 32'(cmd_i.cfg.b_stages) <= LFSR_W && cmd_i.cfg.length >= 2 && cmd_i.first_chip < cmd_i.cfg.length)
+
+  `AZ_ASSERT(read_on_issue_slot, core_clk_i, core_rst_ni, issue_valid |-> issue_slot_q)
+
+  `AZ_ASSERT(write_between_issue_slots, core_clk_i, core_rst_ni, wb_write_q |-> !issue_slot_q)
+
+  `AZ_ASSERT(command_pass_written, core_clk_i, core_rst_ni,
+             jump_valid && jump_tag.kind != PASS_REFILL |-> jump_write)
+
+  `AZ_ASSERT(refill_within_deadline, core_clk_i, core_rst_ni,
+             latency_valid_q |-> 32'(latency_q) <= REFILL_DEADLINE)
+
+
+  `AZ_ASSERT(weil_response_idle, core_clk_i, core_rst_ni, !weil_rsp_valid_i)
+
+  `AZ_COVER(stale_refill, core_clk_i, core_rst_ni, rsp_valid_q && rsp_q.chips == '0)
+
+  `AZ_COVER(refill_during_slew, core_clk_i, core_rst_ni, refill_accept && cmd_state_q != CMD_IDLE)
+
+endmodule
