@@ -64,6 +64,7 @@ class Dump:
     start_count: int
     samples: int
     sums: np.ndarray
+    first_period: int = 0
     lost_before: bool = False
 
     def tap(self, name):
@@ -96,12 +97,14 @@ class Pending:
     sec_index: int = None
     tag: int = None
     loop: object = None
+    anchor: int = None
 
 
 @dataclass
 class _Open:
     start: int
     whole: bool
+    period: int = 0
     boundaries: int = 0
     acc: np.ndarray = field(default_factory=lambda: np.zeros((5, 2), dtype=np.int64))
 
@@ -168,8 +171,9 @@ class Channel:
     def rate_write(self, at_count, carrier_rate, code_rate):
         self.pending.append(Pending(at_count, "loop", carrier_rate, code_rate))
 
-    def secondary_phase(self, at_count, sec_index):
-        self.pending.append(Pending(at_count, "secondary", sec_index=sec_index))
+    def secondary_phase(self, at_count, sec_index, anchor_period=None):
+        self.pending.append(Pending(at_count, "secondary", sec_index=sec_index,
+                                    anchor=anchor_period))
 
     # Observers
 
@@ -235,7 +239,7 @@ class Channel:
         samples = boundary - self.open.start
         dump = Dump(self.number, self.gen, self.seq, self.tag, periods, short,
                     samples > DUMP_MAX_SAMPLES, boundary, self.open.start, samples,
-                    wrap_signed(self.open.acc, ACC_BITS))
+                    wrap_signed(self.open.acc, ACC_BITS), self.open.period)
         self.seq = (self.seq + 1) & 0xFFFF
         self.dumps.append(dump)
         new_dumps.append(dump)
@@ -261,7 +265,7 @@ class Channel:
         dump = None
         if closing is not None:
             dump = self._close(n, closing[0], closing[1], new_dumps)
-            self.open = _Open(n, whole=True)
+            self.open = _Open(n, whole=True, period=self.period_count)
         elif self.open.start != n:
             self.open.boundaries += 1
         self._apply(n, applying)
@@ -282,7 +286,10 @@ class Channel:
             if p.dump_periods is not None:
                 self.dump_periods = p.dump_periods
             if p.sec_index is not None:
-                self.sec_ref = (p.sec_index, self.period_count)
+                index = p.sec_index
+                if p.anchor is not None:
+                    index = (index + self.period_count - p.anchor) % len(self.secondary)
+                self.sec_ref = (index, self.period_count)
             if p.tag is not None:
                 self.tag = p.tag
         if applying:
@@ -358,7 +365,7 @@ class Channel:
         for index, (b, periods, short) in enumerate(closes):
             self.open.acc += sums[:, index].reshape(5, 2)
             self._close(n + b, periods, short, new_dumps)
-            self.open = _Open(n + b, whole=True)
+            self.open = _Open(n + b, whole=True, period=int(chip_count[b]) // length)
         self.open.acc += sums[:, -1].reshape(5, 2)
         self.open.boundaries = seen
 

@@ -5,6 +5,10 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+RING_DUMP = 0
+RING_MEAS = 1
+RING_ACQ = 2
+RING_EVENT = 3
 REC_DUMP = 0x01
 REC_MEAS = 0x02
 REC_ACQ = 0x03

@@ -1,0 +1,133 @@
+# Front-end and loop engine model tests
+
+import sys
+from pathlib import Path
+from types import SimpleNamespace
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from azmodel import frontend, loop
+
+
+def test_dc_removal_settles_and_saturates():
+    y, acc = frontend.dc_remove(np.full(60_000, 3), enable=True)
+    assert acc >> 11 == 3 and y[-1] == 0 and y[0] == 3
+    y, acc = frontend.dc_remove(np.full(60_000, -8), enable=True)
+    assert acc >> 11 == -8 and y[-1] == 0
+    y, _ = frontend.dc_remove(np.array([7, -8, 7]), enable=True, acc=-4096)
+    assert y.tolist() == [7, -6, 7]
+    off, held = frontend.dc_remove(np.array([5, -5]), enable=False, acc=77)
+    assert off.tolist() == [5, -5] and held == 77
+    dc = frontend.DcRemoval()
+    dc.run(np.full(60_000, 2), np.full(60_000, -3))
+    assert dc.register() == 0x02 | (0xFD << 8)
+    print("DC removal settles on the input mean and saturates at -8 and 7")
+
+
+def test_agc_windows():
+    rng = np.random.default_rng(1)
+    i = rng.integers(-8, 8, 5000)
+    q = rng.integers(-8, 8, 5000)
+    agc = frontend.Agc(log2=8)
+    agc.run(i[:1000], q[:1000])
+    agc.run(i[1000:], q[1000:])
+    last = slice(18 * 256, 19 * 256)
+    assert agc.mag == int((np.abs(i[last]) + np.abs(q[last])).sum())
+    sat = sum(int(v in (-8, 7)) for v in np.concatenate([i[last], q[last]]))
+    assert agc.sat == sat
+    print(f"AGC window of 256: magnitude {agc.mag}, saturated {agc.sat}")
+
+
+def test_sample_file(tmp_path):
+    path = tmp_path / "samples.hex"
+    frontend.write_sample_file(path, [7, -1], [-8, 0], [2, 1], [-1, 3], valid=[1, 0])
+    lines = path.read_text().split()
+    assert lines == ["1f287", "0310f"]
+    valid, i0, q0, i1, q1 = frontend.read_sample_file(path)
+    assert valid.tolist() == [1, 0] and i0.tolist() == [7, -1] and q0.tolist() == [-8, 0]
+    assert i1.tolist() == [2, 1] and q1.tolist() == [-1, 3]
+    print("sample file words: " + " ".join(lines))
+
+
+def test_signal_level():
+    rng = np.random.default_rng(2)
+    chips = rng.integers(0, 2, 1023).astype(np.uint8)
+    i, q = frontend.signal(rng, 40920, chips, cn0_dbhz=45.0)
+    assert i.dtype == np.int8 and i.min() >= -8 and i.max() <= 7
+    assert 2.0 < np.std(i) < 3.0
+    print(f"signal samples: std {np.std(i):.2f}")
+
+
+def dump_of(prompt, early, late, samples):
+    taps = {"prompt": prompt, "early": early, "late": late}
+    return SimpleNamespace(short=False, samples=samples, tap=lambda name: taps[name])
+
+
+# Run the loop on simulated 1 ms prompts, with the rate applying one dump late
+def simulate_pll(cn0_dbhz, bw_hz, dumps, seed, order=2, doppler_hz=300.0, ramp_hz_s=0.0):
+    rng = np.random.default_rng(seed)
+    fs = loop.FS
+    n = 40_920
+    t_dump = n / fs
+    sigma = 1.0
+    amplitude = np.sqrt(2 * 10 ** (cn0_dbhz / 10) * t_dump) * sigma
+    words = loop.loop_coefficients(bw_hz, 1.0, 1, spacing=7, order=order)
+    settings = loop.LoopSettings(words, third_order=order == 3, cn0_window=20)
+    rate = round((doppler_hz + 5.0) / fs * 2**32)
+    state = loop.LoopChannel(settings, rate, 1 << 28)
+    applied = [rate, rate]
+    signal_phase = 0.0
+    nco_phase = 0.0
+    errors = []
+    for k in range(dumps):
+        freq = doppler_hz + ramp_hz_s * k * t_dump
+        nco_rate = loop._signed(applied[0]) / 2**32 * fs
+        start_error = signal_phase - nco_phase
+        drift = (freq - nco_rate) * t_dump
+        mid = start_error + drift / 2
+        gain = np.sinc(drift)
+        data = rng.choice([1, -1])
+        value = data * amplitude * gain * np.exp(2j * np.pi * mid)
+        value += rng.normal(0, sigma) + 1j * rng.normal(0, sigma)
+        errors.append((mid + 0.5) % 1.0 - 0.5)
+        signal_phase += freq * t_dump
+        nco_phase += nco_rate * t_dump
+        new = state.step(dump_of(value, amplitude / 2, amplitude / 2, n))
+        applied = [applied[1], new[0]]
+    return np.array(errors)
+
+
+def test_pll_jitter_at_35_dbhz():
+    errors = simulate_pll(35.0, 15.0, 6000, seed=35)
+    steady = errors[1000:]
+    steady = (steady + 0.25) % 0.5 - 0.25
+    measured = float(np.std(steady))
+    expected = loop.thermal_jitter_cycles(35.0, 15.0, 1e-3)
+    print(f"PLL jitter {measured * 360:.2f} deg against {expected * 360:.2f} deg from the formula")
+    assert abs(measured / expected - 1) < 0.2
+
+
+# With 1 ms dumps, K3 x e_p is far below one rate unit and the arithmetic shift floors it to
+# 0 or -1, so the third-order state drifts. This case fails until the state keeps fraction bits.
+def test_third_order_follows_a_ramp():
+    errors = simulate_pll(45.0, 18.0, 4000, seed=3, order=3, ramp_hz_s=50.0)
+    steady = (errors[2000:] + 0.25) % 0.5 - 0.25
+    print(f"third order on 50 Hz/s: mean error {np.mean(steady) * 360:.2f} deg")
+    assert abs(np.mean(steady)) < 0.02 and np.std(steady) < 0.05
+
+
+def test_cn0_and_lock():
+    rng = np.random.default_rng(4)
+    words = loop.loop_coefficients(15.0, 1.0, 1)
+    state = loop.LoopChannel(loop.LoopSettings(words, cn0_window=20, phase_lock=0x8000,
+                                               code_lock=256 * 3), 0, 1 << 28)
+    amplitude = np.sqrt(2 * 10 ** 4.0 * 1e-3)
+    for _ in range(400):
+        value = amplitude + rng.normal() + 1j * rng.normal()
+        state.step(dump_of(value, 1, 1, 40_920))
+    print(f"C/N0 estimate {state.cn0:.1f} dB-Hz at 40 dB-Hz, lock {state.phase_locked}")
+    assert abs(state.cn0 - 40.0) < 2.0 and state.phase_locked and state.code_locked
+    assert state.events and state.events[0] == (True, True)
