@@ -1,0 +1,485 @@
+# Block-level transaction model
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import bsync, codes, commands, loop, records
+from .channel import Channel
+from .commands import (OP_ACQ, OP_BITSYNC, OP_CHAN_CODE, OP_CHAN_LOOP, OP_CHAN_START,
+                       OP_CHAN_STOP, OP_CHAN_UPDATE, OP_CODE_LOAD, OP_EPOCH,
+                       OP_LEGENDRE_BUILD, OP_PPS, OP_SECONDARY_LOAD, OP_SECONDARY_SEARCH,
+                       REJ_BAD_ARGUMENT, REJ_BAD_CHANNEL, REJ_BAD_OPCODE, REJ_CHANNEL_BUSY,
+                       REJ_CHANNEL_IDLE, REJ_LOAD_ERROR, REJ_NO_CODE, REJ_QUEUE_FULL,
+                       REJ_SLOT_IN_USE, REJ_UNIT_ABSENT)
+from .frontend import DcRemoval
+
+NUM_CHANNELS = 104
+ACQ_CHANNEL = 104
+START_IN_TIME = 2048
+BITSYNC_SLOTS = 32
+ERR_CMD_REJECTED = 1
+ERR_SAMPLE_GAP = 3
+ERR_LATE_START = 12
+RING_LOOP_DELAY = 1
+DEFAULT_PPS_PERIOD = 40_920_000
+
+
+class Rejected(Exception):
+    def __init__(self, cause):
+        super().__init__(cause)
+        self.cause = cause
+
+
+def _check(condition, cause):
+    if not condition:
+        raise Rejected(cause)
+
+
+@dataclass
+class BitSyncJob:
+    ch: int
+    gen: int
+    tint: int
+    ppb: int
+    margin: float
+    min_sums: int
+    max_sums: int
+    after: int
+    prompts: list = field(default_factory=list)
+    first_seq: int = None
+
+
+@dataclass
+class SecondaryJob:
+    ch: int
+    gen: int
+    periods: int
+    apply: bool
+    after: int
+    prompts: list = field(default_factory=list)
+    first_period: int = None
+
+
+class Block:
+    def __init__(self, num_bands=2, has_weil=True, has_loop=True, memory=None):
+        self.num_bands = num_bands
+        self.has_weil = has_weil
+        self.has_loop = has_loop
+        self.memory = memory
+        self.channels = [Channel(c) for c in range(NUM_CHANNELS)]
+        self.gen = [0] * NUM_CHANNELS
+        self.loop_enable = [False] * NUM_CHANNELS
+        self.staged = {}
+        self.started_code = {}
+        self.staged_loop = {}
+        self.loops = {}
+        self.secondary = {}
+        self.code_ram = codes.CodeRam()
+        self.dc = [DcRemoval() for _ in range(2)]
+        self.fe_ctrl = 0x0C00
+        self.count = 0
+        self.schedule = []
+        self.cmd_number = 0
+        self.reject_count = 0
+        self.err_status = 0
+        self.gap_count = 0
+        self.events = []
+        self.dumps = {c: [] for c in range(NUM_CHANNELS)}
+        self.measurements = {c: [] for c in range(NUM_CHANNELS)}
+        self.acq_jobs = []
+        self.bitsync_jobs = []
+        self.secondary_job = None
+        self.epoch_period = 0
+        self.epoch_next = None
+        self.epoch_number = 0
+        self.epoch_count = 0
+        self.pps_cfg = None
+        self.uncertain = []
+
+    # Host side
+
+    def command(self, at, cmd):
+        number = self.cmd_number
+        self.cmd_number = (self.cmd_number + 1) & 0xFFFF
+        self.schedule.append((at, number, cmd))
+        self.schedule.sort(key=lambda item: (item[0], item[1]))
+        return number
+
+    def register(self, address):
+        if address == 0x000:
+            return 0x415A_4731
+        if address == 0x004:
+            return (self.num_bands | (int(self.has_weil) << 2) | (int(self.has_loop) << 3)
+                    | (NUM_CHANNELS << 8) | (7 << 16) | (13 << 20))
+        if address == 0x008:
+            return self.fe_ctrl
+        if address == 0x018:
+            return self.err_status
+        if address == 0x04C:
+            return self.reject_count
+        if address == 0x050:
+            return (self.count - 1) & 0xFFFF_FFFF if self.count else 0
+        if address == 0x058:
+            return self.epoch_count & 0xFFFF_FFFF
+        if address == 0x060:
+            return self.gap_count
+        if 0x088 <= address < 0x0A0 and (address - 0x088) % 16 == 0:
+            return self.dc[(address - 0x088) // 16].register()
+        if 0x400 <= address < 0x400 + 4 * NUM_CHANNELS:
+            return self.chan_status(address // 4 - 0x100)
+        raise KeyError(f"register 0x{address:03x} is not modeled")
+
+    def chan_status(self, ch):
+        channel = self.channels[ch]
+        state = self.loops.get(ch, {}).get("current")
+        word = int(channel.active) | (self.gen[ch] << 1) | ((channel.tag if channel.active else 0) << 8)
+        if state is not None:
+            word |= (int(state.phase_locked) << 5) | (int(state.code_locked) << 6)
+            word |= (max(0, int(state.cn0 * 256)) & 0xFFFF) << 16
+        if any(job.ch == ch for job in self.bitsync_jobs):
+            word |= 1 << 7
+        return word
+
+    # Sample side
+
+    def run(self, i0, q0, i1=None, q1=None, valid=None):
+        n = len(i0)
+        valid = np.ones(n, dtype=bool) if valid is None else np.asarray(valid, dtype=bool)
+        bands = [(i0, q0), (i1, q1)][: self.num_bands]
+        samples = []
+        for b, (i, q) in enumerate(bands):
+            i = np.where(valid, np.zeros(n) if i is None else i, 0).astype(np.int64)
+            q = np.where(valid, np.zeros(n) if q is None else q, 0).astype(np.int64)
+            enable = bool(self.fe_ctrl >> b & 1)
+            samples.append(self.dc[b].run(i, q, enable))
+        self.gap_count += int((~valid).sum())
+        if (~valid).any():
+            self.err_status |= 1 << ERR_SAMPLE_GAP
+        start = self.count
+        end = start + n
+        position = start
+        while position < end:
+            while self.schedule and self.schedule[0][0] <= position:
+                at, number, cmd = self.schedule.pop(0)
+                self._execute(position, number, cmd)
+            stop = min([end] + [s[0] for s in self.schedule if s[0] > position])
+            self._advance(samples, start, position, stop)
+            position = stop
+        self.count = end
+
+    def _epochs(self, a, b):
+        if self.epoch_next is None:
+            return []
+        out = []
+        while self.epoch_next < b:
+            if self.epoch_next >= a:
+                out.append((self.epoch_next, self.epoch_number))
+                self.epoch_number = (self.epoch_number + 1) & 0xFFFF_FFFF
+                self.epoch_count = self.epoch_next
+            if not self.epoch_period:
+                self.epoch_next = None
+                break
+            self.epoch_next += self.epoch_period
+        return out
+
+    def _advance(self, samples, base, a, b):
+        epochs = self._epochs(a, b)
+        numbers = dict(epochs)
+        counts = [e for e, _ in epochs]
+        for ch, channel in enumerate(self.channels):
+            if not channel.active:
+                continue
+            i, q = samples[channel.band]
+            callback = self._loop_callback(ch) if ch in self.loops else None
+            dumps, meas = channel.run(i[a - base : b - base], q[a - base : b - base], a,
+                                      epochs=counts, on_dump=callback)
+            self.dumps[ch] += dumps
+            for m in meas:
+                m.epoch_number = numbers[m.count] & 0xFFFF
+                self.measurements[ch].append(m)
+            self._feed_jobs(ch, dumps)
+        for e, number in epochs:
+            self.events.append(records.epoch_event(number, e))
+
+    # Loop settings switch on the first dump that carries their update tag
+    def _loop_callback(self, ch):
+        channel = self.channels[ch]
+        route = self.loops[ch]
+
+        def on_dump(dump):
+            if route["next"] is not None and dump.tag == route["next"][0]:
+                route["current"] = route["next"][1]
+                route["next"] = None
+            state = route["current"]
+            if state is None:
+                return
+            rates = state.step(dump)
+            if rates is not None:
+                channel.rate_write(dump.boundary_count + RING_LOOP_DELAY, *rates)
+
+        return on_dump
+
+    # Long jobs fed from dumps
+
+    def _feed_jobs(self, ch, dumps):
+        for job in [j for j in self.bitsync_jobs if j.ch == ch]:
+            for dump in dumps:
+                if dump.start_count <= job.after:
+                    continue
+                if job.first_seq is None:
+                    job.first_seq = dump.seq
+                job.prompts.append(int(dump.sums[2][0]))
+            self._try_bitsync(job, dumps[-1].boundary_count if dumps else self.count)
+        job = self.secondary_job
+        if job is not None and job.ch == ch:
+            for dump in dumps:
+                if dump.start_count > job.after and len(job.prompts) < job.periods:
+                    if job.first_period is None:
+                        job.first_period = dump.first_period
+                    job.prompts.append(int(dump.sums[2][0]))
+            if len(job.prompts) >= job.periods:
+                self._finish_secondary(job, dumps[-1].boundary_count)
+
+    def _try_bitsync(self, job, count):
+        sums = len(job.prompts) // job.tint
+        if sums < max(job.min_sums, 1):
+            return
+        x = np.array(job.prompts[: sums * job.tint], dtype=np.float64)
+        x = x.reshape(sums, job.tint).sum(axis=1)
+        result = bsync.bitsync(x, job.tint, job.ppb, job.margin, job.min_sums, job.max_sums)
+        if result.status == bsync.DECIDED or sums >= job.max_sums:
+            self.events.append(records.bitsync_event(job.ch, result.status, result.edge,
+                                                     job.first_seq or 0, result.bits))
+            self.bitsync_jobs.remove(job)
+
+    # The phase found is the secondary index of the first correlated period
+    def _finish_secondary(self, job, count):
+        chips = self.secondary[self.started_code[job.ch].sec_slot]
+        phase, magnitude = bsync.secondary_search(job.prompts[: job.periods], chips)
+        if job.apply:
+            self.channels[job.ch].secondary_phase(count + 1, phase, anchor_period=job.first_period)
+        self.events.append(records.secondary_event(job.ch, phase, job.apply, magnitude, count))
+        self.secondary_job = None
+
+    # Dispatcher
+
+    def _execute(self, t, number, cmd):
+        try:
+            handler = self.HANDLERS.get(cmd.opcode)
+            _check(handler is not None, REJ_BAD_OPCODE)
+            handler(self, t, number, commands.fields(cmd))
+        except Rejected as error:
+            self.reject_count += 1
+            self.err_status |= 1 << ERR_CMD_REJECTED
+            self.events.append(records.cmd_rejected(number, cmd.opcode, error.cause, t))
+
+    def _channel(self, ch, limit=NUM_CHANNELS):
+        _check(ch < limit, REJ_BAD_CHANNEL)
+
+    def _chan_code(self, t, number, f):
+        self._channel(f["ch"], NUM_CHANNELS + 1)
+        code_type = f["code_type"]
+        _check(code_type <= codes.CODE_MEMORY, REJ_BAD_ARGUMENT)
+        _check(code_type == codes.CODE_LFSR or self.has_weil, REJ_UNIT_ABSENT)
+        length = f["length"]
+        _check(2 <= length <= 131_071, REJ_BAD_ARGUMENT)
+        if code_type == codes.CODE_LFSR:
+            _check(2 <= f["a_stages"] <= 17, REJ_BAD_ARGUMENT)
+            _check(not f["b_enable"] or 2 <= f["b_stages"] <= 17, REJ_BAD_ARGUMENT)
+        elif code_type == codes.CODE_WEIL:
+            p = f["prime"]
+            _check(7 <= p <= 16_383 and length == p + 7, REJ_BAD_ARGUMENT)
+            _check(1 <= f["shift"] <= p - 1 and f["insert_at"] <= p - 1, REJ_BAD_ARGUMENT)
+            _check(f["slot"] + -(-p // 4096) <= 128, REJ_BAD_ARGUMENT)
+        else:
+            _check(f["slot"] + -(-length // 4096) <= 128, REJ_BAD_ARGUMENT)
+        _check(f["ch"] != ACQ_CHANNEL or not self.acq_jobs, REJ_CHANNEL_BUSY)
+        self.staged[f["ch"]] = commands.code_from_fields(f)
+
+    def _chan_start(self, t, number, f):
+        ch = f["ch"]
+        self._channel(ch)
+        _check(f["band"] < self.num_bands, REJ_UNIT_ABSENT)
+        _check(not f["loop_enable"] or self.has_loop, REJ_UNIT_ABSENT)
+        code = self.staged.get(ch)
+        _check(f["code_rate"] < (1 << 31) and 1 <= f["dump_periods"], REJ_BAD_ARGUMENT)
+        if code is not None:
+            _check(f["chip"] < code.length, REJ_BAD_ARGUMENT)
+            if code.sec_enable:
+                _check(f["sec_index"] < len(self.secondary.get(code.sec_slot, [])),
+                       REJ_BAD_ARGUMENT)
+        _check(not self.channels[ch].active, REJ_CHANNEL_BUSY)
+        _check(code is not None, REJ_NO_CODE)
+        self.gen[ch] = (self.gen[ch] + 1) & 0xF
+        lead = f["start_count"] - t
+        if lead <= 0:
+            self.err_status |= 1 << ERR_LATE_START
+            self.events.append(records.late_start(ch, self.gen[ch], number, t))
+            return
+        if lead < START_IN_TIME:
+            self.uncertain.append((number, "start less than 2,048 samples ahead"))
+        secondary = self.secondary.get(code.sec_slot) if code.sec_enable else None
+        self.channels[ch].start(code, f["start_count"], chip=f["chip"], fraction=f["fraction"],
+                                code_rate=f["code_rate"], carrier_rate=f["carrier_rate"],
+                                carrier_phase=f["carrier_phase"], spacing=f["spacing"],
+                                dump_periods=f["dump_periods"], secondary=secondary,
+                                sec_index=f["sec_index"], band=f["band"], ram=self.code_ram,
+                                gen=self.gen[ch])
+        self.started_code[ch] = code
+        self.loop_enable[ch] = bool(f["loop_enable"])
+        self.loops.pop(ch, None)
+
+    def _chan_stop(self, t, number, f):
+        ch = f["ch"]
+        self._channel(ch)
+        channel = self.channels[ch]
+        if not channel.active:
+            return
+        channel.stop(t)
+        channel.active = False
+        self.loops.pop(ch, None)
+        for job in [j for j in self.bitsync_jobs if j.ch == ch]:
+            self.events.append(records.bitsync_event(ch, bsync.ABORTED, 0, job.first_seq or 0, []))
+            self.bitsync_jobs.remove(job)
+        if self.secondary_job is not None and self.secondary_job.ch == ch:
+            self.secondary_job = None
+
+    def _chan_update(self, t, number, f):
+        ch = f["ch"]
+        self._channel(ch)
+        _check(not f["loop"] or self.has_loop, REJ_UNIT_ABSENT)
+        _check(f["dump_periods"] is None or f["dump_periods"] >= 1, REJ_BAD_ARGUMENT)
+        channel = self.channels[ch]
+        _check(channel.active, REJ_CHANNEL_IDLE)
+        if f["sec_index"] is not None and channel.secondary is not None:
+            _check(f["sec_index"] < len(channel.secondary), REJ_BAD_ARGUMENT)
+        tag = channel.update(t, carrier_rate=f["carrier_rate"], code_rate=f["code_rate"],
+                             spacing=f["spacing"], dump_periods=f["dump_periods"],
+                             sec_index=f["sec_index"])
+        if f["loop"] and ch in self.staged_loop and self.loop_enable[ch]:
+            settings = self.staged_loop[ch]
+            route = self.loops.setdefault(ch, dict(current=None, next=None))
+            state = None
+            if settings.coefficients is not None:
+                state = loop.LoopChannel(settings, channel.carrier_rate, channel.code_rate)
+                if route["current"] is not None:
+                    state.v, state.a = route["current"].v, route["current"].a
+            route["next"] = (tag, state)
+
+    def _chan_loop(self, t, number, f):
+        ch = f["ch"]
+        self._channel(ch)
+        _check(self.has_loop, REJ_UNIT_ABSENT)
+        _check(1 <= f["cn0_window"], REJ_BAD_ARGUMENT)
+        _check(self.channels[ch].active, REJ_CHANNEL_IDLE)
+        self.staged_loop[ch] = loop.LoopSettings(
+            f["coefficients"] if f["enable"] else None, bool(f["third_order"]), bool(f["pilot"]),
+            bool(f["fll"]), f["cn0_window"], f["phase_lock"], f["code_lock"])
+
+    def _slots_in_use(self, first, count):
+        used = set()
+        for ch, channel in enumerate(self.channels):
+            code = self.started_code.get(ch)
+            if channel.active and code is not None and code.code_type != codes.CODE_LFSR:
+                size = code.prime if code.code_type == codes.CODE_WEIL else code.length
+                used |= set(range(code.slot, code.slot + -(-size // 4096)))
+        return bool(used & set(range(first, first + count)))
+
+    def _read_memory(self, src, chips):
+        data = self.memory(src, -(-chips // 64) * 8)
+        _check(data is not None, REJ_LOAD_ERROR)
+        return codes.unpack_chips(data, chips)
+
+    def _code_load(self, t, number, f):
+        _check(self.has_weil, REJ_UNIT_ABSENT)
+        slots = -(-f["chips"] // 4096)
+        _check(1 <= f["chips"] <= 524_288 and f["slot"] + slots <= 128, REJ_BAD_ARGUMENT)
+        _check(f["src"] % 8 == 0, REJ_BAD_ARGUMENT)
+        _check(not self._slots_in_use(f["slot"], slots), REJ_SLOT_IN_USE)
+        self.code_ram.load(f["slot"], self._read_memory(f["src"], f["chips"]))
+        self.events.append(records.cmd_done(number, OP_CODE_LOAD, t))
+
+    def _secondary_load(self, t, number, f):
+        slot = f["slot"]
+        _check(f["src"] % 8 == 0, REJ_BAD_ARGUMENT)
+        busy = any(ch.active and ch.secondary is not None
+                   and self.started_code[n].sec_slot == slot
+                   for n, ch in enumerate(self.channels))
+        _check(not busy, REJ_SLOT_IN_USE)
+        self.secondary[slot] = self._read_memory(f["src"], f["chips"])
+        self.events.append(records.cmd_done(number, OP_SECONDARY_LOAD, t))
+
+    def _legendre_build(self, t, number, f):
+        _check(self.has_weil, REJ_UNIT_ABSENT)
+        p = f["prime"]
+        slots = -(-p // 4096)
+        _check(7 <= p <= 16_383 and f["slot"] + slots <= 128, REJ_BAD_ARGUMENT)
+        _check(not self._slots_in_use(f["slot"], slots), REJ_SLOT_IN_USE)
+        self.code_ram.build_legendre(f["slot"], p)
+        self.events.append(records.cmd_done(number, OP_LEGENDRE_BUILD, t))
+
+    def _acq(self, t, number, f):
+        coh = f["coh"] or 16
+        _check(1 <= f["noncoh"] <= 16 and coh * f["noncoh"] <= 16, REJ_BAD_ARGUMENT)
+        _check(1 <= f["bins"] <= 64, REJ_BAD_ARGUMENT)
+        _check(f["band"] < self.num_bands, REJ_UNIT_ABSENT)
+        code = self.staged.get(ACQ_CHANNEL)
+        if code is not None:
+            _check(f["chips_per_ms"] % code.length == 0, REJ_BAD_ARGUMENT)
+        _check(code is not None, REJ_NO_CODE)
+        self.acq_jobs.append((number, f))
+
+    def _bitsync(self, t, number, f):
+        ch = f["ch"]
+        self._channel(ch)
+        _check(f["max_sums"] >= max(f["min_sums"], 1), REJ_BAD_ARGUMENT)
+        _check(self.channels[ch].active, REJ_CHANNEL_IDLE)
+        _check(len(self.bitsync_jobs) < BITSYNC_SLOTS, REJ_QUEUE_FULL)
+        self.bitsync_jobs.append(BitSyncJob(ch, self.gen[ch], f["tint_ms"], f["periods_per_bit"],
+                                            f["margin"], f["min_sums"], f["max_sums"], t))
+
+    def _secondary_search(self, t, number, f):
+        ch = f["ch"]
+        self._channel(ch)
+        _check(1 <= f["periods"], REJ_BAD_ARGUMENT)
+        _check(self.channels[ch].active, REJ_CHANNEL_IDLE)
+        _check(self.secondary_job is None, REJ_QUEUE_FULL)
+        self.secondary_job = SecondaryJob(ch, self.gen[ch], f["periods"], bool(f["apply"]), t)
+
+    def _epoch(self, t, number, f):
+        _check(f["period"] == 0 or f["first"] >= t, REJ_BAD_ARGUMENT)
+        self.epoch_period = f["period"]
+        self.epoch_next = f["first"] if f["period"] else None
+        self.epoch_number = 0
+
+    def _pps(self, t, number, f):
+        stop = f["first"] == 0 and f["period"] == commands.PPS_STOP_PERIOD
+        _check(stop or (f["phase"] <= 12 and f["width"] >= 1), REJ_BAD_ARGUMENT)
+        self.pps_cfg = None if stop else f
+
+    def pps_edges(self, until):
+        if self.pps_cfg is None:
+            return []
+        period = self.pps_cfg["period"] or DEFAULT_PPS_PERIOD
+        first = self.pps_cfg["first"]
+        return [(s, self.pps_cfg["phase"]) for s in range(first, until, period)]
+
+    HANDLERS = {
+        OP_CHAN_CODE: _chan_code, OP_CHAN_START: _chan_start, OP_CHAN_STOP: _chan_stop,
+        OP_CHAN_UPDATE: _chan_update, OP_CHAN_LOOP: _chan_loop, OP_CODE_LOAD: _code_load,
+        OP_SECONDARY_LOAD: _secondary_load, OP_LEGENDRE_BUILD: _legendre_build, OP_ACQ: _acq,
+        OP_BITSYNC: _bitsync, OP_SECONDARY_SEARCH: _secondary_search, OP_EPOCH: _epoch,
+        OP_PPS: _pps,
+    }
+
+    # Expected ring contents
+
+    def dump_records(self, ch):
+        return [records.DumpRecord.from_dump(d) for d in self.dumps[ch]]
+
+    def measurement_records(self, ch):
+        return [records.MeasRecord.from_measurement(m) for m in self.measurements[ch]]
+
+    def event_records(self, kinds=None):
+        return [e for e in self.events if kinds is None or e.event_type in kinds]
