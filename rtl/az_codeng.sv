@@ -123,6 +123,20 @@ module az_codeng
     return LFSR_W'((1 << stages) - 1);
   endfunction
 
+  // Check a pass against the current run of its channel, none beyond the last requester
+  function automatic logic run_current(logic [NUM_REQUESTERS-1:0] live,
+                                       logic [GEN_W-1:0] gens[NUM_REQUESTERS],
+                                       logic [CHANNEL_W-1:0] channel, logic [GEN_W-1:0] gen);
+    logic current;
+    current = 1'b0;
+    for (int c = 0; c < NUM_REQUESTERS; c++) begin
+      if (32'(channel) == c) begin
+        current = live[c] && gens[c] == gen;
+      end
+    end
+    return current;
+  endfunction
+
   // Toggle the slot phase and count cycles
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
@@ -286,8 +300,7 @@ module az_codeng
       issue_tag.channel = refill_req_i.channel;
       issue_tag.gen = refill_req_i.gen;
       issue_tag.half = refill_req_i.half;
-      issue_tag.live = run_live_q[refill_req_i.channel] &&
-          run_gen_q[refill_req_i.channel] == refill_req_i.gen;
+      issue_tag.live = run_current(run_live_q, run_gen_q, refill_req_i.channel, refill_req_i.gen);
       issue_tag.stamp = request_stamp;
       issue_advance = ADVANCE_W'(HALF_CHIPS);
     end else begin
@@ -377,8 +390,9 @@ module az_codeng
   );
 
   // Write back only into the run that the pass belongs to
-  assign jump_write = jump_valid && (jump_tag.kind != PASS_REFILL || jump_tag.live) &&
-      run_live_d[jump_tag.channel] && run_gen_d[jump_tag.channel] == jump_tag.gen;
+  assign jump_write = jump_valid && (jump_tag.kind != PASS_REFILL || jump_tag.live) && run_current(
+      run_live_d, run_gen_d, jump_tag.channel, jump_tag.gen
+  );
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
