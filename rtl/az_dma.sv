@@ -98,7 +98,6 @@ module az_dma
   localparam int unsigned STROBE_W = AXI_DATA_W / 8;
   localparam int unsigned NUM_REQUESTS = 2 * NUM_RINGS;
   localparam int unsigned NUM_INTERNAL = 8;
-  localparam int unsigned INTERNAL_W = $clog2(NUM_INTERNAL);
   localparam int unsigned RING_IN_W = $bits(dump_t);
   localparam int unsigned DUMP_RING = int'(RING_DUMP);
   localparam int unsigned MEAS_RING = int'(RING_MEAS);
@@ -257,15 +256,9 @@ module az_dma
 
   logic [NUM_INTERNAL-1:0] raise;
   event_t [NUM_INTERNAL-1:0] raise_event;
-  logic [NUM_INTERNAL-1:0] pending_q;
-  event_t [NUM_INTERNAL-1:0] slot_q;
   logic [NUM_INTERNAL-1:0] internal_lost;
-  logic [INTERNAL_W-1:0] first_pending;
-  logic [INTERNAL_W-1:0] selected;
-  logic [INTERNAL_W-1:0] locked_index_q;
-  logic locked_q;
   logic internal_valid;
-  logic internal_taken;
+  event_t internal_event;
 
   logic copy_lost_q;
   logic unused_event_ring_error;
@@ -283,7 +276,7 @@ module az_dma
 
   // Connect the ring inputs
   assign ring_in_valid = {event_valid, acq_valid_i, meas_valid_i, dump_valid_i};
-  assign ring_in_data[DUMP_RING] = RING_IN_W'(dump_i);
+  assign ring_in_data[DUMP_RING] = dump_i;
   assign ring_in_data[MEAS_RING] = RING_IN_W'(meas_i);
   assign ring_in_data[ACQ_RING] = RING_IN_W'(acq_i);
   assign ring_in_data[EVENT_RING] = RING_IN_W'(event_merged);
@@ -296,6 +289,7 @@ module az_dma
   for (genvar r = 0; r < NUM_RINGS; r++) begin : gen_ring
     localparam int unsigned WIDTH = ring_width(r);
     logic [WIDTH-1:0] head;
+    logic [RING_IN_W-1:0] head_wide;
     logic ring_error;
 
     az_dma_ring #(
@@ -333,7 +327,12 @@ module az_dma
         .published_ok_o   (published_ok[r])
     );
 
-    assign ring_head[r] = RING_IN_W'(head);
+    always_comb begin
+      head_wide = '0;
+      head_wide[WIDTH-1:0] = head;
+    end
+
+    assign ring_head[r] = head_wide;
     assign ring_error_o[r] = ring_error;
     assign ring_full_o[r] = ring_status_o[r].full;
     assign publish[r] = response_valid && !response_tag.copy && response_tag.ring == r;
@@ -389,7 +388,7 @@ module az_dma
       end
       if (grant[2*r+1]) begin
         write_address = copy_address[r];
-        write_strobe = STROBE_W'(8'h0F);
+        write_strobe = 8'h0F;
         write_data[0] = {32'h0000_0000, copy_index[r]};
         write_tag = '{copy: 1'b1, ring: 2'(r), session: session[r]};
       end
@@ -488,56 +487,25 @@ module az_dma
       };
 
   // Hold each own event until the merge takes it
-  always_comb begin
-    first_pending = '0;
-    for (int k = NUM_INTERNAL - 1; k >= 0; k--) begin
-      if (pending_q[k]) begin
-        first_pending = INTERNAL_W'(k);
-      end
-    end
-  end
-
-  assign selected = locked_q ? locked_index_q : first_pending;
-  assign internal_valid = pending_q != '0;
-  assign internal_taken = internal_valid && merge_ready[DMA_SOURCE];
-
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      pending_q <= '0;
-      locked_q <= 1'b0;
-      locked_index_q <= '0;
-    end else begin
-      locked_q <= internal_valid && !merge_ready[DMA_SOURCE];
-      locked_index_q <= selected;
-      for (int k = 0; k < NUM_INTERNAL; k++) begin
-        if (raise[k] && (!pending_q[k] || (internal_taken && selected == INTERNAL_W'(k)))) begin
-          pending_q[k] <= 1'b1;
-        end else if (internal_taken && selected == INTERNAL_W'(k)) begin
-          pending_q[k] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge core_clk_i) begin
-    for (int k = 0; k < NUM_INTERNAL; k++) begin
-      if (raise[k] && (!pending_q[k] || (internal_taken && selected == INTERNAL_W'(k)))) begin
-        slot_q[k] <= raise_event[k];
-      end
-    end
-  end
-
-  for (genvar k = 0; k < NUM_INTERNAL; k++) begin : gen_internal_lost
-    assign internal_lost[k] = raise[k] && pending_q[k] &&
-        !(internal_taken && selected == INTERNAL_W'(k));
-  end
+  az_dma_event_slots #(
+      .NUM_SLOTS(NUM_INTERNAL)
+  ) u_event_slots (
+      .clk_i        (core_clk_i),
+      .rst_ni       (core_rst_ni),
+      .raise_i      (raise),
+      .raise_event_i(raise_event),
+      .out_valid_o  (internal_valid),
+      .out_ready_i  (merge_ready[DMA_SOURCE]),
+      .out_o        (internal_event),
+      .lost_o       (internal_lost)
+  );
 
   // Merge every event source into the events ring
   always_comb begin
     merge_valid = ev_valid_i;
     merge_event = ev_i;
     merge_valid[DMA_SOURCE] = internal_valid;
-    merge_event[DMA_SOURCE] = slot_q[selected];
+    merge_event[DMA_SOURCE] = internal_event;
   end
 
   az_dma_event_merge #(
@@ -607,10 +575,6 @@ module az_dma
 
   `AZ_ASSERT(acq_held, core_clk_i, core_rst_ni,
              acq_valid_i && !acq_ready_o |=> acq_valid_i && $stable(acq_i))
-
-  `AZ_ASSERT(internal_held, core_clk_i, core_rst_ni,
-             internal_valid && !merge_ready[DMA_SOURCE] |=> internal_valid && $stable
-             (merge_event[DMA_SOURCE]))
 
   `AZ_COVER(events_ring_error, core_clk_i, core_rst_ni, ring_error_o[EVENT_RING])
 

@@ -214,8 +214,9 @@ module az_dma_axi_read
 
   `AZ_ASSERT(read_id_zero, clk_i, rst_ni, m_axi_rvalid_i |-> m_axi_rid_i == '0)
 
-  `AZ_ASSERT(burst_in_one_page, clk_i, rst_ni,
-             m_axi_arvalid_o |-> 32'(m_axi_araddr_o[11:0]) + 32'(m_axi_arlen_o + 1) * 8 <= 4096)
+  `AZ_ASSERT(
+      burst_in_one_page, clk_i, rst_ni,
+      m_axi_arvalid_o |-> 32'(m_axi_araddr_o[11:0]) + ({24'h00_0000, m_axi_arlen_o} + 32'd1) * 32'd8 <= 4096)
 
   `AZ_ASSERT(ar_held, clk_i, rst_ni,
              m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable(m_axi_araddr_o)

@@ -214,7 +214,7 @@ module az_dma_axi_write
 
   `AZ_ASSERT(
       burst_in_one_page, clk_i, rst_ni,
-      m_axi_awvalid_o |-> 32'(m_axi_awaddr_o[11:0]) + 32'(m_axi_awlen_o + 1) * 8 <= PAGE_BYTES)
+      m_axi_awvalid_o |-> 32'(m_axi_awaddr_o[11:0]) + ({24'h00_0000, m_axi_awlen_o} + 32'd1) * 32'd8 <= PAGE_BYTES)
 
   `AZ_ASSERT(address_aligned, clk_i, rst_ni, m_axi_awvalid_o |-> m_axi_awaddr_o[2:0] == '0)
 

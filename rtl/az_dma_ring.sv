@@ -158,7 +158,7 @@ module az_dma_ring
     end else begin
       enable_q <= enable;
       cooldown_q <= record_grant_i;
-      size_mask_q <= (INDEX_W'(1) << cfg_i.size_log2) - 1'b1;
+      size_mask_q <= ~('1 << cfg_i.size_log2);
       room_q <= ((issue_q - cfg_i.read_index) & ~size_mask_q) == '0;
       full_q <= full_d;
       full_event_q <= full_d && !full_q;
@@ -252,7 +252,7 @@ module az_dma_ring
 
   `AZ_ASSERT(copy_grant_only_when_requested, clk_i, rst_ni, copy_grant_i |-> copy_request_o)
 
-  `AZ_ASSERT(publish_behind_issue, clk_i, rst_ni, (issue_q - write_q) <= INDEX_W'(AXI_MAX_WRITES))
+  `AZ_ASSERT(publish_behind_issue, clk_i, rst_ni, (issue_q - write_q) <= AXI_MAX_WRITES)
 
   `AZ_ASSERT(input_held, clk_i, rst_ni, in_valid_i && !in_ready_o |=> in_valid_i && $stable
                                         (in_data_i))
