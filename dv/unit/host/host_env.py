@@ -1,0 +1,353 @@
+"""Testbench environment for the host registers and the dispatcher.
+
+Register addresses, field positions and codes are typed from the interface specification.
+The struct layouts mirror the unit ports of the shared package (most significant field first).
+"""
+
+import logging
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+
+CLOCK_PERIOD_PS = 1880
+NUM_CHANNELS = 104
+
+# Register map
+ID = 0x000
+CONFIG = 0x004
+FE_CTRL = 0x008
+STATUS = 0x00C
+IRQ_STATUS = 0x010
+IRQ_ENABLE = 0x014
+ERR_STATUS = 0x018
+CMD_ARG0 = 0x020
+CMD_OPCODE = 0x040
+CMD_STATUS = 0x044
+CMD_OVERFLOW_COUNT = 0x048
+CMD_REJECT_COUNT = 0x04C
+SAMPLE_COUNT_LO = 0x050
+SAMPLE_COUNT_HI = 0x054
+EPOCH_COUNT_LO = 0x058
+EPOCH_COUNT_HI = 0x05C
+SAMPLE_GAP_COUNT = 0x060
+DISCONTINUITY_COUNT = 0x064
+EVENTS_LOST_COUNT = 0x068
+MEAS_LOST_COUNT = 0x06C
+TIME_MARK_LO = 0x070
+TIME_MARK_HI = 0x074
+TIME_MARK_PHASE = 0x078
+FE_AGC_MAG = 0x080
+FE_AGC_SAT = 0x084
+FE_DC = 0x088
+RING_BASE = 0x100
+RING_STRIDE = 0x20
+RING_BASE_LO = 0x00
+RING_BASE_HI = 0x04
+RING_CTRL = 0x08
+RING_WRITE_INDEX = 0x0C
+RING_READ_INDEX = 0x10
+RING_COALESCE = 0x14
+RING_FAIL_COUNT = 0x18
+RING_LAST_FAIL = 0x1C
+CHAN_STATUS = 0x400
+CHAN_LOSS = 0x600
+
+# Error bits
+ERR_CMD_OVERFLOW = 0
+ERR_CMD_REJECTED = 1
+ERR_DISCONTINUITY = 2
+ERR_SAMPLE_GAP = 3
+ERR_DUMP_LOST = 4
+ERR_DUMP_COPY_LOST = 5
+ERR_EVENTS_LOST = 6
+ERR_MEAS_LOST = 7
+ERR_RING_WRITE = 8
+ERR_LATE_START = 12
+ERR_LOOP_INPUT_LOST = 13
+ERR_BSYNC_INPUT_LOST = 14
+
+# Opcodes
+CHAN_CODE = 0x01
+CHAN_START = 0x02
+CHAN_STOP = 0x03
+CHAN_UPDATE = 0x04
+CHAN_LOOP = 0x05
+CODE_LOAD = 0x06
+SECONDARY_LOAD = 0x07
+LEGENDRE_BUILD = 0x08
+ACQ = 0x09
+BITSYNC = 0x0A
+SECONDARY_SEARCH = 0x0B
+EPOCH = 0x0C
+PPS = 0x0D
+
+# Reject causes
+BAD_OPCODE = 1
+BAD_CHANNEL = 2
+BAD_ARGUMENT = 3
+UNIT_ABSENT = 4
+CHANNEL_BUSY = 5
+CHANNEL_IDLE = 6
+SLOT_IN_USE = 7
+QUEUE_FULL = 8
+LOAD_ERROR = 9
+NO_CODE = 10
+
+# Event types
+EV_CMD_REJECTED = 0x10
+EV_CMD_DONE = 0x12
+
+# Unit operations
+CODENG_SETUP = 0
+CODENG_TEARDOWN = 1
+CHAN_OP_START = 0
+CHAN_OP_STOP = 1
+CHAN_OP_UPDATE = 2
+LOSS_DUMP = 0
+LOSS_RING_COPY = 1
+LOSS_MEAS = 2
+
+CODE_CFG = [("code_type", 2), ("boc", 2), ("sec_enable", 1), ("sec_slot", 2), ("a_stages", 5),
+            ("b_stages", 5), ("b_enable", 1), ("length", 17), ("a_taps", 17), ("a_init", 17),
+            ("b_taps", 17), ("b_init", 17), ("a_short", 17), ("b_short", 17)]
+CODENG_CMD = [("op", 2), ("channel", 7), ("gen", 4), ("cfg", CODE_CFG), ("first_chip", 17)]
+UPDATE_MASK = [("carrier_rate", 1), ("code_rate", 1), ("spacing", 1), ("dump_periods", 1),
+               ("sec_index", 1), ("loop", 1)]
+CHAN_CMD = [("op", 2), ("channel", 7), ("gen", 4), ("tag", 8), ("mask", UPDATE_MASK), ("band", 1),
+            ("loop_enable", 1), ("spacing", 4), ("dump_periods", 8), ("boc", 2), ("sec_enable", 1),
+            ("sec_slot", 2), ("sec_length_m1", 11), ("sec_index", 11), ("length", 17),
+            ("start_chip", 17), ("carrier_rate", 32), ("code_rate", 32), ("code_fraction", 32),
+            ("carrier_phase", 32), ("start_count", 64)]
+EVENT = [("event_type", 8), ("channel", 7), ("word1", 32), ("words23", 64)]
+EPOCH_CFG = [("valid", 1), ("period", 64), ("first", 64)]
+PPS_CFG = [("valid", 1), ("first", 64), ("phase", 4), ("period", 32), ("width", 16)]
+RING_CFG = [("enable", 1), ("size_log2", 4), ("copy_offset", 16), ("base", 64),
+            ("coalesce_count", 16), ("coalesce_timeout", 16), ("read_index", 32)]
+RING_STATUS = [("write_index", 32), ("fail_count", 32), ("last_fail", 32), ("full", 1)]
+CHAN_STATUS_T = [("active", 1), ("gen", 4), ("tag", 8)]
+LOSS = [("kind", 2), ("channel", 7), ("gen", 4)]
+
+
+def width(layout):
+    return sum(w if isinstance(w, int) else width(w) for _, w in layout)
+
+
+def unpack(value, layout):
+    """Split a packed struct value into a dict, first field at the top."""
+    fields = {}
+    position = width(layout)
+    for name, field in layout:
+        size = field if isinstance(field, int) else width(field)
+        position -= size
+        bits = (value >> position) & ((1 << size) - 1)
+        fields[name] = bits if isinstance(field, int) else unpack(bits, field)
+    return fields
+
+
+def pack(fields, layout):
+    value = 0
+    for name, field in layout:
+        size = field if isinstance(field, int) else width(field)
+        item = fields.get(name, 0)
+        if not isinstance(field, int):
+            item = pack(item, field) if isinstance(item, dict) else item
+        value = (value << size) | (item & ((1 << size) - 1))
+    return value
+
+
+class HostEnv:
+    """Clock, reset, AXI4-Lite master and stubs for az_corr, az_codeng, az_dma and the events queue."""
+
+    def __init__(self, dut, seed=1, master=True):
+        self.dut = dut
+        self.master = master
+        self.rng = random.Random(seed)
+        self.codeng_cmds = []
+        self.chan_cmds = []
+        self.events = []
+        self.sec_writes = []
+        self.epoch_cfgs = []
+        self.pps_cfgs = []
+        self.rd_cmds = []
+        self.order = []
+        self.memory = {}
+        self.read_error_address = None
+        self.codeng_ready_rate = 1.0
+        self.corr_ready_rate = 1.0
+        self.event_ready = True
+        self.done_delay = 20
+        self.status = [dict(active=0, gen=0, tag=0) for _ in range(NUM_CHANNELS)]
+        self.cycle = 0
+
+    async def start(self):
+        dut = self.dut
+        dut.core_rst_ni.value = 0
+        self.drive_defaults()
+        cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_PERIOD_PS, unit="ps").start())
+        self.num_bands = int(dut.num_bands_o.value)
+        if self.master:
+            self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.core_clk_i,
+                                      dut.core_rst_ni, reset_active_level=False)
+            logging.getLogger(f"cocotb.{dut._name}.s_axil").setLevel(logging.WARNING)
+        else:
+            for name in ["awaddr", "awprot", "awvalid", "wdata", "wstrb", "wvalid", "bready",
+                         "araddr", "arprot", "arvalid", "rready"]:
+                getattr(dut, "s_axil_" + name).value = 0
+        await self.reset()
+        cocotb.start_soon(self.run_stubs())
+
+    def drive_defaults(self):
+        dut = self.dut
+        for name in ["running_i", "gap_i", "discontinuity_i", "agc_mag0_i", "agc_mag1_i",
+                     "agc_sat0_i", "agc_sat1_i", "dc0_i", "dc1_i", "sample_count_i",
+                     "epoch_count_i", "time_mark_count_i", "time_mark_phase_i", "pps_irq_i",
+                     "time_mark_irq_i", "ring_status_i", "ring_irq_i", "ring_error_i",
+                     "events_lost_i", "chan_status_i", "phase_lock_i", "code_lock_i",
+                     "bsync_running_i", "cn0_i", "corr_loss_valid_i", "corr_loss_i",
+                     "dma_loss_valid_i", "dma_loss_i", "late_start_i", "loop_input_lost_i",
+                     "bsync_input_lost_i", "acq_busy_i", "codeng_cmd_ready_i",
+                     "codeng_cmd_done_i", "chan_cmd_ready_i", "rd_cmd_ready_i", "rd_data_valid_i",
+                     "rd_data_i", "rd_data_last_i", "rd_data_error_i", "ev_ready_i"]:
+            getattr(dut, name).value = 0
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        await FallingEdge(dut.core_clk_i)
+        dut.core_rst_ni.value = 0
+        self.status = [dict(active=0, gen=0, tag=0) for _ in range(NUM_CHANNELS)]
+        self.drive_status()
+        await ClockCycles(dut.core_clk_i, cycles)
+        await FallingEdge(dut.core_clk_i)
+        dut.core_rst_ni.value = 1
+        await ClockCycles(dut.core_clk_i, 3)
+
+    def drive_status(self):
+        value = 0
+        for c in reversed(range(NUM_CHANNELS)):
+            value = (value << 13) | pack(self.status[c], CHAN_STATUS_T)
+        self.dut.chan_status_i.value = value
+
+    async def run_stubs(self):
+        """Act for the units, deciding every handshake at the falling edge before the clock edge."""
+        dut = self.dut
+        done_countdown = []
+        read_beats = []
+        status_updates = []
+        while True:
+            await FallingEdge(dut.core_clk_i)
+            self.cycle += 1
+            if not int(dut.core_rst_ni.value):
+                done_countdown.clear()
+                read_beats.clear()
+                status_updates.clear()
+                continue
+
+            # Return the code engine's completions in order
+            done = bool(done_countdown) and done_countdown[0] <= self.cycle
+            if done:
+                done_countdown.pop(0)
+            dut.codeng_cmd_done_i.value = int(done)
+
+            # Apply correlator status changes
+            for update in [u for u in status_updates if u[0] <= self.cycle]:
+                status_updates.remove(update)
+                self.status[update[1]] = update[2]
+                self.drive_status()
+
+            # Take code engine commands
+            ready = self.rng.random() < self.codeng_ready_rate
+            dut.codeng_cmd_ready_i.value = int(ready)
+            if ready and int(dut.codeng_cmd_valid_o.value):
+                command = unpack(int(dut.codeng_cmd_o.value), CODENG_CMD)
+                self.codeng_cmds.append(command)
+                self.order.append(("codeng", command["op"], command["channel"]))
+                done_countdown.append(self.cycle + self.done_delay)
+
+            # Take correlator commands
+            ready = self.rng.random() < self.corr_ready_rate
+            dut.chan_cmd_ready_i.value = int(ready)
+            if ready and int(dut.chan_cmd_valid_o.value):
+                command = unpack(int(dut.chan_cmd_o.value), CHAN_CMD)
+                self.chan_cmds.append(command)
+                self.order.append(("corr", command["op"], command["channel"]))
+                channel = command["channel"]
+                if command["op"] == CHAN_OP_START:
+                    status_updates.append((self.cycle + 1, channel,
+                                           dict(active=1, gen=command["gen"], tag=0)))
+                elif command["op"] == CHAN_OP_STOP:
+                    status_updates.append((self.cycle + 1, channel,
+                                           dict(self.status[channel], active=0)))
+
+            # Serve memory reads
+            dut.rd_cmd_ready_i.value = 1
+            if int(dut.rd_cmd_valid_o.value):
+                address = int(dut.rd_cmd_addr_o.value)
+                words = int(dut.rd_cmd_words_o.value)
+                self.rd_cmds.append((address, words))
+                error = self.read_error_address == address
+                for k in range(words):
+                    read_beats.append((self.cycle + 4, self.memory.get(address + 8 * k, 0),
+                                       k == words - 1, error and k == words - 1))
+            if read_beats and read_beats[0][0] <= self.cycle and self.rng.random() < 0.7:
+                _, data, last, error = read_beats.pop(0)
+                dut.rd_data_valid_i.value = 1
+                dut.rd_data_i.value = data
+                dut.rd_data_last_i.value = int(last)
+                dut.rd_data_error_i.value = int(error)
+            else:
+                dut.rd_data_valid_i.value = 0
+                dut.rd_data_last_i.value = 0
+                dut.rd_data_error_i.value = 0
+
+            # Record secondary writes and time base programming
+            if int(dut.sec_wr_valid_o.value):
+                self.sec_writes.append((int(dut.sec_wr_slot_o.value), int(dut.sec_wr_word_o.value),
+                                        int(dut.sec_wr_data_o.value)))
+            if int(dut.epoch_cfg_valid_o.value):
+                self.epoch_cfgs.append(unpack(int(dut.epoch_cfg_o.value), EPOCH_CFG))
+            if int(dut.pps_cfg_valid_o.value):
+                self.pps_cfgs.append(unpack(int(dut.pps_cfg_o.value), PPS_CFG))
+
+            # Accept events
+            dut.ev_ready_i.value = int(self.event_ready)
+            if self.event_ready and int(dut.ev_valid_o.value):
+                self.events.append(unpack(int(dut.ev_o.value), EVENT))
+
+    # Register access
+    async def read(self, address):
+        response = await self.axil.read(address, 4)
+        assert int(response.resp) == 0, f"read of {address:#x} answered {response.resp}"
+        return int.from_bytes(response.data, "little")
+
+    async def write(self, address, value, strobes=0xF):
+        """Write the enabled byte lanes (one contiguous run) and return the response code."""
+        lanes = [lane for lane in range(4) if (strobes >> lane) & 1]
+        assert lanes == list(range(lanes[0], lanes[-1] + 1)), "lanes must be contiguous"
+        data = value.to_bytes(4, "little")[lanes[0]:lanes[-1] + 1]
+        response = await self.axil.write(address + lanes[0], data)
+        return int(response.resp)
+
+    async def command(self, opcode, args=None):
+        """Write the argument words and push the opcode; return the write response."""
+        for index, word in enumerate(args or []):
+            await self.write(CMD_ARG0 + 4 * index, word)
+        return await self.write(CMD_OPCODE, opcode)
+
+    async def idle(self, timeout=5000):
+        """Wait until the FIFO is empty and the dispatcher idle."""
+        for _ in range(timeout // 50):
+            status = await self.read(STATUS)
+            if (status >> 1) & 0x7F == 0:
+                await ClockCycles(self.dut.core_clk_i, 10)
+                return
+            await ClockCycles(self.dut.core_clk_i, 50)
+        raise AssertionError("dispatcher did not become idle")
+
+    async def pulse(self, signal, value=1):
+        await FallingEdge(self.dut.core_clk_i)
+        signal.value = value
+        await FallingEdge(self.dut.core_clk_i)
+        signal.value = 0

@@ -1,0 +1,2 @@
+rtl/az_dispatch_check.sv
+rtl/az_dispatch.sv

@@ -1,0 +1,2 @@
+rtl/az_regs_chan.sv
+rtl/az_regs.sv
