@@ -138,6 +138,10 @@ def test_events_and_registers():
     assert status & 1 and (status >> 1) & 0xF == 1 and (status >> 8) & 0xFF == 1
     assert block.register(0x400 + 4 * 5) & 1 == 0
     assert block.register(0x004) == 2 | 4 | 8 | (104 << 8) | (7 << 16) | (13 << 20)
+    _, _, band0, band1, _, _ = scenario()
+    last = slice(11 * 4096, 12 * 4096)
+    assert block.register(0x090) == int(np.abs(band1[0][last]).sum() + np.abs(band1[1][last]).sum())
+    assert block.register(0x088) == 0
     print(f"events: {sorted((k, len(v)) for k, v in by_type.items())}")
 
 

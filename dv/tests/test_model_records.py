@@ -177,3 +177,42 @@ def test_driver_pushes():
     assert commands.fields(regs.fifo[4])["period"] == 4_092_000
     assert commands.fields(regs.fifo[5])["phase"] == 6
     print("driver calls push the expected commands and report a full FIFO")
+
+
+class FakeMemory:
+    def __init__(self):
+        self.bytes = bytearray(1 << 16)
+
+    async def read(self, address, size):
+        return bytes(self.bytes[address : address + size])
+
+    async def write(self, address, data):
+        self.bytes[address : address + len(data)] = data
+
+
+def test_driver_reads_a_wrapped_ring():
+    regs = FakeRegs()
+    memory = FakeMemory()
+    drv = driver.Driver(regs, memory)
+    base = 0x4000
+    events = [records.epoch_event(k, 1000 * k, ring_seq=k) for k in range(6)]
+    for k, ev in enumerate(events):
+        slot = k % 4
+        memory.bytes[base + 16 * slot : base + 16 * slot + 16] = ev.encode()
+
+    async def scenario():
+        await drv.setup_ring(3, base, 2, coalesce=4)
+        assert regs.values[driver.ring_register(3, driver.RING_CTRL)] == 1 | (2 << 1)
+        regs.values[driver.ring_register(3, driver.RING_WRITE_INDEX)] = 2
+        first = await drv.read_ring(3)
+        for k in range(4):
+            slot = (2 + k) % 4
+            memory.bytes[base + 16 * slot : base + 16 * slot + 16] = events[2 + k].encode()
+        regs.values[driver.ring_register(3, driver.RING_WRITE_INDEX)] = 6
+        second = await drv.read_ring(3)
+        return first, second
+
+    first, second = asyncio.run(scenario())
+    assert [e.fields()["number"] for e in first + second] == list(range(6))
+    assert regs.values[driver.ring_register(3, driver.RING_READ_INDEX)] == 6
+    print("driver read six events through a four-record ring")

@@ -12,7 +12,7 @@ from .commands import (OP_ACQ, OP_BITSYNC, OP_CHAN_CODE, OP_CHAN_LOOP, OP_CHAN_S
                        REJ_BAD_ARGUMENT, REJ_BAD_CHANNEL, REJ_BAD_OPCODE, REJ_CHANNEL_BUSY,
                        REJ_CHANNEL_IDLE, REJ_LOAD_ERROR, REJ_NO_CODE, REJ_QUEUE_FULL,
                        REJ_SLOT_IN_USE, REJ_UNIT_ABSENT)
-from .frontend import DcRemoval
+from .frontend import Agc, DcRemoval
 
 NUM_CHANNELS = 104
 ACQ_CHANNEL = 104
@@ -77,6 +77,7 @@ class Block:
         self.secondary = {}
         self.code_ram = codes.CodeRam()
         self.dc = [DcRemoval() for _ in range(2)]
+        self.agc = [Agc(12) for _ in range(2)]
         self.fe_ctrl = 0x0C00
         self.count = 0
         self.schedule = []
@@ -106,6 +107,11 @@ class Block:
         self.schedule.sort(key=lambda item: (item[0], item[1]))
         return number
 
+    def set_fe_ctrl(self, value):
+        self.fe_ctrl = value & 0x0F03
+        for agc in self.agc:
+            agc.log2 = (value >> 8) & 0xF
+
     def register(self, address):
         if address == 0x000:
             return 0x415A_4731
@@ -124,8 +130,14 @@ class Block:
             return self.epoch_count & 0xFFFF_FFFF
         if address == 0x060:
             return self.gap_count
-        if 0x088 <= address < 0x0A0 and (address - 0x088) % 16 == 0:
-            return self.dc[(address - 0x088) // 16].register()
+        if 0x080 <= address < 0x0A0:
+            band, offset = divmod(address - 0x080, 16)
+            if offset == 0:
+                return self.agc[band].mag
+            if offset == 4:
+                return self.agc[band].sat
+            if offset == 8:
+                return self.dc[band].register()
         if 0x400 <= address < 0x400 + 4 * NUM_CHANNELS:
             return self.chan_status(address // 4 - 0x100)
         raise KeyError(f"register 0x{address:03x} is not modeled")
@@ -153,6 +165,7 @@ class Block:
             q = np.where(valid, np.zeros(n) if q is None else q, 0).astype(np.int64)
             enable = bool(self.fe_ctrl >> b & 1)
             samples.append(self.dc[b].run(i, q, enable))
+            self.agc[b].run(*samples[-1])
         self.gap_count += int((~valid).sum())
         if (~valid).any():
             self.err_status |= 1 << ERR_SAMPLE_GAP
