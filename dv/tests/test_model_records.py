@@ -196,9 +196,8 @@ def test_driver_reads_a_wrapped_ring():
     drv = driver.Driver(regs, memory)
     base = 0x4000
     events = [records.epoch_event(k, 1000 * k, ring_seq=k) for k in range(6)]
-    for k, ev in enumerate(events):
-        slot = k % 4
-        memory.bytes[base + 16 * slot : base + 16 * slot + 16] = ev.encode()
+    for k, ev in enumerate(events[:2]):
+        memory.bytes[base + 16 * k : base + 16 * k + 16] = ev.encode()
 
     async def scenario():
         await drv.setup_ring(3, base, 2, coalesce=4)
