@@ -326,9 +326,6 @@ class Channel:
             else:
                 seen += 1
         count = cut
-        if count == 0:
-            self.boundary_due = True
-            return n
         offset = offset[:count]
         phase = phase[:count]
         chip_count = chip_count[:count]
