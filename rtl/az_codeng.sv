@@ -36,6 +36,10 @@ module az_codeng
     output logic        [     LATENCY_W-1:0] max_refill_latency_o
 );
 
+  // Issue slots that refills may take in a row while a command pass waits
+  localparam int unsigned REFILL_RUN = 8;
+  localparam int unsigned REFILL_RUN_W = $clog2(REFILL_RUN);
+
   typedef enum logic [1:0] {
     CMD_IDLE,
     CMD_ISSUE,
@@ -71,6 +75,8 @@ module az_codeng
   code_context_t                      setup_context;
 
   // Issue
+  logic                               command_turn;
+  logic          [  REFILL_RUN_W-1:0] refill_run_q;
   logic                               refill_accept;
   logic                               issue_valid;
   pass_tag_t                          issue_tag;
@@ -150,10 +156,23 @@ module az_codeng
     end
   end
 
-  // Accept refills on issue slots, ahead of commands
-  assign refill_req_ready_o = issue_slot_q;
-  assign refill_accept = refill_req_valid_i && issue_slot_q;
-  assign pass_issue = issue_slot_q && !refill_req_valid_i && cmd_state_q == CMD_ISSUE;
+  // Accept refills on issue slots ahead of commands, but give a waiting command every eighth slot
+  assign command_turn = cmd_state_q == CMD_ISSUE && refill_run_q == REFILL_RUN_W'(REFILL_RUN - 1);
+  assign refill_req_ready_o = issue_slot_q && !command_turn;
+  assign refill_accept = refill_req_valid_i && refill_req_ready_o;
+  assign pass_issue = issue_slot_q && cmd_state_q == CMD_ISSUE &&
+      (!refill_req_valid_i || command_turn);
+
+  // Count the refills that went ahead of a waiting command
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      refill_run_q <= '0;
+    end else if (pass_issue) begin
+      refill_run_q <= '0;
+    end else if (refill_accept && cmd_state_q == CMD_ISSUE) begin
+      refill_run_q <= refill_run_q + REFILL_RUN_W'(1);
+    end
+  end
 
   // Remember when a waiting request was first presented
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
@@ -314,7 +333,8 @@ module az_codeng
     end
   end
 
-  // Share the context RAM port, reads on issue slots and writes between them
+  // Share the context RAM port. A pass writes back 11 cycles after its issue slot, so every write
+  // falls between two issue slots and never meets a read.
   assign ram_enable = issue_valid || wb_write_q;
   assign ram_addr   = wb_write_q ? wb_channel_q : issue_tag.channel;
 
@@ -539,5 +559,7 @@ module az_codeng
   `AZ_COVER(stale_refill, core_clk_i, core_rst_ni, rsp_valid_q && rsp_q.chips == '0)
 
   `AZ_COVER(refill_during_slew, core_clk_i, core_rst_ni, refill_accept && cmd_state_q != CMD_IDLE)
+
+  `AZ_COVER(command_turn_taken, core_clk_i, core_rst_ni, pass_issue && refill_req_valid_i)
 
 endmodule

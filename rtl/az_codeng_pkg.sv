@@ -27,7 +27,7 @@ package az_codeng_pkg;
     logic                b_enable;
   } lfsr_code_t;
 
-  // Generator state at the next chip to deliver; the counters hold the chips left before a restart
+  // Generator state at the next chip to deliver, with the chips left before each restart
   typedef struct packed {
     logic [LFSR_W-1:0] a_state;
     logic [LFSR_W-1:0] b_state;

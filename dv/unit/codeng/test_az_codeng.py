@@ -541,15 +541,25 @@ async def test_full_load(dut):
         await FallingEdge(dut.core_clk_i)
     await bench.drain()
 
-    # Saturate: every channel asks again as soon as it is answered
+    # Saturate: every channel asks again as soon as it is answered, while the acquisition
+    # pseudo-channel is restarted, which must still get its share of issue slots
+    restart = None
+    restart_cycles = None
     until = bench.cycle + 3000
     while bench.cycle < until:
+        if restart is None and bench.cycle > until - 2500:
+            restart = cocotb.start_soon(bench.setup(104, codes.gps_ca(9), first_chip=1000))
+        busy = restart is not None and not restart.done()
         for channel in range(NUM_REQUESTERS):
-            if not bench.outstanding(channel):
+            if not bench.outstanding(channel) and not (channel == 104 and busy):
                 bench.request(channel)
+        if restart is not None and restart.done() and restart_cycles is None:
+            restart_cycles = restart.result()
         await FallingEdge(dut.core_clk_i)
     await bench.drain()
     bench.check()
+    assert restart_cycles is not None, "setup starved under saturating refills"
+    dut._log.info(f"setup with a 1,000-chip slew took {restart_cycles} cycles under saturation")
 
     worst = max(bench.latencies)
     port_worst = int(dut.max_refill_latency_o.value)
