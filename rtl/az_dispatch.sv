@@ -65,10 +65,10 @@ module az_dispatch
   localparam int unsigned CODE_CFG_W = $bits(code_cfg_t);
   localparam int unsigned SEC_LENGTH_W = SEC_INDEX_W + 1;
   localparam int unsigned SEC_WORD_W = 5;
+  // The settle time covers the correlator's update of chan_status after it takes a command
   localparam int unsigned SETTLE_CYCLES = 4;
   localparam int unsigned PPS_STOP_BIT = 8;
 
-  // The settle time covers the correlator's update of chan_status after it takes a command
   typedef enum logic [3:0] {
     S_IDLE,
     S_LOOKUP,
