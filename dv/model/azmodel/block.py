@@ -21,7 +21,7 @@ BITSYNC_SLOTS = 32
 ERR_CMD_REJECTED = 1
 ERR_SAMPLE_GAP = 3
 ERR_LATE_START = 12
-RING_LOOP_DELAY = 1
+LOOP_WRITE_DELAY = 1
 DEFAULT_PPS_PERIOD = 40_920_000
 
 
@@ -229,7 +229,7 @@ class Block:
                 return
             rates = state.step(dump)
             if rates is not None:
-                channel.rate_write(dump.boundary_count + RING_LOOP_DELAY, *rates)
+                channel.rate_write(dump.boundary_count + LOOP_WRITE_DELAY, *rates)
 
         return on_dump
 
