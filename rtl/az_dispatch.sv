@@ -35,9 +35,10 @@ module az_dispatch
     output logic [ 4:0] sec_wr_word_o,
     output logic [63:0] sec_wr_data_o,
 
-    output logic      chan_cmd_valid_o,
-    output chan_cmd_t chan_cmd_o,
-    input  logic      chan_cmd_ready_i,
+    output logic                         chan_cmd_valid_o,
+    output chan_cmd_t                    chan_cmd_o,
+    output logic      [CMD_NUMBER_W-1:0] chan_cmd_number_o,
+    input  logic                         chan_cmd_ready_i,
 
     output logic       epoch_cfg_valid_o,
     output epoch_cfg_t epoch_cfg_o,
@@ -445,6 +446,7 @@ module az_dispatch
   assign codeng_cmd_o = codeng_cmd_q;
   assign chan_cmd_valid_o = state_q == S_CORR;
   assign chan_cmd_o = chan_cmd_q;
+  assign chan_cmd_number_o = entry_q.number;
 
   // Program the time base
   logic epoch_cfg_valid_q;

@@ -184,7 +184,6 @@ module az_fe
         end
       end
 
-      default: state_d = SEQ_IDLE;
     endcase
 
     // Stop at once on a front-end reset and report it when samples return
@@ -211,9 +210,12 @@ module az_fe
   end
 
   // DC removal per band and component
-  logic signed [NUM_BANDS_MAX-1:0][1:0][DC_W-1:0] dc_acc_q;
-  logic signed [NUM_BANDS_MAX-1:0][1:0][DC_W-1:0] dc_acc_d;
-  logic signed [NUM_BANDS_MAX-1:0][1:0][SAMPLE_W:0] dc_estimate;
+  typedef logic signed [DC_W-1:0] dc_acc_t;
+  typedef logic signed [SAMPLE_W:0] dc_estimate_t;
+
+  dc_acc_t dc_acc_q[NUM_BANDS_MAX][2];
+  dc_acc_t dc_acc_d[NUM_BANDS_MAX][2];
+  dc_estimate_t dc_estimate[NUM_BANDS_MAX][2];
   sample_t [NUM_BANDS_MAX-1:0] cleaned;
   logic slot_take;
   logic slot_present;
@@ -237,7 +239,7 @@ module az_fe
       for (int part = 0; part < 2; part++) begin
         logic signed [SAMPLE_W-1:0] raw;
         raw = (part == 0) ? core_entry.word.sample[band].i : core_entry.word.sample[band].q;
-        dc_estimate[band][part] = (SAMPLE_W + 1)'(dc_acc_q[band][part] >>> DC_SHIFT);
+        dc_estimate[band][part] = dc_estimate_t'(dc_acc_q[band][part] >>> DC_SHIFT);
         if (dc_enable_i[band] && core_entry.word.valid) begin
           if (part == 0) begin
             cleaned[band].i =
@@ -254,7 +256,7 @@ module az_fe
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
-      dc_acc_q <= '0;
+      dc_acc_q <= '{default: '0};
     end else if (slot_present) begin
       dc_acc_q <= dc_acc_d;
     end

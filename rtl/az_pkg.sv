@@ -319,15 +319,15 @@ package az_pkg;
   } event_t;
 
   // Event sources on the events queue, lowest index first
-  typedef enum logic [3:0] {
-    EVSRC_DISPATCH = 4'd0,
-    EVSRC_CORR     = 4'd1,
-    EVSRC_FE       = 4'd2,
-    EVSRC_TIME     = 4'd3,
-    EVSRC_DMA      = 4'd4,
-    EVSRC_LOOP     = 4'd5,
-    EVSRC_BSYNC    = 4'd6,
-    EVSRC_ACQ      = 4'd7
+  typedef enum logic [2:0] {
+    EVSRC_DISPATCH = 3'd0,
+    EVSRC_CORR     = 3'd1,
+    EVSRC_FE       = 3'd2,
+    EVSRC_TIME     = 3'd3,
+    EVSRC_DMA      = 3'd4,
+    EVSRC_LOOP     = 3'd5,
+    EVSRC_BSYNC    = 3'd6,
+    EVSRC_ACQ      = 3'd7
   } event_source_e;
   localparam int unsigned NUM_EVENT_SOURCES = 8;
 

@@ -2,15 +2,19 @@
 
 `timescale 1ps / 1ps
 
-module az_fe_tb;
+module az_fe_tb #(
+    parameter int unsigned FE_OFFSET = 0,
+    parameter logic [1:0] DC_ENABLE = 2'b00
+);
   import az_pkg::*;
 
   localparam int unsigned CORE_PERIOD = 1880;
   localparam int unsigned FE_PERIOD = 13 * CORE_PERIOD;
   localparam int unsigned SAMPLES = 3000;
 
-  int unsigned fe_offset;
-  int unsigned seed;
+  int unsigned fe_offset = FE_OFFSET;
+  logic [1:0] dc_enable = DC_ENABLE;
+  logic signed [15:0] dc_model[2][2];
 
   logic core_clk = 1'b0;
   logic fe_clk = 1'b0;
@@ -39,8 +43,7 @@ module az_fe_tb;
 
   // Drive the clocks with a programmable phase between them
   initial begin
-    if (!$value$plusargs("offset=%d", fe_offset)) fe_offset = 0;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    dc_model = '{default: '0};
     forever #(CORE_PERIOD / 2) core_clk = !core_clk;
   end
 
@@ -58,7 +61,7 @@ module az_fe_tb;
       .fe_sample_i    (fe_sample),
       .core_clk_i     (core_clk),
       .core_rst_ni    (core_rst_n),
-      .dc_enable_i    (2'b00),
+      .dc_enable_i    (dc_enable),
       .agc_log2_i     (4'd8),
       .sample_count_i (sample_count),
       .slot_start_o   (slot_start),
@@ -123,8 +126,30 @@ module az_fe_tb;
       sent++;
     end
     fe_valid  <= ($urandom % 16) != 0;
-    fe_sample <= 16'($urandom);
+    fe_sample <= {12'($urandom), 1'b0, 3'($urandom)};
   end
+
+  // Apply the specified DC removal to a sent word
+  function automatic logic [16:0] remove_dc(logic [16:0] word);
+    logic [16:0] cleaned = word;
+    if (!word[16]) return word;
+    for (int band = 0; band < 2; band++) begin
+      for (int part = 0; part < 2; part++) begin
+        int raw;
+        int estimate;
+        int value;
+        raw = $signed(word[8*band+4*part+:4]);
+        estimate = dc_model[band][part] >>> 11;
+        if (dc_enable[band]) begin
+          value = raw - estimate;
+          value = value > 7 ? 7 : (value < -8 ? -8 : value);
+          cleaned[8*band+4*part+:4] = 4'(value);
+          dc_model[band][part] = 16'(dc_model[band][part] + raw - estimate);
+        end
+      end
+    end
+    return cleaned;
+  endfunction
 
   // Check every slot against the recorded samples
   always @(posedge core_clk) begin
@@ -145,7 +170,7 @@ module az_fe_tb;
         end
       end
       delay = slot_time - sent_time[received];
-      if ({!slot.gap, slot.sample} != sent_word[received]) begin
+      if ({!slot.gap, slot.sample} != remove_dc(sent_word[received])) begin
         $error("sample %0d: got %h, sent %h", received, {!slot.gap, slot.sample},
                sent_word[received]);
         errors++;

@@ -222,6 +222,7 @@ module tb_host
       .sec_wr_data_o     (sec_wr_data_o),
       .chan_cmd_valid_o  (chan_cmd_valid_o),
       .chan_cmd_o        (chan_cmd_o),
+      .chan_cmd_number_o (),
       .chan_cmd_ready_i  (chan_cmd_ready_i),
       .epoch_cfg_valid_o (epoch_cfg_valid_o),
       .epoch_cfg_o       (epoch_cfg_o),

@@ -1,0 +1,10 @@
++incdir+rtl
+rtl/az_pkg.sv
+-f rtl/az_wrappers.f
+-f rtl/az_fe.f
+-f rtl/az_corr.f
+-f rtl/az_codeng.f
+-f rtl/az_regs.f
+-f rtl/az_dispatch.f
+-f rtl/az_dma.f
+rtl/az_top.sv
