@@ -308,3 +308,39 @@ def test_tracks_a_signal():
 
 if __name__ == "__main__":
     pytest.main([__file__, "-v", "-s"])
+
+
+def test_closed_loop_pulls_in_doppler():
+    from azmodel import frontend, loop
+    rng = np.random.default_rng(7)
+    fs = 40.92e6
+    code = codes.gps_ca(11)
+    chips = codes.code_chips(code)
+    doppler = 1503.0
+    n = 40_920 * 200
+    i, q = frontend.signal(rng, n, chips, fs=fs, chip_rate=1.023e6 * (1 + doppler / 1575.42e6),
+                           doppler_hz=doppler, code_phase_chips=500.3, cn0_dbhz=45.0)
+    start_rate = round((doppler - 12.0) / fs * 2**32)
+    ch = Channel(2)
+    ch.start(chips, 0, chip=500, fraction=round(0.3 * 2**32), code_rate=round(1.023e6 / fs * 2**32),
+             carrier_rate=start_rate, spacing=7, dump_periods=1)
+    words = loop.loop_coefficients(15.0, 1.0, 1, spacing=7)
+    state = loop.LoopChannel(loop.LoopSettings(words, fll=False), start_rate, ch.code_rate)
+
+    def on_dump(dump):
+        rates = state.step(dump)
+        if rates is not None:
+            ch.rate_write(dump.boundary_count + 1, *rates)
+
+    dumps, _ = ch.run(i, q, 0, on_dump=on_dump)
+    tail = dumps[-50:]
+    prompt = np.array([d.tap("prompt") for d in tail])
+    final_hz = loop._signed(ch.carrier_rate) / 2**32 * fs
+    applied = [at for at, pending in ch.applied if any(p.source == "loop" for p in pending)]
+    print(f"closed loop: carrier {final_hz:.2f} Hz for {doppler} Hz, "
+          f"|Q|/|I| {np.mean(np.abs(prompt.imag)) / np.mean(np.abs(prompt.real)):.3f}, "
+          f"{len(applied)} rate writes applied at boundaries")
+    assert abs(final_hz - doppler) < 2.0
+    assert np.mean(np.abs(prompt.imag)) < 0.25 * np.mean(np.abs(prompt.real))
+    assert dumps[0].short and len(applied) == len(dumps) - 2
+    assert all(at == d.boundary_count for at, d in zip(applied, dumps[2:]))
