@@ -45,3 +45,37 @@ def test_one_chip_exclusion():
     peaks = acq.strongest_cells(cells, 1023)
     assert peaks == [(10.0, 100, 0), (7.0, 8190, 1), (5.0, 4000, 1)]
     print("cells within one chip of a stronger cell of the same bin do not count")
+
+
+# Measure Pd at the true cell against the noncentral chi-square law. The code starts on
+# point 0 and the Doppler sits on the bin, so no straddle or scalloping loss enters.
+def test_detection_within_1_db_of_theory():
+    from scipy import stats
+    rng = np.random.default_rng(31)
+    chips = codes.code_chips(codes.gps_ca(9))
+    noncoh, pfa, trials = 4, 1e-3, 120
+    samples = acq.SEGMENT_SAMPLES * noncoh
+    threshold = stats.chi2.isf(pfa, 2 * noncoh)
+    levels = (33.0, 35.0, 37.0)
+    checked = 0
+    for cn0 in levels:
+        detected = 0
+        for _ in range(trials):
+            i, q = frontend.signal(rng, samples, chips, fs=acq.SNAPSHOT_RATE, chip_rate=1.023e6,
+                                   doppler_hz=0.0, code_phase_chips=0.0, cn0_dbhz=cn0)
+            result = acq.search(i + 1j * q, chips, 1023, 0, 500, 1, coh=1, noncoh=noncoh)
+            scale = result.noise_floor / noncoh / 2
+            detected += result.cells[0, 0] / scale > threshold
+        measured = detected / trials
+        predicted = lambda level: stats.ncx2.sf(
+            threshold, 2 * noncoh,
+            noncoh * 2 * 10 ** (level / 10) * 8192**2 / (8208 * acq.SNAPSHOT_RATE))
+        grid = np.linspace(cn0 - 4, cn0 + 4, 801)
+        curve = np.array([predicted(g) for g in grid])
+        equivalent = float(np.interp(measured, curve, grid))
+        print(f"{cn0} dB-Hz: Pd {measured:.2f} measured, {predicted(cn0):.2f} predicted, "
+              f"{equivalent - cn0:+.2f} dB")
+        if 0.05 < measured < 0.95:
+            assert abs(equivalent - cn0) <= 1.0
+            checked += 1
+    assert checked >= 2
