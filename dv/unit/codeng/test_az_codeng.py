@@ -9,7 +9,7 @@ import cocotb
 import galois
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
@@ -162,6 +162,12 @@ class Bench:
         self.last_gen = {}
 
     async def start(self):
+        # Give the reset a falling edge before the first clock, whatever the start state
+        self.dut.core_clk_i.value = 0
+        self.dut.core_rst_ni.value = 1
+        await Timer(1, unit="ns")
+        self.dut.core_rst_ni.value = 0
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(self.dut.core_clk_i, CLOCK_PS, unit="ps").start())
         cocotb.start_soon(self._count())
         await self.reset()
