@@ -444,7 +444,11 @@ The dispatcher executes commands strictly in FIFO order. A command either takes 
 rejected. A rejected command raises a ``CMD_REJECTED`` event that names its number, opcode and cause,
 and the dispatcher waits until that event has entered the events queue before it takes the next
 command. When the events ring is full, the dispatcher therefore stalls, the command FIFO fills and the
-next push gets SLVERR. An unknown opcode is rejected with ``BAD_OPCODE``.
+next push gets SLVERR. An unknown opcode is rejected with ``BAD_OPCODE``. When a command has several
+faults, the first in this order is reported: ``BAD_OPCODE``, ``BAD_CHANNEL``, ``UNIT_ABSENT``,
+``BAD_ARGUMENT``, ``NO_CODE``, ``CHANNEL_BUSY`` or ``CHANNEL_IDLE``, ``SLOT_IN_USE``, ``QUEUE_FULL``,
+``LOAD_ERROR``. A channel counts as active (``CHANNEL_BUSY``) from its accepted ``CHAN_START``, even
+before sample ``S``, until ``CHAN_STOP`` or a late start.
 
 Long work (acquisition jobs, bit sync, secondary searches) is queued in its unit, and a full queue
 rejects the command with ``QUEUE_FULL``. Code loads, secondary loads and Legendre builds hold the
@@ -545,7 +549,8 @@ CHAN_CODE
 
 Stages a code definition for channel c. It does not touch a running channel. The next
 ``CHAN_START`` of c (or the next ``ACQ`` for c = 104) uses it. A second ``CHAN_CODE`` replaces the
-staged definition.
+staged definition. ``CHAN_START`` does not consume it, so you can start
+several runs of the same code.
 
 .. list-table::
    :header-rows: 1
@@ -781,8 +786,9 @@ which carries them to az_loop in order with the dumps. The coefficient format is
      - [31:0]
      - coefficients K1, K2, K3, F1, F2, D1
    * - ARG7
-     - [15:0], [31:16]
-     - phase-lock threshold, code-lock threshold
+     - [7:0], [15:8], [31:16]
+     - phase-lock threshold, code-lock threshold, carrier-aiding ratio R (chips per carrier cycle x
+       2^20)
 
 CODE_LOAD
 =========
@@ -847,7 +853,7 @@ Queues an acquisition job (8 entries) for the code staged for pseudo-channel 104
      - capture a new snapshot first (else search the snapshot held)
    * - ARG0
      - [7:4]
-     - coherent milliseconds ``coh`` (1 to 16)
+     - coherent milliseconds minus one, ``coh`` - 1 (``coh`` from 1 to 16)
    * - ARG0
      - [15:8]
      - non-coherent groups ``noncoh`` (1 to 16), with ``coh`` x ``noncoh`` at most 16
@@ -897,7 +903,8 @@ EPOCH
 
 ARG0 and ARG1 give the period N in samples (low and high word, 0 stops the epoch), ARG2 and ARG3 the
 sample count ``E`` of the first epoch. Epochs fall on samples ``E`` + kN. A new ``EPOCH`` replaces the
-old schedule from the next sample. ``E`` must not lie in the past. Rejections: ``BAD_ARGUMENT``.
+old schedule from the next sample. ``E`` must be greater than the current sample count, or the
+command is rejected with ``BAD_ARGUMENT`` (unless N is 0).
 
 PPS
 ===
@@ -957,7 +964,7 @@ index advances by one (mod the secondary length) at every boundary.
 
 A dump covers ``dump periods`` whole code periods from one boundary to another, and the boundary
 sample belongs to the next dump. Samples before the first boundary of a channel form a first dump
-that has fewer periods and the short flag. Pending changes (`CHAN_UPDATE`_, loop rate writes and a
+with the short flag. The periods field counts whole periods, so this first dump reports 0. Pending changes (`CHAN_UPDATE`_, loop rate writes and a
 secondary phase found by a search) apply at a boundary: the boundary sample and every later one use
 the new values. When a ``CHAN_UPDATE`` or a secondary phase applies before the dump has reached its
 dump periods, that dump closes at this boundary with the periods it has, its old update tag and the
@@ -972,8 +979,11 @@ Measurements
 
 On an epoch sample every active channel latches its code phase (period count, ``k``, ``f``), carrier
 phase (integer cycles and ``cp``) and both rates as they stand at the start of that sample, before any
-change that applies on it. The period count is the number of boundaries passed since ``CHAN_START``,
-and the integer carrier cycles count the carries out of ``cp`` since ``CHAN_START``. All 104 channels
+change that applies on it. The period count is the number of boundaries since ``CHAN_START``,
+including one that falls on the epoch sample itself but not sample ``S``. The integer carrier cycles
+count the wraps of ``cp`` since ``CHAN_START``, one up for each wrap with a positive rate and one down
+for each wrap with a negative rate, so together with ``cp`` they give the signed phase advance. All 104
+channels
 therefore latch on the same sample.
 
 Update tags and generations
@@ -1053,28 +1063,35 @@ early E, late L and the previous prompt:
   I' I + Q' Q of the previous prompt (I', Q') and P, halved into the Costas range for data channels,
 - code error e_c: (|E| - |L|) / (|E| + |L|).
 
-Each coefficient word holds a signed mantissa in [23:0] and a right shift in [28:24], and the product
-of a coefficient with an error in units of 2^-16 is (mantissa x error) >>> shift, in carrier or code
-rate units (2^-32 cycles or chips per sample). The second-order state v (start: the carrier rate at
-``CHAN_START``) and third-order state a (start: 0) update as::
+Errors are in units of 2^-16 (cycles, cycles per dump, or the normalized code error). Each
+coefficient word holds a signed mantissa m in [23:0] and a right shift s in [28:24]. The filter states
+are held with 16 more fraction bits than the NCO rates (2^-48 cycles or chips per sample), and the
+product of a coefficient with an error e is (m x e + 2^(s-1)) >>> s in those units, rounded to nearest
+(no rounding term when s is 0). The second-order state v (start: the carrier rate at ``CHAN_START``
+times 2^16) and the third-order state a (start: 0) update as::
 
     a  = a + K3 e_p + F2 e_f              (third order only, F2 only with FLL assist)
     v  = v + a + K2 e_p + F1 e_f          (F1 only with FLL assist)
-    carrier rate = v + K1 e_p
-    code rate    = code rate at start + D1 e_c
+    carrier rate = (v + K1 e_p + 2^15) >>> 16
+    code rate    = code rate at start + ((carrier rate - carrier rate at start) x R + 2^19) >>> 20
+                   + (D1 e_c + 2^15) >>> 16
+
+The code loop is carrier aided through R and first order in its own error.
 
 The new rates are written to the channel's pending set and apply at the next boundary. The
 narrow-band to wide-band power ratio over the C/N0 window gives the C/N0 estimate. Phase lock is
-declared when the window's normalized cos 2 e_p estimate exceeds the phase-lock threshold / 2^16, and
-code lock when the power ratio exceeds the code-lock threshold / 2^8. Each change of either lock
-raises a ``LOCK`` event.
+declared when the window's normalized cos 2 e_p estimate exceeds the phase-lock threshold / 2^8, and
+code lock when the power ratio exceeds the code-lock threshold / 2^4. Each change of either lock
+raises a ``LOCK`` event. Whenever a ``CHAN_UPDATE`` applies at a boundary, the loop's rates for that
+boundary are discarded, even if the update changes no rate.
 
 Bit synchronization
 *******************
 
 az_bsync forms sums x_i of ``tint`` (1 or 3) consecutive 1 ms prompt I values, starting with the first
-dump that begins after the command. The sums are scaled to the reference method's scale (a whole bit
-in a 3 ms sum is +3 or -3) by an amplitude estimate. For alignment a (0 to ppb - 1, ppb = periods per
+dump that starts after the command is executed. The sums are scaled to the reference method's scale (a whole bit
+in a 3 ms sum is +3 or -3) by an amplitude estimate, the mean of |x_i| / ``tint`` over the first
+minimum-number of sums. For alignment a (0 to ppb - 1, ppb = periods per
 bit) and a data sequence d, millisecond m belongs to bit floor((m - a - 1) / ppb) + 1 and the template
 value of a sum is the sum of its milliseconds' bits. The squared-error metric of a hypothesis is
 Sigma (x_i - template_i)^2. A 40-state trellis (alignment times current sign) keeps, for each state,
@@ -1082,16 +1099,19 @@ the best metric of any data sequence, so its decision equals the exhaustive sear
 alignment and every sequence.
 
 The search decides once at least the minimum number of sums are in and the best alignment's metric
-beats every other alignment's best metric by the margin. It reports ``BITSYNC`` with status decided,
-the edge a (the index, counted from 0 at the start of the first sum, of the last millisecond of the
-old bit), the decided data signs, and the dump sequence number of the first summed dump. An all-ones
+beats every other alignment's best metric by more than the margin. It reports ``BITSYNC`` with status
+decided, the edge a (the index, counted from 0 at the start of the first sum, of the last millisecond
+of the old bit), the first 64 decided data signs (starting with the bit, possibly partial, in which the
+first sum starts) and the dump sequence number of the first summed dump. An all-ones
 (or all-minus-ones) stream gives every alignment the same metric, so it stays undecided and ends with
 status undecided at the maximum number of sums. For the reference method's worked sequence of 3 ms
 sums +3, +3, +1, -3 (six times), +1, +3, +3, +3 the edges are 7 and 27 ms and the bits +1, -1, +1.
 
 The secondary-code search correlates the channel's 1 ms prompt signs against its secondary code at
-every phase and reports the phase with the largest correlation in a ``SECONDARY`` event. With apply
-set, that phase enters the channel's pending set.
+every phase and reports the phase with the largest correlation magnitude (the data sign is ignored) in
+a ``SECONDARY`` event, as the secondary index of the first correlated period. With apply set, the
+index that phase implies for the period starting at the next boundary enters the channel's pending
+set.
 
 Time base
 *********
@@ -1203,7 +1223,7 @@ Acquisition record (ring 2, 64 bytes)
    * - 0
      - [15:0] ring sequence, [23:16] type 0x03, [31:24] job identifier
    * - 1
-     - [7:0] status (0 done, 1 rejected at start), [15:8] bins, [19:16] coh, [27:20] noncoh
+     - [7:0] status (0 done, 1 rejected at start), [15:8] bins, [19:16] ``coh`` - 1, [27:20] noncoh
    * - 2, 3
      - sample count of the snapshot's first sample
    * - 4
@@ -1259,14 +1279,15 @@ hold the sample count of the slot in which the event was raised, unless the type
      - [1:0] ring, [2] DECERR (else SLVERR); words 2 and 3: failed record index, 0
    * - 0x30
      - ``LOCK``
-     - [0] phase lock, [1] code lock, [3:0] of word 2 generation
+     - [0] phase lock, [1] code lock, [7:4] generation
    * - 0x31
      - ``BITSYNC``
-     - [1:0] status (1 decided, 2 undecided, 3 aborted), [6:2] edge, [31:16] first dump sequence; words
+     - [1:0] status (1 decided, 2 undecided, 3 aborted), [7:2] edge, [31:16] first dump sequence; words
        2 and 3: 64 decided data signs, first bit in bit 0 (1 is -1)
    * - 0x32
      - ``SECONDARY``
-     - [10:0] phase found, [11] applied, [31:16] correlation magnitude
+     - [10:0] phase found, [11] applied, [13:12] status (1 found, 3 aborted), [31:16] correlation
+       magnitude (saturating)
    * - 0x40
      - ``EPOCH``
      - [31:0] epoch number; words 2 and 3: epoch sample count
