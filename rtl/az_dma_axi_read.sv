@@ -46,6 +46,7 @@ module az_dma_axi_read
   localparam int unsigned PAGE_W = $clog2(PAGE_BEATS + 1);
   localparam int unsigned BURST_W = $clog2(BURST_BEATS + 1);
   localparam int unsigned OUTSTANDING_W = $clog2(MAX_READS + 1);
+  localparam int unsigned PAGE_LOW_W = 26;
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] address;
@@ -57,10 +58,22 @@ module az_dma_axi_read
     logic                  error;
   } read_beat_t;
 
-  logic awake_q;
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] address;
+    logic [WORDS_W-1:0]    words;
+  } command_t;
+
   logic busy_q;
+  logic [1:0] settle_q;
   logic accept;
-  logic [AXI_ADDR_W-1:0] address_q;
+  command_t command_in;
+  command_t command;
+  logic command_valid;
+  logic [AXI_ADDR_W-13:0] page_q;
+  logic [AXI_ADDR_W-13:0] page_next_q;
+  logic [PAGE_LOW_W:0] page_low_next_q;
+  logic [AXI_ADDR_W-13-PAGE_LOW_W:0] page_high_next_q;
+  logic [8:0] beat_q;
   logic [WORDS_W-1:0] request_left_q;
   logic [WORDS_W-1:0] deliver_left_q;
   logic [PAGE_W-1:0] page_left_q;
@@ -82,17 +95,24 @@ module az_dma_axi_read
   logic deliver;
   logic unused_okay_kind;
 
-  // Hold off the first cycle after reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      awake_q <= 1'b0;
-    end else begin
-      awake_q <= 1'b1;
-    end
-  end
+  // Register the command
+  assign command_in.address = rd_cmd_addr_i;
+  assign command_in.words   = rd_cmd_words_i;
 
-  assign rd_cmd_ready_o = awake_q && !busy_q;
-  assign accept = rd_cmd_valid_i && rd_cmd_ready_o && rd_cmd_words_i != '0;
+  az_skid #(
+      .WIDTH($bits(command_t))
+  ) u_command (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rd_cmd_valid_i),
+      .in_ready_o (rd_cmd_ready_o),
+      .in_data_i  (command_in),
+      .out_valid_o(command_valid),
+      .out_ready_i(!busy_q),
+      .out_data_o (command)
+  );
+
+  assign accept = command_valid && !busy_q && command.words != '0;
 
   // Size the next burst by the words left, the page end and the burst limit
   always_comb begin
@@ -106,7 +126,7 @@ module az_dma_axi_read
   end
 
   assign page_after = page_left_q - PAGE_W'(burst_beats);
-  assign issue = busy_q && request_left_q != '0 && address_ready &&
+  assign issue = settle_q[1] && request_left_q != '0 && address_ready &&
       outstanding_q != OUTSTANDING_W'(MAX_READS);
   assign burst_done = m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i;
 
@@ -114,7 +134,12 @@ module az_dma_axi_read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
-      address_q <= '0;
+      settle_q <= '0;
+      page_low_next_q <= '0;
+      page_high_next_q <= '0;
+      page_q <= '0;
+      page_next_q <= '0;
+      beat_q <= '0;
       request_left_q <= '0;
       deliver_left_q <= '0;
       page_left_q <= '0;
@@ -123,14 +148,18 @@ module az_dma_axi_read
     end else begin
       if (accept) begin
         busy_q <= 1'b1;
-        address_q <= {rd_cmd_addr_i[AXI_ADDR_W-1:3], 3'b000};
-        request_left_q <= rd_cmd_words_i;
-        deliver_left_q <= rd_cmd_words_i;
-        page_left_q <= PAGE_W'(PAGE_BEATS) - PAGE_W'(rd_cmd_addr_i[11:3]);
+        page_q <= command.address[AXI_ADDR_W-1:12];
+        beat_q <= command.address[11:3];
+        request_left_q <= command.words;
+        deliver_left_q <= command.words;
+        page_left_q <= PAGE_W'(PAGE_BEATS) - PAGE_W'(command.address[11:3]);
         error_q <= 1'b0;
       end else begin
         if (issue) begin
-          address_q <= address_q + AXI_ADDR_W'({burst_beats, 3'b000});
+          beat_q <= beat_q + 9'(burst_beats);
+          if (page_after == '0) begin
+            page_q <= page_next_q;
+          end
           request_left_q <= request_left_q - WORDS_W'(burst_beats);
           page_left_q <= (page_after == '0) ? PAGE_W'(PAGE_BEATS) : page_after;
         end
@@ -142,6 +171,19 @@ module az_dma_axi_read
           end
         end
       end
+      page_low_next_q <= {1'b0, page_q[PAGE_LOW_W-1:0]} + 1'b1;
+      page_high_next_q <= page_q[AXI_ADDR_W-13:PAGE_LOW_W] + 1'b1;
+      page_next_q <= {
+        page_low_next_q[PAGE_LOW_W] ? page_high_next_q : page_q[AXI_ADDR_W-13:PAGE_LOW_W],
+        page_low_next_q[PAGE_LOW_W-1:0]
+      };
+
+      // Issue three cycles after the command loads, once the next page number is ready
+      if (busy_q && !accept && !(deliver && rd_data_last_o)) begin
+        settle_q <= {settle_q[0], 1'b1};
+      end else begin
+        settle_q <= '0;
+      end
       if (issue && !burst_done) begin
         outstanding_q <= outstanding_q + 1'b1;
       end else if (burst_done && !issue) begin
@@ -151,7 +193,7 @@ module az_dma_axi_read
   end
 
   // Issue the read address
-  assign address_in.address   = address_q;
+  assign address_in.address   = {page_q, beat_q, 3'b000};
   assign address_in.last_beat = (BURST_W - 1)'(burst_beats - 1'b1);
 
   az_skid #(

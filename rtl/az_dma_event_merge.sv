@@ -27,16 +27,18 @@ module az_dma_event_merge
 
   localparam int unsigned LOST_W = 8;
 
-  logic   [NUM_SOURCES-1:0] buffer_valid;
-  event_t [NUM_SOURCES-1:0] buffer_data;
-  logic   [NUM_SOURCES-1:0] grant;
-  logic                     merged_ready;
-  logic                     merged_valid;
-  event_t                   merged;
-  logic   [NUM_SOURCES-1:0] lost_source;
-  logic   [     LOST_W-1:0] lost_now;
-  logic   [     LOST_W-1:0] lost_pending_q;
-  logic   [       LOST_W:0] lost_sum;
+  logic   [   NUM_SOURCES-1:0] buffer_valid;
+  event_t [   NUM_SOURCES-1:0] buffer_data;
+  logic   [   NUM_SOURCES-1:0] grant;
+  logic                        merged_ready;
+  logic                        merged_valid;
+  event_t                      merged;
+  logic   [   NUM_SOURCES-1:0] lost_source;
+  logic   [        LOST_W-1:0] lost_now;
+  logic   [   NUM_SOURCES-1:0] lost_source_q;
+  logic   [NUM_EXTRA_LOST-1:0] extra_lost_q;
+  logic   [        LOST_W-1:0] lost_pending_q;
+  logic   [          LOST_W:0] lost_sum;
 
   // Buffer each source
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : gen_source
@@ -100,14 +102,24 @@ module az_dma_event_merge
   always_comb begin
     lost_now = '0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      lost_now = lost_now + LOST_W'(lost_source[s]);
+      lost_now = lost_now + LOST_W'(lost_source_q[s]);
     end
     for (int e = 0; e < NUM_EXTRA_LOST; e++) begin
-      lost_now = lost_now + LOST_W'(extra_lost_i[e]);
+      lost_now = lost_now + LOST_W'(extra_lost_q[e]);
     end
   end
 
   assign lost_sum = {1'b0, lost_pending_q} - (LOST_W + 1)'(lost_pending_q != '0) + {1'b0, lost_now};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_source_q <= '0;
+      extra_lost_q  <= '0;
+    end else begin
+      lost_source_q <= lost_source;
+      extra_lost_q  <= extra_lost_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

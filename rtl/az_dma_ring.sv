@@ -46,6 +46,8 @@ module az_dma_ring
 
   localparam int unsigned INDEX_W = 32;
   localparam int unsigned SLOT_W = 15;
+  localparam int unsigned LEVEL_W = 16;
+  localparam int unsigned LOW_W = SLOT_W + RECORD_BYTES_LOG2;
   localparam int unsigned TIMER_W = 24;
   localparam int unsigned TIMER_UNIT_LOG2 = 8;
   localparam logic [AXI_ADDR_W-1:0] RECORD_MASK = AXI_ADDR_W'((1 << RECORD_BYTES_LOG2) - 1);
@@ -62,7 +64,16 @@ module az_dma_ring
   logic queue_pop;
   logic [$clog2(DEPTH+1)-1:0] unused_queue_level;
 
-  logic [INDEX_W-1:0] size_mask_q;
+  logic [LOW_W-1:0] base_low_q;
+  logic [AXI_ADDR_W-LOW_W-1:0] base_high_q;
+  logic [AXI_ADDR_W-LOW_W-1:0] base_high_next_q;
+  logic [LOW_W:0] record_low;
+  logic [LOW_W:0] copy_low_q;
+  logic copy_enable_q;
+  logic [AXI_ADDR_W-1:0] copy_address_q;
+  logic [LEVEL_W-1:0] read_index_q;
+  logic [15:0] timeout_q;
+  logic [LEVEL_W-1:0] size_mask_q;
   logic [INDEX_W-1:0] issue_q;
   logic [INDEX_W-1:0] write_q;
   logic room_q;
@@ -127,19 +138,49 @@ module az_dma_ring
     assign drop_o = 1'b0;
   end
 
+  // Register the configuration that feeds arithmetic
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_low_q <= '0;
+      base_high_q <= '0;
+      base_high_next_q <= '0;
+      copy_enable_q <= 1'b0;
+      copy_low_q <= '0;
+      copy_address_q <= '0;
+      read_index_q <= '0;
+      timeout_q <= '0;
+      size_mask_q <= '0;
+      threshold_m1_q <= '0;
+    end else begin
+      base_low_q <= cfg_i.base[LOW_W-1:0] & ~LOW_W'(RECORD_MASK);
+      base_high_q <= cfg_i.base[AXI_ADDR_W-1:LOW_W];
+      base_high_next_q <= base_high_q + 1'b1;
+      copy_enable_q <= cfg_i.copy_offset != '0;
+      copy_low_q <= {1'b0, base_low_q} + (LOW_W + 1)'({cfg_i.copy_offset[15:3], 3'b000});
+      copy_address_q <= {copy_low_q[LOW_W] ? base_high_next_q : base_high_q, copy_low_q[LOW_W-1:0]};
+      read_index_q <= cfg_i.read_index[LEVEL_W-1:0];
+      timeout_q <= cfg_i.coalesce_timeout;
+      size_mask_q <= ~('1 << cfg_i.size_log2);
+      threshold_m1_q <= (cfg_i.coalesce_count == '0) ? '0 : cfg_i.coalesce_count - 1'b1;
+    end
+  end
+
   // Compare the published records with the read index
-  assign full_d = enable && (((write_q - cfg_i.read_index) & ~size_mask_q) != '0);
+  assign full_d = enable && (((write_q[LEVEL_W-1:0] - read_index_q) & ~size_mask_q) != '0);
 
   // Request a record burst
   assign record_request_o = queue_out_valid && enable && room_q && !cooldown_q;
   assign record_seq_o = issue_q[SEQ_W-1:0];
-  assign record_address_o = (cfg_i.base & ~RECORD_MASK) +
-      (AXI_ADDR_W'(issue_q[SLOT_W-1:0] & size_mask_q[SLOT_W-1:0]) << RECORD_BYTES_LOG2);
+  assign record_low = {1'b0, base_low_q} +
+      (LOW_W + 1)'({issue_q[SLOT_W-1:0] & size_mask_q[SLOT_W-1:0], {RECORD_BYTES_LOG2{1'b0}}});
+  assign record_address_o = {
+    record_low[LOW_W] ? base_high_next_q : base_high_q, record_low[LOW_W-1:0]
+  };
   assign session_o = session_q;
 
   // Request a write-index copy
   assign copy_request_o = copy_pending_q && enable;
-  assign copy_address_o = (cfg_i.base & ~RECORD_MASK) + AXI_ADDR_W'({cfg_i.copy_offset[15:3], 3'b000});
+  assign copy_address_o = copy_address_q;
   assign copy_index_o = write_q;
 
   // Track the session, issue and write indexes
@@ -148,7 +189,6 @@ module az_dma_ring
       enable_q <= 1'b0;
       session_q <= 1'b0;
       cooldown_q <= 1'b0;
-      size_mask_q <= '0;
       issue_q <= '0;
       write_q <= '0;
       room_q <= 1'b0;
@@ -158,8 +198,7 @@ module az_dma_ring
     end else begin
       enable_q <= enable;
       cooldown_q <= record_grant_i;
-      size_mask_q <= ~('1 << cfg_i.size_log2);
-      room_q <= ((issue_q - cfg_i.read_index) & ~size_mask_q) == '0;
+      room_q <= ((issue_q[LEVEL_W-1:0] - read_index_q) & ~size_mask_q) == '0;
       full_q <= full_d;
       full_event_q <= full_d && !full_q;
       if (enable && !enable_q) begin
@@ -176,7 +215,7 @@ module az_dma_ring
         if (publish) begin
           write_q <= write_q + 1'b1;
         end
-        if (publish && cfg_i.copy_offset != '0) begin
+        if (publish && copy_enable_q) begin
           copy_pending_q <= 1'b1;
         end else if (copy_grant_i) begin
           copy_pending_q <= 1'b0;
@@ -208,17 +247,15 @@ module az_dma_ring
 
   // Coalesce interrupts by count or timeout
   assign fire_count = publish && (count_q >= threshold_m1_q);
-  assign fire_timeout = (count_q != '0) && (cfg_i.coalesce_timeout != '0) &&
-      (timer_q[TIMER_W-1:TIMER_UNIT_LOG2] >= cfg_i.coalesce_timeout);
+  assign fire_timeout = (count_q != '0) && (timeout_q != '0) &&
+      (timer_q[TIMER_W-1:TIMER_UNIT_LOG2] >= timeout_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      threshold_m1_q <= '0;
       count_q <= '0;
       timer_q <= '0;
-      irq_q <= 1'b0;
+      irq_q   <= 1'b0;
     end else begin
-      threshold_m1_q <= (cfg_i.coalesce_count == '0) ? '0 : cfg_i.coalesce_count - 1'b1;
       irq_q <= enable && (fire_count || fire_timeout);
       if (!enable || fire_count || fire_timeout) begin
         count_q <= '0;
