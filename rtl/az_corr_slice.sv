@@ -135,7 +135,10 @@ module az_corr_slice
   logic       [            EPOCH_NUMBER_W-1:0] epoch_number_q;
 
   // Pipeline registers
+  logic       [                  CONTEXTS-1:0] start_seen_q;
   logic                                        p1_valid_q;
+  logic                                        p1_known_q;
+  logic                                        p2_known_q;
   logic       [                 CONTEXT_W-1:0] p1_context_q;
   logic       [                   COUNT_W-1:0] p1_count_q;
   logic                                        p1_epoch_q;
@@ -166,6 +169,7 @@ module az_corr_slice
   logic                                        p2_boundary;
   logic                                        p2_update_apply;
   logic                                        p2_loop_apply;
+  logic                                        p2_loop_use;
   logic                                        p2_full;
   logic                                        p2_close;
   logic       [            DUMP_PERIODS_W-1:0] p2_periods_done;
@@ -436,13 +440,26 @@ module az_corr_slice
       .rdata_o(p1_state)
   );
 
+  // The first read after a start may precede the start RAM write, so decide one slot later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
+      p1_valid_q   <= 1'b0;
+      p2_valid_q   <= 1'b0;
+      p1_known_q   <= 1'b0;
+      p2_known_q   <= 1'b0;
+      start_seen_q <= '0;
     end else begin
       p1_valid_q <= sequence_busy_q;
       p2_valid_q <= p1_valid_q;
+      p1_known_q <= start_seen_q[sequence_context_q] &&
+          !(cmd_start && cmd_context == sequence_context_q);
+      p2_known_q <= p1_known_q;
+      if (sequence_busy_q) begin
+        start_seen_q[sequence_context_q] <= 1'b1;
+      end
+      if (cmd_start) begin
+        start_seen_q[cmd_context] <= 1'b0;
+      end
     end
   end
 
@@ -478,8 +495,8 @@ module az_corr_slice
     logic count_greater;
     count_equal = p2_high_equal_q && p2_low_equal_q;
     count_greater = p2_high_greater_q || (p2_high_equal_q && p2_low_greater_q);
-    p2_starting = p2_valid_q && armed_q[p2_context_q] && count_equal && p2_ready;
-    p2_late = p2_valid_q && armed_q[p2_context_q] && event_in_ready &&
+    p2_starting = p2_valid_q && p2_known_q && armed_q[p2_context_q] && count_equal && p2_ready;
+    p2_late = p2_valid_q && p2_known_q && armed_q[p2_context_q] && event_in_ready &&
         (count_greater || (count_equal && !p2_ready));
   end
 
@@ -489,6 +506,9 @@ module az_corr_slice
   assign p2_boundary = p2_wrap || (p2_starting && p2_state_q.chip == '0);
   assign p2_update_apply = p2_boundary && update_q[p2_context_q];
   assign p2_loop_apply = p2_boundary && loop_q[p2_context_q];
+
+  // A command at the same boundary discards the loop's rates
+  assign p2_loop_use = p2_loop_apply && !p2_update_apply;
   assign p2_update = update_set_q[p2_context_q];
   assign p2_set_carrier = p2_update_apply && p2_update.carrier_rate_set;
   assign p2_set_code = p2_update_apply && p2_update.code_rate_set;
@@ -515,12 +535,12 @@ module az_corr_slice
     p2_next = state;
     if (p2_set_carrier) begin
       p2_next.carrier_rate = p2_update.carrier_rate;
-    end else if (p2_loop_apply) begin
+    end else if (p2_loop_use) begin
       p2_next.carrier_rate = loop_carrier_q[p2_context_q];
     end
     if (p2_set_code) begin
       p2_next.code_rate = p2_update.code_rate;
-    end else if (p2_loop_apply) begin
+    end else if (p2_loop_use) begin
       p2_next.code_rate = loop_code_q[p2_context_q];
     end
     if (p2_set_spacing) begin

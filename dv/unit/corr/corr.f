@@ -1,0 +1,4 @@
+rtl/az_pkg.sv
+-f rtl/az_wrappers.f
+-f rtl/az_corr.f
+dv/unit/corr/az_corr_tb.sv

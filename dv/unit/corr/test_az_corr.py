@@ -1,0 +1,273 @@
+# Correlator unit tests
+
+import cocotb
+import numpy as np
+
+from corr_bench import CMD, EV_DUMP_LOST, OP_STOP, EV_LATE_START, LOSS_DUMP, LOSS_MEAS, Bench
+from azmodel import codes
+
+RATE = 0x5E35_3F7D
+
+
+def m_sequence(stages, exponents, length=None):
+    taps = codes.taps_from_exponents(stages, exponents)
+    return codes.lfsr_code(length or (1 << stages) - 1, stages, taps, 1)
+
+
+def gold31(init_b):
+    a = codes.taps_from_exponents(5, [3])
+    b = codes.taps_from_exponents(5, [4, 3, 2])
+    return codes.lfsr_code(31, 5, a, 1, b_enable=True, b_stages=5, b_taps=b, b_init=init_b)
+
+
+def channel_list(bench):
+    return list(range(bench.channels))
+
+
+def make_bench(dut, seed, total):
+    channels = len(dut.chan_status_o) // 13
+    return Bench(dut, seed=seed, total=total, slices=channels, contexts=1)
+
+
+def random_start(bench, c, chips, first, **kwargs):
+    args = dict(chip=bench.rng.randrange(len(chips)), fraction=bench.rng.getrandbits(32),
+                code_rate=RATE + 0x11_0000 * c, carrier_rate=bench.rng.getrandbits(32),
+                carrier_phase=bench.rng.getrandbits(32), band=c % 2)
+    args.update(kwargs)
+    return bench.start(c, chips, first, **args)
+
+
+@cocotb.test()
+async def test_codes_and_spacings(dut):
+    """m-sequence, Gold and short-cycled codes at every spacing, restarted each round"""
+    rounds = 4
+    span = 900
+    bench = make_bench(dut, 11, rounds * span + 100)
+    await bench.reset()
+    code_set = [m_sequence(7, [6]), m_sequence(5, [3]), gold31(0x15), m_sequence(7, [6], length=50)]
+    spacing = 0
+    for r in range(rounds):
+        first = r * span + 70
+        for c in channel_list(bench):
+            chips = code_set[c % len(code_set)]
+            bench.start(c, chips, first + 3 * c, chip=(17 * c + 5 * r) % len(chips),
+                        fraction=bench.rng.getrandbits(32), code_rate=RATE + 0x10_0000 * c,
+                        carrier_rate=bench.rng.getrandbits(32), carrier_phase=bench.rng.getrandbits(32),
+                        spacing=spacing % 16, dump_periods=1 + (c % 2), band=c % 2)
+            spacing += 1
+        for c in channel_list(bench):
+            bench.stop(c, bench.quiet(c, first + span - 80))
+    dut._log.info(f"running {bench.total} samples on {bench.channels} channels")
+    await bench.run()
+    bench.check_branches()
+    for c in channel_list(bench):
+        bench.check_channel(c)
+    assert bench.stale_refills == 0
+    assert bench.late_pulses == 0 and not bench.events
+
+
+@cocotb.test()
+async def test_boc_and_secondary(dut):
+    """BOC subcarriers of 2, 4 and 8 half-periods and a secondary code on multi-period dumps"""
+    bench = make_bench(dut, 12, 2600)
+    await bench.reset()
+    bench.secondary[1] = np.array([1, 1, 1, 0, 0, 1, 0, 1, 0, 0, 0, 0, 1, 1, 0, 1, 1, 0, 0, 1],
+                                  dtype=np.uint8)
+    bench.secondary[2] = np.array([0, 1, 1], dtype=np.uint8)
+    chips = m_sequence(5, [3])
+    plan = [dict(boc=1, spacing=15, dump_periods=3, sec_slot=1, sec_index=17),
+            dict(boc=2, spacing=4, dump_periods=2),
+            dict(boc=3, spacing=9, dump_periods=1, sec_slot=2, sec_index=2),
+            dict(boc=1, spacing=1, dump_periods=5, sec_slot=1, sec_index=0)]
+    for c in channel_list(bench):
+        random_start(bench, c, chips, 80 + 5 * c, **plan[c % len(plan)])
+    await bench.run()
+    bench.check_branches()
+    for c in channel_list(bench):
+        got, _ = bench.check_channel(c)
+        assert len(got) >= 4
+    assert bench.stale_refills == 0 and not bench.events
+
+
+@cocotb.test()
+async def test_update_and_loop_rates(dut):
+    """CHAN_UPDATE inside a multi-period dump closes it short; loop rates never do"""
+    bench = make_bench(dut, 13, 4200)
+    await bench.reset()
+    chips = gold31(0x0B)
+    for c in channel_list(bench):
+        random_start(bench, c, chips, 70 + 2 * c, dump_periods=4, spacing=6)
+    for c in channel_list(bench):
+        period = int(len(chips) * 2**32 / (RATE + 0x11_0000 * c))
+        n = bench.quiet(c, 70 + 6 * period)
+        if c % 2 == 0:
+            bench.update(c, n, tag=1, spacing=12, code_rate=RATE + 0x23_4567, dump_periods=3)
+        else:
+            bench.update(c, n, tag=1, carrier_rate=0x0123_4567)
+        n = bench.quiet(c, n + 7 * period)
+        bench.rate_write(c, n, 0xFEDC_BA98, RATE - 0x45_6789)
+        n = bench.quiet(c, n + 5 * period)
+        bench.rate_write(c, n, 0x7777_0000, RATE)
+        bench.update(c, bench.quiet(c, n + 2), tag=2, spacing=2)
+        n = bench.quiet(c, n + 6 * period)
+        bench.rate_write(c, n, 0x1111_0000, RATE, gen=(bench.gen[c] + 5) & 0xF)
+        n = bench.quiet(c, n + 3 * period)
+        bench.update(c, n, tag=3)
+    await bench.run()
+    bench.check_branches()
+    for c in channel_list(bench):
+        got, ch = bench.check_channel(c)
+        assert any(d["short"] and d["seq"] > 0 for d in got), "no short dump from an update"
+        assert [d["tag"] for d in got][-1] == 3
+        assert bench.status(c)["tag"] == 3 and bench.status(c)["active"] == 1
+    assert not bench.events
+
+
+@cocotb.test()
+async def test_secondary_phase(dut):
+    """A secondary phase from a search and an update of the index close the dump short"""
+    bench = make_bench(dut, 14, 3000)
+    await bench.reset()
+    bench.secondary[0] = np.array([0, 0, 1, 0, 1, 1, 1, 0, 1, 0, 0, 1, 1], dtype=np.uint8)
+    chips = m_sequence(5, [3])
+    for c in channel_list(bench):
+        random_start(bench, c, chips, 70 + 3 * c, dump_periods=3, sec_slot=0, sec_index=c)
+    for c in channel_list(bench):
+        period = int(len(chips) * 2**32 / (RATE + 0x11_0000 * c))
+        n = bench.quiet(c, 70 + 5 * period)
+        bench.phase_write(c, n, (7 * c + 3) % 13)
+        n = bench.quiet(c, n + 7 * period)
+        bench.update(c, n, tag=1, sec_index=(5 * c + 11) % 13, spacing=3)
+    await bench.run()
+    bench.check_branches()
+    for c in channel_list(bench):
+        got, _ = bench.check_channel(c)
+        assert sum(d["short"] for d in got) >= 3
+    assert not bench.events
+
+
+@cocotb.test()
+async def test_restart_with_refill_in_flight(dut):
+    """CHAN_STOP and CHAN_START while a refill of the old run is in flight"""
+    bench = make_bench(dut, 15, 3600)
+    await bench.reset()
+    chips = m_sequence(7, [6])
+    target = bench.channels - 1
+    for c in channel_list(bench):
+        random_start(bench, c, chips, 70 + 2 * c)
+    state = {"armed": False, "done": False}
+    normal = bench.refill_latency
+
+    def latency(request):
+        if state["armed"] and request["channel"] == target and not state["done"]:
+            state["slow"] = bench.cycle
+            return 900
+        return normal(request)
+    bench.refill_latency = latency
+
+    def arm():
+        state["armed"] = True
+    bench.at(1200, arm)
+
+    def restart():
+        if state["done"] or "slow" not in state:
+            bench.at(bench.count + 1, restart)
+            return
+        if bench.boundaries(target, bench.count - 4, bench.count + 4):
+            bench.at(bench.count + 1, restart)
+            return
+        state["done"] = True
+        bench.runs[target][-1].stop = bench.count
+        bench.cmd_queue.append(CMD.pack(op=OP_STOP, channel=target))
+        random_start(bench, target, m_sequence(5, [3]), bench.count + 121, lead=120, spacing=5)
+        dut._log.info(f"restarted channel {target} at sample {bench.count} with a refill in flight")
+    bench.at(1201, restart)
+    await bench.run()
+    assert state["done"], "no refill was caught in flight"
+    assert bench.stale_responses == 1, "the slow refill should come back after the restart"
+    assert bench.late_pulses == 0
+    bench.check_branches()
+    for c in channel_list(bench):
+        bench.check_channel(c)
+    gens = {d["gen"] for d in bench.dumps_of(target)}
+    assert gens == {bench.gen[target] - 1, bench.gen[target]}
+
+
+@cocotb.test()
+async def test_epoch_latch(dut):
+    """Every active channel latches its measurement on the epoch sample, also on a boundary"""
+    bench = make_bench(dut, 16, 2400)
+    await bench.reset()
+    chips = gold31(0x1F)
+    for c in channel_list(bench):
+        random_start(bench, c, chips, 60 + 4 * c, dump_periods=2)
+    bench.epochs = [100, 401, 402, 777]
+    edge = bench.boundaries(0, 1000, 1200)[0]
+    bench.update(0, edge - 20, tag=1, carrier_rate=0x0200_0000)
+    bench.epochs.append(edge)
+    bench.epochs += list(range(1500, 1700, 11))
+    bench.epochs.sort()
+    await bench.run()
+    for c in channel_list(bench):
+        got = bench.check_measurements(c)
+        assert len(got) == len(bench.epochs)
+        bench.check_channel(c)
+    epoch_numbers = sorted({m["epoch_number"] for m in bench.meas})
+    assert epoch_numbers == list(range(len(bench.epochs)))
+
+
+@cocotb.test()
+async def test_late_start(dut):
+    """A start whose windows are not loaded in time raises LATE_START and stays idle"""
+    bench = make_bench(dut, 17, 1500)
+    await bench.reset()
+    chips = m_sequence(5, [3])
+    late = bench.start(0, chips, 300, lead=1)
+    bench.runs[0].remove(late)
+    late_gen = bench.gen[0]
+    random_start(bench, 0, chips, 700)
+    await bench.run()
+    assert bench.late_pulses == 1
+    late_events = [e for e in bench.events if e["event_type"] == EV_LATE_START]
+    assert len(late_events) == 1
+    event = late_events[0]
+    assert event["channel"] == 0 and event["word1"] & 0xF == late_gen
+    assert event["word1"] >> 16 == 1, "the command number of the start"
+    assert event["words23"] == 300
+    got, _ = bench.check_channel(0)
+    assert got and all(d["gen"] == bench.gen[0] for d in got)
+
+
+@cocotb.test()
+async def test_dump_fifo_full(dut):
+    """A full slice dump FIFO loses dumps, reports them and keeps counting sequence numbers"""
+    bench = make_bench(dut, 18, 3000)
+    await bench.reset()
+    chips = m_sequence(5, [3])
+    for c in channel_list(bench):
+        random_start(bench, c, chips, 60 + c)
+    bench.hold["loop"] = 30000
+    bench.epochs = list(range(1200, 1400, 4))
+    bench.hold["meas"] = 30000
+    await bench.run()
+    bench.check_branches()
+    lost_total = 0
+    for c in channel_list(bench):
+        got = bench.dumps_of(c)
+        seqs = [d["seq"] for d in got]
+        assert seqs == sorted(seqs) and len(set(seqs)) == len(seqs)
+        missing = sorted(set(range(seqs[-1] + 1)) - set(seqs))
+        assert missing, f"channel {c} lost no dump"
+        for d in got:
+            assert d["lost_before"] == int(d["seq"] - 1 in missing), f"lost flag of {d['seq']}"
+        reported = sum(1 for x in bench.losses if x["kind"] == LOSS_DUMP and x["channel"] == c)
+        assert reported == len(missing), f"channel {c}: {reported} losses for {len(missing)} gaps"
+        bench.check_channel(c, lost=set(missing))
+        lost_total += len(missing)
+        model = bench.model(c).measurements
+        got_meas = [m for m in bench.meas if m["channel"] == c]
+        assert len(got_meas) < len(model)
+    meas_losses = sum(1 for x in bench.losses if x["kind"] == LOSS_MEAS)
+    assert meas_losses == len(bench.epochs) * bench.channels - len(bench.meas)
+    assert sum(1 for e in bench.events if e["event_type"] == EV_DUMP_LOST) == 1
+    dut._log.info(f"{lost_total} dumps and {meas_losses} measurements lost and reported")
