@@ -17,16 +17,18 @@ MACRO_MODELS = $(shell grep -v '^\s*\(#\|//\)' $(MACROS))
 LINT_FLAGS := --top-module $(TOP) lint/verilator.vlt -Wall
 SLANG_FLAGS := --top $(TOP) -f lint/slang.f --error-limit=0 -Wextra -Werror
 
-.PHONY: ci lint test elab synth clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: ci lint test elab synth clean $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
 ci: lint test elab
 
 # Lint every shipped build with Verilator and slang
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
 
-$(addprefix lint-,$(BUILDS)): lint-%: $(DESIGN) $(MACROS)
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%: $(DESIGN) $(MACROS)
 	@echo "lint $*: Verilator"
 	verilator --lint-only $(LINT_FLAGS) $(addprefix -G,$(PARAMS_$*)) -f $(MACROS) -f $(DESIGN)
+
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%: $(DESIGN) $(MACROS)
 	@echo "lint $*: slang"
 	slang $(SLANG_FLAGS) $(addprefix -G ,$(PARAMS_$*)) -f $(MACROS) -f $(DESIGN)
 

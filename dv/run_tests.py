@@ -16,7 +16,7 @@ import xml.etree.ElementTree as ElementTree
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TEST_FOLDERS = ("dv/tests", "dv/unit")
 RUNNING = re.compile(r"running (\S+)\.(\w+) \(\d+/\d+\)")
-USES_COCOTB = re.compile(r"^\s*(import|from) cocotb\b", re.MULTILINE)
+USES_COCOTB = re.compile(r"^\s*(import|from) (cocotb|pyuvm)\b", re.MULTILINE)
 COCOTB = {}
 
 
@@ -105,7 +105,8 @@ def cocotb_config(*words):
 
 def test_env(row, module, seed, results):
     env = dict(os.environ)
-    env["PYTHONPATH"] = os.pathsep.join([os.path.dirname(module), os.path.join(ROOT, "dv"), ROOT,
+    env["PYTHONPATH"] = os.pathsep.join([os.path.dirname(module), os.path.join(ROOT, "dv"),
+                                         os.path.join(ROOT, "dv", "model"), ROOT,
                                          env.get("PYTHONPATH", "")])
     if row["top"] != "-":
         env.update({
