@@ -121,8 +121,8 @@ def test_third_order_follows_a_ramp():
 def test_cn0_and_lock():
     rng = np.random.default_rng(4)
     words = loop.loop_coefficients(15.0, 1.0, 1)
-    state = loop.LoopChannel(loop.LoopSettings(words, cn0_window=20, phase_lock=0x8000,
-                                               code_lock=256 * 3), 0, 1 << 28)
+    state = loop.LoopChannel(loop.LoopSettings(words, cn0_window=20, phase_lock=0x80,
+                                               code_lock=16 * 3), 0, 1 << 28)
     amplitude = np.sqrt(2 * 10 ** 4.0 * 1e-3)
     for _ in range(400):
         value = amplitude + rng.normal() + 1j * rng.normal()

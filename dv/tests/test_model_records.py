@@ -117,12 +117,13 @@ def test_loop_coefficients():
     words = loop.loop_coefficients(15.0, 1.0, 1, spacing=7)
     wn = 15.0 / 0.53
     k1 = loop.apply_coefficient(words[0], 1 << 16)
-    assert k1 == pytest.approx(np.sqrt(2) * wn / 40.92e6 * 2**32, rel=1e-4)
+    # Products are in filter-state units, 2^-48 cycles or chips per sample
+    assert k1 == pytest.approx(np.sqrt(2) * wn / 40.92e6 * 2**48, rel=1e-4)
     k2 = loop.apply_coefficient(words[1], 1 << 16)
-    assert k2 == pytest.approx(wn * wn * 1e-3 / 40.92e6 * 2**32, rel=1e-3)
+    assert k2 == pytest.approx(wn * wn * 1e-3 / 40.92e6 * 2**48, rel=1e-3)
     d1 = loop.apply_coefficient(words[5], 1 << 16)
-    assert d1 == pytest.approx(4 * 1.0 * 0.5 / 40.92e6 * 2**32, abs=1)
-    assert loop.apply_coefficient(words[0], -(1 << 16)) in (-k1, -k1 - 1)
+    assert d1 == pytest.approx(4 * 1.0 * 0.5 / 40.92e6 * 2**48, rel=1e-4)
+    assert loop.apply_coefficient(words[0], -(1 << 16)) in (-k1, -k1 + 1)
     print(f"15 Hz PLL: K1 {k1} and K2 {k2} rate units a cycle, D1 {d1}")
 
 

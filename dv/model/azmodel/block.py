@@ -322,8 +322,8 @@ class Block:
             if code.sec_enable:
                 _check(f["sec_index"] < len(self.secondary.get(code.sec_slot, [])),
                        REJ_BAD_ARGUMENT)
-        _check(not self.channels[ch].active, REJ_CHANNEL_BUSY)
         _check(code is not None, REJ_NO_CODE)
+        _check(not self.channels[ch].active, REJ_CHANNEL_BUSY)
         self.gen[ch] = (self.gen[ch] + 1) & 0xF
         lead = f["start_count"] - t
         if lead <= 0:
@@ -388,7 +388,7 @@ class Block:
         _check(self.channels[ch].active, REJ_CHANNEL_IDLE)
         self.staged_loop[ch] = loop.LoopSettings(
             f["coefficients"] if f["enable"] else None, bool(f["third_order"]), bool(f["pilot"]),
-            bool(f["fll"]), f["cn0_window"], f["phase_lock"], f["code_lock"])
+            bool(f["fll"]), f["cn0_window"], f["phase_lock"], f["code_lock"], f["aiding"])
 
     def _slots_in_use(self, first, count):
         used = set()
@@ -433,10 +433,10 @@ class Block:
         self.events.append(records.cmd_done(number, OP_LEGENDRE_BUILD, t))
 
     def _acq(self, t, number, f):
-        coh = f["coh"] or 16
+        coh = f["coh"]
+        _check(f["band"] < self.num_bands, REJ_UNIT_ABSENT)
         _check(1 <= f["noncoh"] <= 16 and coh * f["noncoh"] <= 16, REJ_BAD_ARGUMENT)
         _check(1 <= f["bins"] <= 64, REJ_BAD_ARGUMENT)
-        _check(f["band"] < self.num_bands, REJ_UNIT_ABSENT)
         code = self.staged.get(ACQ_CHANNEL)
         if code is not None:
             _check(f["chips_per_ms"] % code.length == 0, REJ_BAD_ARGUMENT)
@@ -461,13 +461,13 @@ class Block:
         self.secondary_job = SecondaryJob(ch, self.gen[ch], f["periods"], bool(f["apply"]), t)
 
     def _epoch(self, t, number, f):
-        _check(f["period"] == 0 or f["first"] >= t, REJ_BAD_ARGUMENT)
+        _check(f["period"] == 0 or f["first"] > t, REJ_BAD_ARGUMENT)
         self.epoch_period = f["period"]
         self.epoch_next = f["first"] if f["period"] else None
         self.epoch_number = 0
 
     def _pps(self, t, number, f):
-        stop = f["first"] == 0 and f["period"] == commands.PPS_STOP_PERIOD
+        stop = bool(f["stop"])
         _check(stop or (f["phase"] <= 12 and f["width"] >= 1), REJ_BAD_ARGUMENT)
         self.pps_cfg = None if stop else f
 

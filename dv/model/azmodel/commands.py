@@ -37,7 +37,7 @@ REJ_LOAD_ERROR = 9
 REJ_NO_CODE = 10
 
 M32 = 0xFFFF_FFFF
-PPS_STOP_PERIOD = 0xFFFF_FFFF
+PPS_STOP = 1 << 8
 
 
 @dataclass
@@ -123,12 +123,13 @@ def chan_update(ch, carrier_rate=None, code_rate=None, spacing=None, dump_period
 
 
 def chan_loop(ch, coefficients, enable=True, third_order=False, pilot=False, fll=False,
-              cn0_window=20, phase_lock=0, code_lock=0):
+              cn0_window=20, phase_lock=0, code_lock=0, aiding=0):
     arg0 = (ch & 0x7F) | (int(enable) << 8) | (int(third_order) << 9) | (int(pilot) << 10)
     arg0 |= (int(fll) << 11) | ((cn0_window & 0xFF) << 16)
     k1, k2, k3, f1, f2, d1 = coefficients
     return _command(OP_CHAN_LOOP, arg0=arg0, arg1=k1, arg2=k2, arg3=k3, arg4=f1, arg5=f2,
-                    arg6=d1, arg7=(phase_lock & 0xFFFF) | ((code_lock & 0xFFFF) << 16))
+                    arg6=d1, arg7=(phase_lock & 0xFF) | ((code_lock & 0xFF) << 8)
+                    | ((aiding & 0xFFFF) << 16))
 
 
 def code_load(slot, src, chips):
@@ -147,7 +148,7 @@ def legendre_build(slot, prime):
 
 def acq(band, coh, noncoh, first_bin_hz, step_hz, bins, chips_per_ms, job_id=0, capture=True,
         lo_rate=0, capture_count=0):
-    arg0 = (band & 1) | (int(capture) << 1) | ((coh & 0xF) << 4) | ((noncoh & 0xFF) << 8)
+    arg0 = (band & 1) | (int(capture) << 1) | (((coh - 1) & 0xF) << 4) | ((noncoh & 0xFF) << 8)
     arg0 |= (job_id & 0xFF) << 16
     return _command(OP_ACQ, arg0=arg0, arg1=first_bin_hz, arg2=(step_hz & 0xFFFF) | ((bins & 0x7F) << 16),
                     arg3=chips_per_ms & 0x3FFF, arg4=lo_rate, arg5=capture_count & M32,
@@ -176,7 +177,7 @@ def pps(first, phase=0, period=0, width=4092):
 
 
 def pps_stop():
-    return _command(OP_PPS, arg0=0, arg1=0, arg3=PPS_STOP_PERIOD, arg4=1)
+    return _command(OP_PPS, arg2=PPS_STOP, arg4=1)
 
 
 # Decoders into named fields
@@ -221,8 +222,8 @@ def fields(cmd):
         return dict(ch=_bits(a[0], 0, 7), enable=_bits(a[0], 8, 1),
                     third_order=_bits(a[0], 9, 1), pilot=_bits(a[0], 10, 1),
                     fll=_bits(a[0], 11, 1), cn0_window=_bits(a[0], 16, 8),
-                    coefficients=tuple(a[1:7]), phase_lock=_bits(a[7], 0, 16),
-                    code_lock=_bits(a[7], 16, 16))
+                    coefficients=tuple(a[1:7]), phase_lock=_bits(a[7], 0, 8),
+                    code_lock=_bits(a[7], 8, 8), aiding=_bits(a[7], 16, 16))
     if op == OP_CODE_LOAD:
         return dict(slot=_bits(a[0], 0, 7), src=a[1] | (a[2] << 32), chips=_bits(a[3], 0, 19))
     if op == OP_SECONDARY_LOAD:
@@ -231,7 +232,7 @@ def fields(cmd):
     if op == OP_LEGENDRE_BUILD:
         return dict(slot=_bits(a[0], 0, 7), prime=_bits(a[1], 0, 14))
     if op == OP_ACQ:
-        return dict(band=_bits(a[0], 0, 1), capture=_bits(a[0], 1, 1), coh=_bits(a[0], 4, 4),
+        return dict(band=_bits(a[0], 0, 1), capture=_bits(a[0], 1, 1), coh=_bits(a[0], 4, 4) + 1,
                     noncoh=_bits(a[0], 8, 8), job_id=_bits(a[0], 16, 8),
                     first_bin_hz=_signed(a[1]), step_hz=_bits(a[2], 0, 16),
                     bins=_bits(a[2], 16, 7), chips_per_ms=_bits(a[3], 0, 14), lo_rate=a[4],
@@ -245,7 +246,7 @@ def fields(cmd):
     if op == OP_EPOCH:
         return dict(period=a[0] | (a[1] << 32), first=a[2] | (a[3] << 32))
     if op == OP_PPS:
-        return dict(first=a[0] | (a[1] << 32), phase=_bits(a[2], 0, 4), period=a[3],
+        return dict(first=a[0] | (a[1] << 32), phase=_bits(a[2], 0, 4), stop=_bits(a[2], 8, 1), period=a[3],
                     width=_bits(a[4], 0, 16))
     return {}
 

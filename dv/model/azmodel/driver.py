@@ -184,7 +184,8 @@ class Driver:
 
     async def chan_update(self, ch, pll_bw=None, dll_bw=None, dump_ms=None, carrier_rate=None,
                           code_rate=None, spacing=None, sec_index=None, order=2, fll_bw=0.0,
-                          pilot=False, cn0_window=20, phase_lock=0x8000, code_lock=512):
+                          pilot=False, cn0_window=20, phase_lock=0x80, code_lock=32,
+                          chips_per_cycle=0.0):
         plan = self.channels[ch]
         dump_periods = None
         if dump_ms is not None:
@@ -199,7 +200,8 @@ class Driver:
             await self.push(commands.chan_loop(ch, words, enable=True, third_order=order == 3,
                                                pilot=pilot, fll=bool(fll_bw),
                                                cn0_window=cn0_window, phase_lock=phase_lock,
-                                               code_lock=code_lock))
+                                               code_lock=code_lock,
+                                               aiding=loop.aiding_ratio(chips_per_cycle)))
         if field is not None:
             plan.spacing = field
         return await self.push(commands.chan_update(

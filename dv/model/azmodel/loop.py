@@ -5,6 +5,8 @@ from dataclasses import dataclass, field
 
 FS = 40.92e6
 ERROR_ONE = 1 << 16
+STATE_FRACTION = 16
+AIDING_SHIFT = 20
 MANTISSA_MAX = (1 << 23) - 1
 M32 = 0xFFFF_FFFF
 
@@ -37,7 +39,12 @@ def coefficient_fields(word):
 
 def apply_coefficient(word, error):
     mantissa, shift = coefficient_fields(word)
-    return (mantissa * int(error)) >> shift
+    half = (1 << (shift - 1)) if shift else 0
+    return (mantissa * int(error) + half) >> shift
+
+
+def _round_state(value, shift=STATE_FRACTION):
+    return (value + (1 << (shift - 1))) >> shift
 
 
 def coefficient_gain(word):
@@ -45,9 +52,13 @@ def coefficient_gain(word):
     return mantissa / (1 << shift)
 
 
-# Hz per cycle of error into rate units per 2^-16 of error
+# Hz per cycle of error into filter-state units (2^-48 per sample) per 2^-16 of error
 def _rate_gain(hz_per_unit, fs):
-    return hz_per_unit * (1 << 32) / fs / ERROR_ONE
+    return hz_per_unit * (1 << (32 + STATE_FRACTION)) / fs / ERROR_ONE
+
+
+def aiding_ratio(chips_per_cycle):
+    return round(chips_per_cycle * (1 << AIDING_SHIFT)) & 0xFFFF
 
 
 def pll_gains(bw_hz, dump_s, order=2, fll_bw_hz=0.0):
@@ -118,6 +129,7 @@ class LoopSettings:
     cn0_window: int = 20
     phase_lock: int = 0
     code_lock: int = 0
+    aiding: int = 0
 
 
 @dataclass
@@ -136,7 +148,8 @@ class LoopChannel:
     events: list = field(default_factory=list)
 
     def __post_init__(self):
-        self.v = _signed(self.carrier_rate)
+        self.v = _signed(self.carrier_rate) << STATE_FRACTION
+        self.carrier_start = _signed(self.carrier_rate)
         self.code_start = self.code_rate
 
     def step(self, dump):
@@ -156,8 +169,10 @@ class LoopChannel:
         if s.third_order:
             self.a += apply_coefficient(k3, e_p) + (apply_coefficient(f2, e_f) if s.fll else 0)
         self.v += self.a + apply_coefficient(k2, e_p) + (apply_coefficient(f1, e_f) if s.fll else 0)
-        carrier = (self.v + apply_coefficient(k1, e_p)) & M32
-        code = (self.code_start + apply_coefficient(d1, e_c)) & M32
+        carrier = _round_state(self.v + apply_coefficient(k1, e_p))
+        aid = _round_state((carrier - self.carrier_start) * s.aiding, AIDING_SHIFT)
+        code = (self.code_start + aid + _round_state(apply_coefficient(d1, e_c))) & M32
+        carrier &= M32
         self._monitor(prompt, dump.samples / self.fs)
         self.carrier_rate, self.code_rate = carrier, code
         return carrier, code
@@ -175,8 +190,8 @@ class LoopChannel:
         if n > 1 and 1.0 < ratio < n:
             self.cn0 = 10 * math.log10((ratio - 1) / (dump_s * (n - ratio)))
         cos2 = sum(p.real ** 2 - p.imag ** 2 for p in self.window) / wide if wide else 0.0
-        phase = cos2 > self.settings.phase_lock / ERROR_ONE
-        code = ratio > self.settings.code_lock / 256
+        phase = cos2 > self.settings.phase_lock / 256
+        code = ratio > self.settings.code_lock / 16
         if (phase, code) != (self.phase_locked, self.code_locked):
             self.events.append((phase, code))
         self.phase_locked, self.code_locked = phase, code

@@ -152,10 +152,9 @@ class AcqRecord:
     peaks: list = field(default_factory=list)
     first_bin_hz: int = 0
 
-    # Field [19:16] holds coh in 4 bits, so coh = 16 reads as 0
     def encode(self):
         words = [_header(self.ring_seq, REC_ACQ, self.job_id),
-                 (self.status & 0xFF) | ((self.bins & 0xFF) << 8) | ((self.coh & 0xF) << 16)
+                 (self.status & 0xFF) | ((self.bins & 0xFF) << 8) | (((self.coh - 1) & 0xF) << 16)
                  | ((self.noncoh & 0xFF) << 20),
                  self.snapshot_count & M32, self.snapshot_count >> 32, self.noise_floor]
         for value, point, bin_index in (list(self.peaks) + [(0, 0, 0)] * 3)[:3]:
@@ -168,8 +167,8 @@ class AcqRecord:
         w = _words(data, 16)
         peaks = [(w[5 + 2 * j], w[6 + 2 * j] & 0x1FFF, (w[6 + 2 * j] >> 16) & 0x7F)
                  for j in range(3)]
-        coh = (w[1] >> 16) & 0xF
-        return cls(w[0] & 0xFFFF, w[0] >> 24, w[1] & 0xFF, (w[1] >> 8) & 0xFF, coh or 16,
+        coh = ((w[1] >> 16) & 0xF) + 1
+        return cls(w[0] & 0xFFFF, w[0] >> 24, w[1] & 0xFF, (w[1] >> 8) & 0xFF, coh,
                    (w[1] >> 20) & 0xFF, w[2] | (w[3] << 32), w[4], peaks, _sign(w[11], 32))
 
 
@@ -206,12 +205,13 @@ class EventRecord:
         if t == EV_RING_ERROR:
             return dict(ring=w1 & 3, decerr=(w1 >> 2) & 1, index=w23 & M32)
         if t == EV_LOCK:
-            return dict(phase_lock=w1 & 1, code_lock=(w1 >> 1) & 1, gen=w23 & 0xF)
+            return dict(phase_lock=w1 & 1, code_lock=(w1 >> 1) & 1, gen=(w1 >> 4) & 0xF, count=w23)
         if t == EV_BITSYNC:
             signs = [-1 if (w23 >> b) & 1 else 1 for b in range(64)]
-            return dict(status=w1 & 3, edge=(w1 >> 2) & 0x1F, first_seq=w1 >> 16, signs=signs)
+            return dict(status=w1 & 3, edge=(w1 >> 2) & 0x3F, first_seq=w1 >> 16, signs=signs)
         if t == EV_SECONDARY:
-            return dict(phase=w1 & 0x7FF, applied=(w1 >> 11) & 1, magnitude=w1 >> 16)
+            return dict(phase=w1 & 0x7FF, applied=(w1 >> 11) & 1, status=(w1 >> 12) & 3,
+                        magnitude=w1 >> 16)
         if t == EV_EPOCH:
             return dict(number=w1, count=w23)
         if t == EV_TIME_MARK:
@@ -258,12 +258,13 @@ def bitsync_event(channel, status, edge, first_seq, signs, ring_seq=0):
         if s < 0:
             bits |= 1 << b
     return EventRecord(ring_seq, EV_BITSYNC, channel,
-                       (status & 3) | ((edge & 0x1F) << 2) | ((first_seq & 0xFFFF) << 16), bits)
+                       (status & 3) | ((edge & 0x3F) << 2) | ((first_seq & 0xFFFF) << 16), bits)
 
 
-def secondary_event(channel, phase, applied, magnitude, count=0, ring_seq=0):
+def secondary_event(channel, phase, applied, magnitude, count=0, ring_seq=0, status=1):
     return EventRecord(ring_seq, EV_SECONDARY, channel,
-                       (phase & 0x7FF) | (int(applied) << 11) | ((magnitude & 0xFFFF) << 16),
+                       (phase & 0x7FF) | (int(applied) << 11) | ((status & 3) << 12)
+                       | ((min(magnitude, 0xFFFF) & 0xFFFF) << 16),
                        count)
 
 
