@@ -109,14 +109,18 @@ def expected_words(ring, item, seq):
                                     item["periods"], item["fraction"], item["carrier_phase"],
                                     item["carrier_cycles"], item["carrier_rate"], item["code_rate"])
     elif ring == ACQ:
-        record = records.AcqRecord(seq, item["job"], item["status"], item["bins"], item["coh"],
-                                   item["noncoh"], item["count"], item["noise"], item["peaks"],
-                                   item["first_bin"])
+        # The struct's coh field already holds the record's coh - 1 field
+        record = records.AcqRecord(seq, item["job"], item["status"], item["bins"],
+                                   item["coh"] + 1, item["noncoh"], item["count"], item["noise"],
+                                   item["peaks"], item["first_bin"])
     else:
         record = records.EventRecord(seq, item["type"], item["channel"], item["word1"],
                                      item["words23"])
     data = record.encode()
-    return [int.from_bytes(data[4 * k:4 * k + 4], "little") for k in range(len(data) // 4)]
+    words = [int.from_bytes(data[4 * k:4 * k + 4], "little") for k in range(len(data) // 4)]
+    if ring == ACQ:
+        words[1] = (words[1] & ~(0xF << 16)) | (item["coh"] << 16)
+    return words
 
 
 # Random records
