@@ -53,6 +53,14 @@ class AxilAgent(uvm_component):
         if resp != AxiResp.OKAY:
             raise AssertionError(f"write of 0x{address:03x} answered {resp}")
 
+    # Register port of azmodel.driver.Driver
+
+    async def read32(self, address):
+        return await self.read(address)
+
+    async def write32(self, address, value):
+        return await self.write(address, value)
+
     async def read64(self, low_address):
         low = await self.read(low_address)
         high = await self.read(low_address + 4)
@@ -72,6 +80,12 @@ class AxilAgent(uvm_component):
         resp = await self.write(regs.CMD_OPCODE, opcode)
         self.pushes += 1
         return resp
+
+    async def push_when_room(self, command, poll=32):
+        """Push once the FIFO has room, as firmware does."""
+        while (await self.read(regs.CMD_STATUS)) & 0x3F >= regs.CMD_FIFO_DEPTH - 1:
+            await ClockCycles(self.dut.core_clk, poll)
+        await self.push_ok(command)
 
     async def push_ok(self, command):
         resp = await self.push(command)

@@ -9,6 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge
 from pyuvm import uvm_env, uvm_test
 
 from azmodel import codes, commands, records
+from azmodel.driver import Driver
 
 from . import regs
 from .agents import AxilAgent, MemAgent, ResetAgent
@@ -57,9 +58,19 @@ class AzTest(uvm_test):
         self.events = self.env.rings[regs.RING_EVENT]
         self.dumps = self.env.rings[regs.RING_DUMP]
         self.scoreboard = self.env.scoreboard
-        self.num_bands = self.harness.parameter("NUM_BANDS", 2)
-        self.has_weil = self.harness.parameter("HAS_WEIL", 1)
-        self.has_loop = self.harness.parameter("HAS_LOOP", 1)
+        self.driver = Driver(self.axil, self.mem)
+
+    @property
+    def num_bands(self):
+        return int(self.dut.cfg_num_bands.value)
+
+    @property
+    def has_weil(self):
+        return int(self.dut.cfg_has_weil.value)
+
+    @property
+    def has_loop(self):
+        return int(self.dut.cfg_has_loop.value)
 
     def progress(self, message, *args):
         self.logger.info(message, *args)
@@ -157,7 +168,7 @@ class AzTest(uvm_test):
     # Commands
 
     async def command(self, command):
-        await self.axil.push_ok(command)
+        await self.axil.push_when_room(command)
 
     async def wait_event(self, predicate, timeout_cycles=50_000, poll=64):
         ring = self.events
@@ -225,7 +236,8 @@ class AzTest(uvm_test):
         now = await self.sample_count()
         await self.wait_samples(margin_samples)
         await self.dumps.drain()
-        self.scoreboard.advance(now + margin_samples)
+        end = await self.sample_count()
+        self.scoreboard.advance(end + 1)
         compared = self.scoreboard.compare(now)
         self.scoreboard.check()
         self.progress("%d dumps bit-exact against the model up to sample %d", compared, now)

@@ -30,12 +30,6 @@ class Harness:
         self.player_length = 0
         self.segments = []
 
-    def parameter(self, name, default):
-        try:
-            return int(getattr(self.dut, name).value)
-        except (AttributeError, TypeError, ValueError):
-            return default
-
     # Clocks
 
     def start_core_clock(self):

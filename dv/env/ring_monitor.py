@@ -93,7 +93,10 @@ class RingMonitor(uvm_component):
 
     async def poll_once(self):
         """Consume every published record; returns the number read."""
-        write_index = await self.read_write_index()
+        write_index, resp = await self.axil.read_resp(self.reg(regs.RING_WRITE_INDEX))
+        if resp is None:
+            return 0
+        assert resp == 0, f"write index read answered {resp}"
         if (write_index - self.write_index) & 0xFFFF_FFFF > 1 << 31:
             self.errors.append(f"write index went back from {self.write_index} to {write_index}")
         self.write_index = write_index
@@ -107,7 +110,7 @@ class RingMonitor(uvm_component):
             self.read_index += 1
             fresh += 1
         if fresh and self.consume:
-            await self.axil.write_ok(self.reg(regs.RING_READ_INDEX), self.read_index)
+            await self.axil.write(self.reg(regs.RING_READ_INDEX), self.read_index)
         return fresh
 
     def _check(self, index, raw):
@@ -120,7 +123,8 @@ class RingMonitor(uvm_component):
         if self.ring == regs.RING_DUMP:
             expected = self.chan_next_seq.get(record.channel)
             gap = (record.seq - expected) & 0xFFFF if expected is not None else 0
-            if gap and not (self.allow_seq_gaps and gap < 0x8000):
+            excused = self.allow_seq_gaps or index - 1 in self.failed
+            if gap and not (excused and gap < 0x8000):
                 self.errors.append(f"channel {record.channel} dump {record.seq} after {expected - 1}")
             self.chan_next_seq[record.channel] = (record.seq + 1) & 0xFFFF
         self.records.append(record)

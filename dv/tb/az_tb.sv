@@ -25,6 +25,11 @@ module az_tb
   output logic                      irq,
   output logic                      pps,
 
+  // Build parameters as seen by the tests
+  output logic [1:0]                cfg_num_bands,
+  output logic                      cfg_has_weil,
+  output logic                      cfg_has_loop,
+
   // Testbench counters
   output logic [63:0]               core_cycles,
   output logic [63:0]               fe_edges,
@@ -178,6 +183,10 @@ module az_tb
       end
     end
   end
+
+  assign cfg_num_bands = 2'(NUM_BANDS);
+  assign cfg_has_weil = HAS_WEIL;
+  assign cfg_has_loop = HAS_LOOP;
 
   assign fe_valid = player_running && player_word[WORD_W-1];
   assign fe_sample = player_running ? player_word[NUM_BANDS*8-1:0] : '0;

@@ -1,0 +1,478 @@
+# Top-level tests of the host path: registers, command FIFO, rings and interrupts
+
+import pyuvm
+from cocotb.triggers import ClockCycles
+from cocotbext.axi import AxiResp
+
+from env import regs
+from azmodel import codes, commands, records
+from env.env import AzTest
+
+# Commands whose unit this build leaves out
+UNBUILT = (commands.OP_CHAN_LOOP, commands.OP_CODE_LOAD, commands.OP_LEGENDRE_BUILD,
+           commands.OP_ACQ, commands.OP_BITSYNC, commands.OP_SECONDARY_SEARCH)
+SHORT_CODE = codes.lfsr(5, codes.taps_from_exponents(5, [3]), 0x1F)
+FAST_RATE = int(0.4 * 2**32)
+
+
+def rejected(record):
+    return record.event_type == records.EV_CMD_REJECTED
+
+
+class HostTest(AzTest):
+    async def reject_events(self, count, timeout_cycles=100_000):
+        """Wait until count CMD_REJECTED events have arrived and return them."""
+        for _ in range(timeout_cycles // 256):
+            await self.events.poll_once()
+            found = [r for r in self.events.records if rejected(r)]
+            if len(found) >= count:
+                return found
+            await ClockCycles(self.dut.core_clk, 256)
+        raise AssertionError(f"only {len(found)} of {count} CMD_REJECTED events arrived")
+
+    async def start_fast_channel(self, channel, band=0, dump_periods=1):
+        now = await self.sample_count()
+        return await self.start_channel(channel, SHORT_CODE, now + 2048, band=band,
+                                        code_rate=FAST_RATE, dump_periods=dump_periods)
+
+
+@pyuvm.test(timeout_time=2000, timeout_unit="us")
+class RegisterResetAndAccess(HostTest):
+    """Reset values, read-write fields, partial strobes, read-only and unlisted addresses."""
+
+    async def body(self):
+        await self.bring_up(rings=False, play=False, fe=False)
+        assert await self.driver.check_id(), "ID register through the firmware driver"
+        config = regs.config_value(self.num_bands, self.has_weil, self.has_loop)
+        wrong = []
+        for address, value in regs.RESET_VALUES + [(regs.CONFIG, config)]:
+            seen = await self.axil.read(address)
+            if seen != value:
+                wrong.append(f"0x{address:03x}: 0x{seen:08x} (expected 0x{value:08x})")
+        assert not wrong, "reset values: " + ", ".join(wrong)
+        self.progress("%d registers hold their reset values", len(regs.RESET_VALUES) + 1)
+
+        # Write and read back the read-write fields
+        checks = [(regs.FE_CTRL, 0x0000_0F03, 0x0000_0F03), (regs.IRQ_ENABLE, 0x7F, 0x7F),
+                  (regs.CMD_ARG0 + 28, 0xDEAD_BEEF, 0xDEAD_BEEF),
+                  (regs.ring_reg(0, regs.RING_BASE_LO), 0x1234_567F, 0x1234_5640),
+                  (regs.ring_reg(3, regs.RING_BASE_LO), 0x1234_567F, 0x1234_5670),
+                  (regs.ring_reg(1, regs.RING_BASE_HI), 0x0000_00AB, 0x0000_00AB),
+                  (regs.ring_reg(2, regs.RING_COALESCE), 0x0003_0010, 0x0003_0010)]
+        for address, value, expected in checks:
+            await self.axil.write_ok(address, value)
+            seen = await self.axil.read(address)
+            assert seen == expected, f"0x{address:03x} reads 0x{seen:08x} after writing 0x{value:08x}"
+
+        # Write single bytes
+        await self.axil.write_ok(regs.CMD_ARG0, 0x1122_3344)
+        resp = await self.axil.write(regs.CMD_ARG0, 0xAABB_CCDD, strobe_bytes=(1, 1))
+        assert resp == AxiResp.OKAY
+        seen = await self.axil.read(regs.CMD_ARG0)
+        assert seen == 0x1122_CC44, f"partial strobe gave 0x{seen:08x}"
+
+        # Ignore writes to read-only and unlisted addresses
+        for address in (regs.ID, regs.CONFIG, regs.STATUS, regs.EPOCH_COUNT_LO, 0x07C, 0x0F0,
+                        0x300, 0x800, 0xFFC):
+            before = await self.axil.read(address)
+            resp = await self.axil.write(address, 0xFFFF_FFFF)
+            assert resp == AxiResp.OKAY, f"write to 0x{address:03x} answered {resp}"
+            after = await self.axil.read(address)
+            assert after == before, f"0x{address:03x} changed from 0x{before:08x} to 0x{after:08x}"
+        for address in (0x07C, 0x0F0, 0x180, 0x300, 0x5FC, 0x800, 0xFFC):
+            assert await self.axil.read(address) == 0, f"unlisted 0x{address:03x} reads nonzero"
+        self.progress("read-write, partial strobe, read-only and unlisted addresses behave")
+
+        # Write and read in the same cycle
+        write = self.axil.master.init_write(regs.IRQ_ENABLE, (0x55).to_bytes(4, "little"))
+        read = self.axil.master.init_read(regs.IRQ_ENABLE, 4)
+        await write.wait()
+        await read.wait()
+        value = int.from_bytes(read.data.data, "little")
+        assert value in (0x7F, 0x55), f"concurrent read returned 0x{value:x}"
+        assert await self.axil.read(regs.IRQ_ENABLE) == 0x55
+
+
+@pyuvm.test(timeout_time=3000, timeout_unit="us")
+class CommandFifoFill(HostTest):
+    """A full events ring holds the dispatcher, the FIFO fills and the 33rd push gets SLVERR."""
+
+    rings_log2 = (10, 8, 4, 1)
+
+    async def body(self):
+        await self.bring_up()
+        self.events.consume = False
+        accepted = 0
+        level_before = None
+        for attempt in range(300):
+            status = await self.axil.read(regs.CMD_STATUS)
+            level_before = status & 0x3F
+            resp = await self.axil.push(commands.Command(0xEE))
+            if resp != AxiResp.OKAY:
+                break
+            accepted += 1
+        else:
+            raise AssertionError("300 pushes were all accepted")
+        assert resp == AxiResp.SLVERR, f"full FIFO answered {resp}"
+        assert level_before == 32, f"push refused at FIFO level {level_before}"
+        status = await self.axil.read(regs.STATUS)
+        assert (status >> 2) & 0x3F == 32 and status & 2, f"STATUS 0x{status:08x} with a full FIFO"
+        self.progress("%d pushes accepted, the next one at level 32 got SLVERR", accepted)
+
+        # Refuse a second push and count both
+        assert await self.axil.push(commands.Command(0xEE)) == AxiResp.SLVERR
+        assert await self.axil.read(regs.ERR_STATUS) >> regs.ERR_CMD_OVERFLOW & 1
+        assert await self.axil.read(regs.CMD_OVERFLOW_COUNT) == 2
+        assert await self.axil.read(regs.CMD_OVERFLOW_COUNT) == 0, "CMD_OVERFLOW_COUNT is not read-clear"
+
+        # Free the events ring and check every accepted command is rejected once, in order
+        self.events.consume = True
+        found = await self.reject_events(accepted, timeout_cycles=400_000)
+        numbers = [r.fields()["number"] for r in found]
+        assert numbers == list(range(accepted)), f"command numbers {numbers[:8]}..."
+        causes = {r.fields()["cause"] for r in found}
+        assert causes == {regs.BAD_OPCODE}, f"causes {causes}"
+        assert await self.axil.read(regs.CMD_REJECT_COUNT) == accepted
+        status = await self.axil.wait_dispatcher_idle()
+        assert status >> 16 == accepted, f"next command number {status >> 16}, expected {accepted}"
+        self.progress("all %d commands rejected in order after the events ring drained", accepted)
+
+
+@pyuvm.test(timeout_time=3000, timeout_unit="us")
+class RejectedCommands(HostTest):
+    """Unknown opcodes, bad channels and arguments, absent units and channel states."""
+
+    async def run_plan(self, plan):
+        """Push each (command, cause) and check the rejections; cause None means accepted."""
+        first = (await self.axil.read(regs.CMD_STATUS)) >> 16
+        for command, _ in plan:
+            await self.command(command)
+        await self.axil.wait_dispatcher_idle()
+        await self.events.drain()
+        seen = {r.fields()["number"]: r.fields() for r in self.events.records if rejected(r)}
+        wrong = []
+        for k, (command, cause) in enumerate(plan):
+            got = seen.get(first + k)
+            if cause is None and got is not None:
+                wrong.append(f"{command.name} #{first + k} rejected with cause {got['cause']}")
+            elif cause is not None and (got is None or got["cause"] != cause
+                                        or got["opcode"] != command.opcode):
+                wrong.append(f"{command.name} #{first + k}: expected cause {cause}, seen {got}")
+        assert not wrong, "; ".join(wrong)
+        return sum(1 for _, cause in plan if cause is not None)
+
+    async def body(self):
+        await self.bring_up()
+        start = 1 << 40
+        plan = [
+            (commands.Command(0x00), regs.BAD_OPCODE),
+            (commands.Command(0x0E), regs.BAD_OPCODE),
+            (commands.Command(0xFF), regs.BAD_OPCODE),
+            (commands.chan_code(105, SHORT_CODE), regs.BAD_CHANNEL),
+            (commands.chan_start(104, 0, 0, FAST_RATE, 0, 0, start), regs.BAD_CHANNEL),
+            (commands.chan_start(127, 0, 0, FAST_RATE, 0, 0, start), regs.BAD_CHANNEL),
+            (commands.chan_stop(110), regs.BAD_CHANNEL),
+            (commands.chan_update(104, carrier_rate=1), regs.BAD_CHANNEL),
+            (commands.chan_start(3, 0, 0, FAST_RATE, 0, 0, start), regs.NO_CODE),
+            (commands.chan_update(3, carrier_rate=1), regs.CHANNEL_IDLE),
+            (commands.chan_code(3, codes.lfsr(5, 0x12, 0x1F, length=1)), regs.BAD_ARGUMENT),
+            (commands.chan_code(3, codes.CodeDef(codes.CODE_LFSR, 31, a_stages=18, a_taps=1,
+                                                 a_init=1)), regs.BAD_ARGUMENT),
+            (commands.chan_code(3, codes.weil(10223, 5, 100)), regs.UNIT_ABSENT),
+            (commands.chan_code(3, codes.mem(0, 1023)), regs.UNIT_ABSENT),
+            (commands.chan_code(3, SHORT_CODE), None),
+            (commands.chan_start(3, 0, 0, FAST_RATE, 0, 31, start), regs.BAD_ARGUMENT),
+            (commands.chan_start(3, 0, 0, 1 << 31, 0, 0, start), regs.BAD_ARGUMENT),
+            (commands.chan_start(3, 0, 0, FAST_RATE, 0, 0, start, dump_periods=0),
+             regs.BAD_ARGUMENT),
+            (commands.epoch(100, 0), regs.BAD_ARGUMENT),
+            (commands.pps(start, phase=13), regs.BAD_ARGUMENT),
+            (commands.secondary_load(0, 0x1000, 2049), regs.BAD_ARGUMENT),
+            (commands.code_load(0, 0x2000, 4096), regs.UNIT_ABSENT),
+            (commands.legendre_build(0, 1021), regs.UNIT_ABSENT),
+        ]
+        if self.num_bands == 1:
+            plan.append((commands.chan_start(3, 1, 0, FAST_RATE, 0, 0, start), regs.UNIT_ABSENT))
+        count = await self.run_plan(plan)
+        assert await self.axil.read(regs.CMD_REJECT_COUNT) == count
+        err = await self.axil.read(regs.ERR_STATUS)
+        assert err >> regs.ERR_CMD_REJECTED & 1, f"ERR_STATUS 0x{err:x} misses command rejected"
+        await self.axil.write_ok(regs.IRQ_ENABLE, 1 << regs.IRQ_ERROR)
+        assert await self.axil.read(regs.IRQ_STATUS) >> regs.IRQ_ERROR & 1
+        assert int(self.dut.irq.value) == 1, "irq_o low with an enabled error"
+        await self.axil.write_ok(regs.ERR_STATUS, 0xFFFF_FFFF)
+        await self.axil.write_ok(regs.IRQ_STATUS, 0xFFFF_FFFF)
+        await ClockCycles(self.dut.core_clk, 4)
+        assert await self.axil.read(regs.ERR_STATUS) == 0
+        assert int(self.dut.irq.value) == 0, "irq_o stays high after clearing"
+        self.progress("%d commands rejected with the specified causes", count)
+
+        # Commands on a running channel: busy, and the units this build leaves out
+        now = await self.sample_count()
+        plan = [
+            (commands.chan_start(3, 0, 0, FAST_RATE, 0, 0, now + 2048), None),
+            (commands.chan_start(3, 0, 0, FAST_RATE, 0, 0, now + 4096), regs.CHANNEL_BUSY),
+            (commands.chan_loop(3, [0] * 6), regs.UNIT_ABSENT),
+            (commands.bitsync(3), regs.UNIT_ABSENT),
+            (commands.secondary_search(3, 100), regs.UNIT_ABSENT),
+            (commands.chan_code(104, SHORT_CODE), None),
+            (commands.acq(0, 1, 1, -1000, 500, 5, 1023), regs.UNIT_ABSENT),
+        ]
+        count = await self.run_plan(plan)
+        self.progress("%d more rejections on a running channel", count)
+
+
+@pyuvm.test(timeout_time=6000, timeout_unit="us")
+class RingWrap(HostTest):
+    """Every ring wraps several times with consecutive sequence numbers."""
+
+    rings_log2 = (2, 2, 1, 2)
+
+    async def body(self):
+        await self.bring_up()
+        for channel in (0, 14, 27):
+            await self.start_fast_channel(channel)
+        start = await self.sample_count()
+        period = 1 << 9
+        await self.command(commands.epoch(period, start + 3000))
+        for _ in range(12):
+            await self.axil.push(commands.Command(0xEE))
+        await self.wait_count(start + 3000 + 4 * period)
+        for ring in self.rings:
+            await ring.drain()
+        counts = [len(ring.records) for ring in self.rings]
+        self.progress("records per ring (dump, meas, acq, event): %s", counts)
+        for ring, size in zip(self.rings, self.rings_log2):
+            ring.check()
+            if ring.ring != regs.RING_ACQ:
+                assert len(ring.records) >= 3 << size, \
+                    f"{regs.RING_NAMES[ring.ring]} ring wrote {len(ring.records)} records, too few to wrap"
+        await self.check_dumps()
+
+        # Wrap the acquisition ring, which needs az_acq
+        await self.command(commands.chan_code(104, SHORT_CODE))
+        number = (await self.axil.read(regs.CMD_STATUS)) >> 16
+        await self.command(commands.acq(0, 1, 1, -1000, 500, 5, 1023))
+        await self.axil.wait_dispatcher_idle()
+        await self.events.drain()
+        refusal = [r for r in self.events.records if rejected(r) and r.fields()["number"] == number]
+        assert not refusal, f"ACQ rejected with cause {refusal[0].fields()['cause']}: " \
+                            "the acquisition ring cannot be exercised"
+
+
+@pyuvm.test(timeout_time=6000, timeout_unit="us")
+class RingFullAndRecovery(HostTest):
+    """A full dump ring stalls only itself, reports, counts lost copies and recovers."""
+
+    rings_log2 = (2, 8, 4, 6)
+
+    async def body(self):
+        await self.bring_up()
+        self.dumps.consume = False
+        self.dumps.allow_seq_gaps = True
+        await self.start_fast_channel(0)
+        await self.start_fast_channel(13, band=1 if self.num_bands > 1 else 0)
+        full = await self.wait_event(lambda r: r.event_type == records.EV_RING_FULL, 400_000)
+        assert full.fields()["ring"] == regs.RING_DUMP
+        status = await self.axil.read(regs.STATUS)
+        assert status >> (8 + regs.RING_DUMP) & 1, f"STATUS 0x{status:x} without dump ring full"
+        write_index = await self.dumps.read_write_index()
+        assert write_index == 4, f"write index {write_index} with a 4-record ring never read"
+        self.progress("dump ring full at write index %d", write_index)
+
+        # Other rings keep working
+        await self.axil.push(commands.Command(0xEE))
+        await self.wait_event(rejected)
+
+        # Overflow the ring queue until copies are lost
+        await self.wait_event(lambda r: r.event_type == records.EV_DUMP_COPY_LOST, 600_000)
+        err = await self.axil.read(regs.ERR_STATUS)
+        assert err >> regs.ERR_DUMP_COPY_LOST & 1, f"ERR_STATUS 0x{err:x}"
+        self.dumps.consume = True
+        await self.dumps.poll_once()
+        await self.wait_samples(3000)
+        await self.dumps.drain()
+        status = await self.axil.read(regs.STATUS)
+        assert not status >> (8 + regs.RING_DUMP) & 1, "ring full bit stays set after draining"
+
+        # Lost copies show up as gaps in each channel's sequence, counted in CHAN_LOSS
+        for channel in (0, 13):
+            seen = [r.seq for r in self.dumps.records if r.channel == channel]
+            gaps = sum(b - a - 1 for a, b in zip(seen, seen[1:]))
+            loss = await self.axil.read(regs.chan_loss(channel))
+            assert loss >> 16 == gaps, f"channel {channel}: CHAN_LOSS copies {loss >> 16}, gaps {gaps}"
+            assert loss & 0xFFFF == 0, f"channel {channel} lost dumps in its slice"
+            self.progress("channel %d: %d copies lost and counted", channel, gaps)
+
+
+class RingErrorTest(HostTest):
+    """SLVERR or DECERR in the middle of one record."""
+
+    ring_under_test = regs.RING_DUMP
+    resp = AxiResp.SLVERR
+    rings_log2 = (3, 8, 4, 5)
+
+    async def body(self):
+        await self.bring_up()
+        ring = self.rings[self.ring_under_test]
+        slot = 2
+        size = ring.record_bytes
+        low = ring.slot_address(slot) + size // 2
+        self.mem.error_region(low, low + 8, self.resp)
+        failed_index = slot
+        ring.failed.add(failed_index)
+        if self.ring_under_test == regs.RING_DUMP:
+            await self.start_fast_channel(0)
+            self.scoreboard.excused.add((0, failed_index))
+        else:
+            for _ in range(6):
+                await self.axil.push(commands.Command(0xEE))
+        for _ in range(2000):
+            await ring.poll_once()
+            if ring.write_index > failed_index + 2:
+                break
+            await ClockCycles(self.dut.core_clk, 128)
+        else:
+            raise AssertionError(f"ring stopped at write index {ring.write_index}")
+        self.mem.clear_errors()
+        fails = await self.axil.read(ring.reg(regs.RING_FAIL_COUNT))
+        last = await self.axil.read(ring.reg(regs.RING_LAST_FAIL))
+        err = await self.axil.read(regs.ERR_STATUS)
+        assert fails == 1, f"RING_FAIL_COUNT {fails}"
+        assert last == failed_index, f"RING_LAST_FAIL {last}, expected {failed_index}"
+        assert err >> (regs.ERR_RING_WRITE + self.ring_under_test) & 1, f"ERR_STATUS 0x{err:x}"
+        seqs = [r.ring_seq for r in ring.records]
+        assert failed_index not in seqs and seqs[:failed_index] == list(range(failed_index))
+        self.progress("record %d failed with %s, skipped and counted", failed_index, self.resp.name)
+
+        # Keep the ring moving after the failure
+        await self.wait_samples(1500)
+        await self.events.drain()
+        errors = [r for r in self.events.records if r.event_type == records.EV_RING_ERROR]
+        if self.ring_under_test == regs.RING_EVENT:
+            assert not errors, f"{len(errors)} RING_ERROR events for the events ring itself"
+        else:
+            assert len(errors) == 1, f"{len(errors)} RING_ERROR events"
+            f = errors[0].fields()
+            assert f["ring"] == self.ring_under_test and f["index"] == failed_index
+            assert f["decerr"] == (self.resp == AxiResp.DECERR)
+        if self.ring_under_test == regs.RING_DUMP:
+            await self.check_dumps()
+
+
+@pyuvm.test(timeout_time=4000, timeout_unit="us")
+class DumpRingSlverr(RingErrorTest):
+    pass
+
+
+@pyuvm.test(timeout_time=4000, timeout_unit="us")
+class DumpRingDecerr(RingErrorTest):
+    resp = AxiResp.DECERR
+
+
+@pyuvm.test(timeout_time=4000, timeout_unit="us")
+class EventRingSlverr(RingErrorTest):
+    ring_under_test = regs.RING_EVENT
+
+
+@pyuvm.test(timeout_time=4000, timeout_unit="us")
+class EventRingDecerr(RingErrorTest):
+    ring_under_test = regs.RING_EVENT
+    resp = AxiResp.DECERR
+
+
+@pyuvm.test(timeout_time=4000, timeout_unit="us")
+class EventsFullDuringFault(HostTest):
+    """A dump-ring failure with the events ring full is still recorded in registers."""
+
+    rings_log2 = (3, 8, 4, 1)
+
+    async def body(self):
+        await self.bring_up()
+        await self.start_fast_channel(0)
+        await self.axil.wait_dispatcher_idle()
+        await self.events.drain()
+        self.events.consume = False
+        for _ in range(300):
+            if await self.axil.push(commands.Command(0xEE)) == AxiResp.SLVERR:
+                break
+        else:
+            raise AssertionError("the command FIFO never filled")
+        assert await self.events.read_write_index() == self.events.read_index + 2, \
+            "events ring did not fill"
+        await self.axil.read(regs.EVENTS_LOST_COUNT)
+        low = self.dumps.slot_address(1)
+        self.mem.error_region(low + 8, low + 16, AxiResp.SLVERR)
+        self.dumps.failed.add(1)
+        for _ in range(2000):
+            await self.dumps.poll_once()
+            if self.dumps.write_index >= 3:
+                break
+            await ClockCycles(self.dut.core_clk, 128)
+        self.mem.clear_errors()
+        assert await self.axil.read(self.dumps.reg(regs.RING_FAIL_COUNT)) == 1
+        assert await self.axil.read(self.dumps.reg(regs.RING_LAST_FAIL)) == 1
+        err = await self.axil.read(regs.ERR_STATUS)
+        assert err >> (regs.ERR_RING_WRITE + regs.RING_DUMP) & 1, f"ERR_STATUS 0x{err:x}"
+        assert err >> regs.ERR_EVENTS_LOST & 1, f"ERR_STATUS 0x{err:x} without events lost"
+        lost = await self.axil.read(regs.EVENTS_LOST_COUNT)
+        assert lost >= 1, "RING_ERROR found the events ring full but EVENTS_LOST_COUNT is 0"
+        self.progress("failure recorded with %d events lost", lost)
+
+
+@pyuvm.test(timeout_time=4000, timeout_unit="us")
+class WriteIndexOrder(HostTest):
+    """Under random backpressure the published index never runs ahead of the records."""
+
+    rings_log2 = (3, 8, 4, 6)
+
+    async def body(self):
+        self.mem.seed(self.seed)
+        await self.bring_up()
+        self.mem.backpressure("random")
+        for channel in (0, 1, 13, 26, 39):
+            await self.start_fast_channel(channel)
+        await self.wait_samples(4000)
+        await self.dumps.drain()
+        copies = len(self.dumps.copy_values)
+        assert copies > 4, f"only {copies} write-index copies written"
+        assert self.dumps.copy_values[-1] == self.dumps.write_index
+        self.dumps.check()
+        await self.check_dumps()
+        self.progress("%d records and %d index copies in order", len(self.dumps.records), copies)
+
+
+@pyuvm.test(timeout_time=4000, timeout_unit="us")
+class Coalescing(HostTest):
+    """IRQ_STATUS ring bits set on a record count or a timeout, whichever comes first."""
+
+    async def body(self):
+        await self.bring_up()
+        event_bit = 1 << regs.RING_EVENT
+        await self.events.drain()
+        await self.axil.write_ok(self.events.reg(regs.RING_COALESCE), 3)
+        await self.axil.write_ok(regs.IRQ_STATUS, 0xF)
+        await self.axil.write_ok(regs.IRQ_ENABLE, event_bit)
+        for k in range(1, 7):
+            await self.axil.push(commands.Command(0xEE))
+            await self.wait_event(lambda r, k=k: rejected(r) and r.fields()["number"] == k - 1)
+            await ClockCycles(self.dut.core_clk, 20)
+            status = await self.axil.read(regs.IRQ_STATUS)
+            expect = k % 3 == 0
+            assert bool(status & event_bit) == expect, f"after {k} records IRQ_STATUS 0x{status:x}"
+            assert int(self.dut.irq.value) == expect
+            if expect:
+                await self.axil.write_ok(regs.IRQ_STATUS, event_bit)
+        self.progress("count threshold of 3 sets the bit on every third record")
+
+        # A lone record waits for the timeout of 2 x 256 cycles
+        await self.axil.write_ok(self.events.reg(regs.RING_COALESCE), 2 << 16 | 100)
+        await self.axil.push(commands.Command(0xEE))
+        await self.wait_event(lambda r: rejected(r) and r.fields()["number"] == 6, poll=16)
+        published = int(self.dut.core_cycles.value)
+        while not await self.axil.read(regs.IRQ_STATUS) & event_bit:
+            await ClockCycles(self.dut.core_clk, 8)
+            assert int(self.dut.core_cycles.value) - published < 2000, "timeout never fired"
+        waited = int(self.dut.core_cycles.value) - published
+        assert 512 - 40 <= waited <= 512 + 100, f"bit set {waited} cycles after the record"
+        self.progress("timeout fired %d cycles after the record was seen", waited)

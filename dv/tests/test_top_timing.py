@@ -1,0 +1,167 @@
+# Top-level tests of sample timing: FE_TO_SLOT through PPS, time marks and sample gaps
+
+import numpy as np
+import pyuvm
+from cocotb.triggers import ClockCycles, FallingEdge
+
+from env import regs
+from azmodel import codes, commands, records
+from env.env import AzTest
+
+# Slot start edge after the sampling edge, counted in core clock edges
+FE_TO_SLOT = (43,)
+PHASES_PS = (150, 640, 1130, 1720)
+SHORT_CODE = codes.lfsr(5, codes.taps_from_exponents(5, [3]), 0x1F)
+FAST_RATE = int(0.4 * 2**32)
+
+
+class TimingTest(AzTest):
+    async def pps_delay(self, phase, ahead=200, period=0, width=2):
+        """Program PPS for a sample ahead of now and return (FE_TO_SLOT, sample, rise cycle)."""
+        rises = int(self.dut.pps_rises.value)
+        sample = await self.sample_count() + ahead
+        await self.command(commands.pps(sample, phase, period, width))
+        await self.wait_count(sample + 8)
+        for _ in range(200):
+            if int(self.dut.pps_rises.value) > rises:
+                break
+            await ClockCycles(self.dut.core_clk, 13)
+        else:
+            raise AssertionError(f"no PPS edge for sample {sample}")
+        assert int(self.dut.pps_rises.value) == rises + 1, "more than one PPS edge"
+        rise = int(self.dut.pps_rise_cycle.value)
+        edge_cycle = self.harness.fe_edge_cycle(self.harness.sample_edge(sample))
+        delay = rise - edge_cycle - phase - 1
+        assert delay in FE_TO_SLOT, \
+            f"PPS for sample {sample} phase {phase} rose {rise - edge_cycle} cycles after its " \
+            f"front-end edge, so FE_TO_SLOT = {delay}"
+        return delay, sample, rise
+
+    async def change_phase(self, phase_ps):
+        """Move the front-end clock under a front-end reset and renumber the samples."""
+        async def move():
+            await self.harness.start_fe_clock(phase_ps)
+        await self.fe_reset_and_recalibrate(during=move)
+
+
+@pyuvm.test(timeout_time=20000, timeout_unit="us")
+class PpsFeToSlot(TimingTest):
+    """PPS rises FE_TO_SLOT + phi + 1 core cycles after the edge of sample P, at several phases."""
+
+    async def body(self):
+        await self.bring_up(phase_ps=PHASES_PS[0])
+        seen = {}
+        for index, phase_ps in enumerate(PHASES_PS):
+            if index:
+                await self.change_phase(phase_ps)
+            delays = []
+            for phi in (0, 6, 12):
+                delay, _, _ = await self.pps_delay(phi)
+                delays.append(delay)
+            assert len(set(delays)) == 1, f"FE_TO_SLOT changed with phi at {phase_ps} ps: {delays}"
+            seen[phase_ps] = delays[0]
+            self.progress("clock phase %d ps: FE_TO_SLOT = %d", phase_ps, delays[0])
+
+        # Periodic edges and pulse width
+        period, width = 100, 3
+        _, sample, rise = await self.pps_delay(4, period=period, width=width)
+        await self.wait_count(sample + 2 * period + 8)
+        fall = int(self.dut.pps_fall_cycle.value)
+        second = int(self.dut.pps_rise_cycle.value)
+        assert second - rise == 2 * period * regs.FE_RATIO, f"edges {second - rise} cycles apart"
+        assert fall - second == width * regs.FE_RATIO, f"pulse {fall - second} cycles wide"
+        await self.command(commands.Command(commands.OP_PPS, [0, 0, 1 << 8, 0, 1, 0, 0, 0]))
+        await self.wait_samples(2 * period)
+        rises = int(self.dut.pps_rises.value)
+        await self.wait_samples(2 * period)
+        assert int(self.dut.pps_rises.value) == rises, "PPS still running after the stop"
+        self.progress("FE_TO_SLOT by phase: %s", seen)
+
+
+@pyuvm.test(timeout_time=20000, timeout_unit="us")
+class TimeMarks(TimingTest):
+    """A time mark is captured 2 or 3 cycles after its edge as sample count and slot phase."""
+
+    async def body(self):
+        await self.bring_up(phase_ps=PHASES_PS[1])
+        await self.axil.write_ok(regs.IRQ_ENABLE, 1 << regs.IRQ_TIME_MARK)
+        for index, phase_ps in enumerate(PHASES_PS[1:3]):
+            if index:
+                await self.change_phase(phase_ps)
+            fe_to_slot, _, _ = await self.pps_delay(0)
+            for offset_ps in (100, 900, 1500):
+                for shift in range(0, 13, 4):
+                    await self.axil.write_ok(regs.IRQ_STATUS, 1 << regs.IRQ_TIME_MARK)
+                    await ClockCycles(self.dut.core_clk, shift)
+                    mark_cycle = await self.harness.pulse_time_mark(offset_ps)
+                    await ClockCycles(self.dut.core_clk, 20)
+                    count = await self.axil.read64(regs.TIME_MARK_LO)
+                    phase = await self.axil.read(regs.TIME_MARK_PHASE)
+                    slot_start = self.harness.fe_edge_cycle(self.harness.sample_edge(count)) + fe_to_slot
+                    seen_at = slot_start + phase
+                    assert phase <= 12, f"slot phase {phase}"
+                    assert seen_at - mark_cycle == 2, \
+                        f"mark after core cycle {mark_cycle} captured as sample {count} phase " \
+                        f"{phase}, {seen_at - mark_cycle} cycles later"
+                    assert await self.axil.read(regs.IRQ_STATUS) >> regs.IRQ_TIME_MARK & 1
+                    event = await self.wait_event(lambda r, c=count: r.event_type == records.EV_TIME_MARK
+                                                  and r.sample_count == c)
+                    assert event.fields()["phase"] == phase
+            self.progress("time marks at phase %d ps captured to one core cycle", phase_ps)
+
+        # Ignore a mark during a front-end reset
+        await FallingEdge(self.dut.fe_clk)
+        self.dut.fe_rst_n.value = 0
+        before = await self.axil.read64(regs.TIME_MARK_LO)
+        await self.harness.pulse_time_mark()
+        await ClockCycles(self.dut.core_clk, 20)
+        after = await self.axil.read64(regs.TIME_MARK_LO)
+        self.dut.fe_rst_n.value = 1
+        assert after == before, "a time mark was captured during a front-end reset"
+
+
+@pyuvm.test(timeout_time=20000, timeout_unit="us")
+class SampleGaps(TimingTest):
+    """Single invalid samples are counted, processed as zero and leave the delay unchanged."""
+
+    async def body(self):
+        n = 4096
+        rng = np.random.default_rng(self.seed)
+        words = np.asarray(self.noise_words(n), dtype=np.int64)
+        gaps = np.arange(301, n, 173)
+        words[gaps] &= 0xFFFF
+        await self.bring_up(samples=words)
+        fe_to_slot, _, _ = await self.pps_delay(5)
+        await self.axil.read(regs.SAMPLE_GAP_COUNT)
+        first = await self.sample_count()
+        now = first
+        await self.start_channel(0, SHORT_CODE, now + 512, code_rate=FAST_RATE,
+                                 carrier_rate=int(rng.integers(0, 2**32)))
+        await self.wait_count(first + 2 * n)
+        counted = await self.axil.read(regs.SAMPLE_GAP_COUNT)
+        last = await self.sample_count()
+        played = self.harness.words(first + 1, last - first)
+        expected = int(np.count_nonzero((played >> 16) == 0))
+        assert abs(counted - expected) <= 1 and expected > 10, \
+            f"SAMPLE_GAP_COUNT {counted}, {expected} invalid samples played"
+        err = await self.axil.read(regs.ERR_STATUS)
+        assert err >> regs.ERR_SAMPLE_GAP & 1, f"ERR_STATUS 0x{err:x} misses the sample gap"
+        self.progress("%d invalid samples counted", counted)
+
+        # The delay holds, also for a PPS on an invalid sample
+        for _ in range(3):
+            delay, sample, _ = await self.pps_delay(5)
+            assert delay == fe_to_slot, f"FE_TO_SLOT moved from {fe_to_slot} to {delay}"
+        now = await self.sample_count()
+        word = self.harness.words(now, 2 * n)
+        invalid = now + int(np.flatnonzero((word >> 16) == 0)[1])
+        rises = int(self.dut.pps_rises.value)
+        await self.command(commands.pps(invalid, 5, 0, 2))
+        await self.wait_count(invalid + 8)
+        assert int(self.dut.pps_rises.value) == rises + 1
+        edge_cycle = self.harness.fe_edge_cycle(self.harness.sample_edge(invalid))
+        delay = int(self.dut.pps_rise_cycle.value) - edge_cycle - 6
+        assert delay == fe_to_slot, f"PPS on an invalid sample: FE_TO_SLOT {delay}"
+
+        # Invalid samples enter the correlator as zero
+        await self.check_dumps()
