@@ -48,6 +48,8 @@ module az_dma_ring
   localparam int unsigned SLOT_W = 15;
   localparam int unsigned LEVEL_W = 16;
   localparam int unsigned LOW_W = SLOT_W + RECORD_BYTES_LOG2;
+  localparam int unsigned HIGH_W = AXI_ADDR_W - LOW_W;
+  localparam int unsigned HALF_W = HIGH_W / 2;
   localparam int unsigned TIMER_W = 24;
   localparam int unsigned TIMER_UNIT_LOG2 = 8;
   localparam logic [AXI_ADDR_W-1:0] RECORD_MASK = AXI_ADDR_W'((1 << RECORD_BYTES_LOG2) - 1);
@@ -65,13 +67,15 @@ module az_dma_ring
   logic [$clog2(DEPTH+1)-1:0] unused_queue_level;
 
   logic [LOW_W-1:0] base_low_q;
-  logic [AXI_ADDR_W-LOW_W-1:0] base_high_q;
-  logic [AXI_ADDR_W-LOW_W-1:0] base_high_next_q;
+  logic [HIGH_W-1:0] base_high_q;
+  logic [HALF_W:0] base_lower_next_q;
+  logic [HIGH_W-HALF_W-1:0] base_upper_next_q;
+  logic [HIGH_W-1:0] base_high_next_q;
   logic [LOW_W:0] record_low;
   logic [LOW_W:0] copy_low_q;
   logic copy_enable_q;
   logic [AXI_ADDR_W-1:0] copy_address_q;
-  logic [LEVEL_W-1:0] read_index_q;
+  logic [LEVEL_W-1:0] read_index;
   logic [15:0] timeout_q;
   logic [LEVEL_W-1:0] size_mask_q;
   logic [INDEX_W-1:0] issue_q;
@@ -139,26 +143,34 @@ module az_dma_ring
   end
 
   // Register the configuration that feeds arithmetic
+  //
+  // The incremented base settles three cycles after a base write. Only a ring that crosses a
+  // 2^LOW_W-byte boundary uses it, and firmware writes the base long before it enables the ring.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       base_low_q <= '0;
       base_high_q <= '0;
+      base_lower_next_q <= '0;
+      base_upper_next_q <= '0;
       base_high_next_q <= '0;
       copy_enable_q <= 1'b0;
       copy_low_q <= '0;
       copy_address_q <= '0;
-      read_index_q <= '0;
       timeout_q <= '0;
       size_mask_q <= '0;
       threshold_m1_q <= '0;
     end else begin
       base_low_q <= cfg_i.base[LOW_W-1:0] & ~LOW_W'(RECORD_MASK);
       base_high_q <= cfg_i.base[AXI_ADDR_W-1:LOW_W];
-      base_high_next_q <= base_high_q + 1'b1;
+      base_lower_next_q <= {1'b0, base_high_q[HALF_W-1:0]} + 1'b1;
+      base_upper_next_q <= base_high_q[HIGH_W-1:HALF_W] + 1'b1;
+      base_high_next_q <= {
+        base_lower_next_q[HALF_W] ? base_upper_next_q : base_high_q[HIGH_W-1:HALF_W],
+        base_lower_next_q[HALF_W-1:0]
+      };
       copy_enable_q <= cfg_i.copy_offset != '0;
       copy_low_q <= {1'b0, base_low_q} + (LOW_W + 1)'({cfg_i.copy_offset[15:3], 3'b000});
       copy_address_q <= {copy_low_q[LOW_W] ? base_high_next_q : base_high_q, copy_low_q[LOW_W-1:0]};
-      read_index_q <= cfg_i.read_index[LEVEL_W-1:0];
       timeout_q <= cfg_i.coalesce_timeout;
       size_mask_q <= ~('1 << cfg_i.size_log2);
       threshold_m1_q <= (cfg_i.coalesce_count == '0) ? '0 : cfg_i.coalesce_count - 1'b1;
@@ -166,10 +178,12 @@ module az_dma_ring
   end
 
   // Compare the published records with the read index
-  assign full_d = enable && (((write_q[LEVEL_W-1:0] - read_index_q) & ~size_mask_q) != '0);
+  assign read_index = cfg_i.read_index[LEVEL_W-1:0];
+
+  assign full_d = enable && (((write_q[LEVEL_W-1:0] - read_index) & ~size_mask_q) != '0);
 
   // Request a record burst
-  assign record_request_o = queue_out_valid && enable && room_q && !cooldown_q;
+  assign record_request_o = queue_out_valid && enable_q && room_q && !cooldown_q;
   assign record_seq_o = issue_q[SEQ_W-1:0];
   assign record_low = {1'b0, base_low_q} +
       (LOW_W + 1)'({issue_q[SLOT_W-1:0] & size_mask_q[SLOT_W-1:0], {RECORD_BYTES_LOG2{1'b0}}});
@@ -198,7 +212,7 @@ module az_dma_ring
     end else begin
       enable_q <= enable;
       cooldown_q <= record_grant_i;
-      room_q <= ((issue_q[LEVEL_W-1:0] - read_index_q) & ~size_mask_q) == '0;
+      room_q <= ((issue_q[LEVEL_W-1:0] - read_index) & ~size_mask_q) == '0;
       full_q <= full_d;
       full_event_q <= full_d && !full_q;
       if (enable && !enable_q) begin
