@@ -551,7 +551,8 @@ async def test_reset_mid_traffic(dut):
         closed = {name: Bits.get(getattr(dut, name)) for name in (
             "dump_ready_o", "meas_ready_o", "acq_ready_o", "ev_ready_o", "rd_cmd_ready_o",
             "m_axi_awvalid_o", "m_axi_wvalid_o", "m_axi_arvalid_o", "m_axi_bready_o",
-            "m_axi_rready_o", "ring_irq_o", "ring_error_o", "loss_valid_o")}
+            "m_axi_rready_o", "ring_irq_o", "ring_error_o", "ring_full_o", "loss_valid_o",
+            "events_lost_o", "rd_data_valid_o")}
         assert not any(closed.values()), f"ports open in reset: {closed}"
     for ring in range(4):
         assert env.status(ring) == {"write_index": 0, "fail_count": 0, "last_fail": 0, "full": 0}
