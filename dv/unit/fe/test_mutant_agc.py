@@ -1,0 +1,107 @@
+"""AGC statistics of the front end: window magnitude sums and saturation counts against the specification."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+CORE_PERIOD_PS = 1880
+FE_PERIOD_PS = 13 * CORE_PERIOD_PS
+AGC_LOG2 = 8
+WINDOW = 1 << AGC_LOG2
+WINDOWS = 5
+
+
+def signed4(value):
+    return value - 16 if value & 8 else value
+
+
+def components(word):
+    """I and Q of both bands from a 16-bit sample word: band b at bits 8b, I low, Q high."""
+    return [[signed4((word >> (8 * band + 4 * part)) & 0xF) for part in range(2)] for band in range(2)]
+
+
+def window_stats(words):
+    """Sum of |I| + |Q| and count of components at -8 or 7, per band."""
+    magnitude = [0, 0]
+    saturated = [0, 0]
+    for word in words:
+        for band, values in enumerate(components(word)):
+            magnitude[band] += sum(abs(v) for v in values)
+            saturated[band] += sum(1 for v in values if v in (-8, 7))
+    return magnitude, saturated
+
+
+def random_word(rng):
+    """Samples that reach both rails often, so saturation counts stay far from zero."""
+    choices = [-8, 7, -8, 7] + list(range(-8, 8))
+    word = 0
+    for shift in range(0, 16, 4):
+        word |= (rng.choice(choices) & 0xF) << shift
+    return word
+
+
+@cocotb.test()
+async def test_agc_windows(dut):
+    """Each complete window of 2^AGC_LOG2 valid samples gives its sums, invalid samples excluded."""
+    rng = random.Random(77)
+    dut.fe_rst_ni.value = 0
+    dut.core_rst_ni.value = 0
+    dut.fe_valid_i.value = 0
+    dut.fe_sample_i.value = 0
+    dut.dc_enable_i.value = 0
+    dut.agc_log2_i.value = AGC_LOG2
+    dut.sample_count_i.value = 0
+    dut.ev_ready_i.value = 1
+    cocotb.start_soon(Clock(dut.core_clk_i, CORE_PERIOD_PS, unit="ps").start())
+    cocotb.start_soon(Clock(dut.fe_clk_i, FE_PERIOD_PS, unit="ps").start())
+    await ClockCycles(dut.fe_clk_i, 4)
+    dut.fe_rst_ni.value = 1
+    await ClockCycles(dut.core_clk_i, 3)
+    dut.core_rst_ni.value = 1
+
+    # Send invalid entries until the sequencer runs, then a stream with some invalid entries
+    await ClockCycles(dut.fe_clk_i, 20)
+    valid_words = []
+    total = WINDOWS * WINDOW + WINDOW // 2
+    seen = []
+    checked = []
+
+    async def watch_slots():
+        while True:
+            await RisingEdge(dut.core_clk_i)
+            if int(dut.slot_start_o.value):
+                slot = int(dut.slot_o.value)
+                if (slot >> 17) & 1 and not (slot >> 16) & 1:
+                    seen.append(slot & 0xFFFF)
+                    if len(seen) % WINDOW == WINDOW // 2 and len(seen) > WINDOW:
+                        window = len(seen) // WINDOW - 1
+                        mags = int(dut.agc_mag_o.value)
+                        sats = int(dut.agc_sat_o.value)
+                        checked.append((window, [(mags >> (32 * b)) & 0xFFFFFFFF for b in range(2)],
+                                        [(sats >> (32 * b)) & 0xFFFFFFFF for b in range(2)]))
+
+    cocotb.start_soon(watch_slots())
+    while len(valid_words) < total:
+        await FallingEdge(dut.fe_clk_i)
+        if rng.randrange(8) == 0:
+            dut.fe_valid_i.value = 0
+            dut.fe_sample_i.value = rng.randrange(1 << 16)
+        else:
+            word = random_word(rng)
+            valid_words.append(word)
+            dut.fe_valid_i.value = 1
+            dut.fe_sample_i.value = word
+    await FallingEdge(dut.fe_clk_i)
+    dut.fe_valid_i.value = 0
+    await ClockCycles(dut.fe_clk_i, 20)
+
+    # With DC removal off every valid sample reaches its slot unchanged
+    assert seen == valid_words, "the slots do not carry the valid samples in order"
+    assert len(checked) == WINDOWS, f"checked {len(checked)} windows"
+    for window, magnitude, saturated in checked:
+        expected = window_stats(valid_words[window * WINDOW:(window + 1) * WINDOW])
+        dut._log.info("window %d: magnitude %s, saturated %s", window, magnitude, saturated)
+        assert magnitude == expected[0], f"window {window} magnitude {magnitude}, expected {expected[0]}"
+        assert saturated == expected[1], f"window {window} saturated {saturated}, expected {expected[1]}"
