@@ -14,18 +14,25 @@ foreach word [lrange $argv 4 end] {
 }
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
 
-# Read the file list
-set channel [open $file_list]
-foreach word [regsub -all -line {(//|#).*$} [read $channel] {}] {
-  if {[string match +incdir+* $word]} {
-    foreach dir [split [string range $word 8 end] +] {
-      if {$dir ne ""} { read_rtl -include $dir }
+# Read the file list and the lists it names
+proc read_list {path top} {
+  set channel [open $path]
+  set words [regsub -all -line {(//|#).*$} [read $channel] {}]
+  close $channel
+  for {set i 0} {$i < [llength $words]} {incr i} {
+    set word [lindex $words $i]
+    if {$word eq "-f"} {
+      read_list [lindex $words [incr i]] $top
+    } elseif {[string match +incdir+* $word]} {
+      foreach dir [split [string range $word 8 end] +] {
+        if {$dir ne ""} { read_rtl -include $dir }
+      }
+    } else {
+      read_rtl -top $top $word
     }
-  } else {
-    read_rtl -top $top $word
   }
 }
-close $channel
+read_list $file_list $top
 
 set_design_rules -same_polarity
 set_thread_count 2
@@ -40,4 +47,5 @@ report_checks -path_count 20 -format end > $out/endpoints.txt
 report_checks > $out/worst_path.txt
 report_cell_usage > $out/cells.txt
 report_results > $out/results.txt
-puts "worst setup slack: [worst_slack -max] ps"
+report_estimate -path_count 4 > $out/estimate.txt
+puts "worst setup slack before repair: [worst_slack -max] ps (layout estimate in estimate.txt)"
