@@ -6,7 +6,9 @@ export PLATFORM = asap7
 
 # Read the design from its file list
 AZ_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-export VERILOG_FILES = $(addprefix $(AZ_HOME)/,$(filter %.sv,$(shell grep -v '^\s*//' $(AZ_HOME)/rtl/az_top.f)))
+export VERILOG_FILES := $(shell cd $(AZ_HOME) && sources() { sed 's#//.*##' "$$1" | tr -s ' \t' '\n' | \
+  while read w; do case "$$w" in (*.f) sources "$$w" ;; (*.sv) echo "$(AZ_HOME)/$$w" ;; esac; done; }; \
+  sources rtl/az_top.f | awk '!seen[$$0]++')
 export VERILOG_INCLUDE_DIRS = $(AZ_HOME)/rtl
 export SDC_FILE = $(AZ_HOME)/syn/constraints.sdc
 
