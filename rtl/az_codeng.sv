@@ -106,6 +106,8 @@ module az_codeng
   lfsr_code_t                         jump_code;
   lfsr_state_t                        jump_state;
   logic          [    HALF_CHIPS-1:0] jump_chips;
+  logic                               jump_current;
+  logic                               jump_lfsr;
   logic                               jump_write;
 
   // Write-back
@@ -319,7 +321,6 @@ module az_codeng
       issue_tag.channel = refill_req_i.channel;
       issue_tag.gen = refill_req_i.gen;
       issue_tag.half = refill_req_i.half;
-      issue_tag.live = run_current(run_live_q, run_gen_q, refill_req_i.channel, refill_req_i.gen);
       issue_tag.stamp = request_stamp;
       issue_advance = ADVANCE_W'(HALF_CHIPS);
     end else begin
@@ -327,7 +328,6 @@ module az_codeng
       issue_tag.channel = cmd_q.channel;
       issue_tag.gen = cmd_q.gen;
       issue_tag.half = 1'b0;
-      issue_tag.live = 1'b1;
       issue_tag.stamp = cycle_q;
       issue_advance = pass_advance;
     end
@@ -355,7 +355,6 @@ module az_codeng
     read_context = (read_tag_q.kind == PASS_SETUP) ? setup_context : ram_rdata;
     read_tag = read_tag_q;
     read_tag.code_type = read_context.code_type;
-    read_tag.live = read_tag_q.live && read_context.code_type == CODE_LFSR;
   end
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
@@ -409,10 +408,10 @@ module az_codeng
       .chips_o  (jump_chips)
   );
 
-  // Write back only into the run that the pass belongs to
-  assign jump_write = jump_valid && (jump_tag.kind != PASS_REFILL || jump_tag.live) && run_current(
-      run_live_d, run_gen_d, jump_tag.channel, jump_tag.gen
-  );
+  // Answer with chips and write back only for the current run of the channel
+  assign jump_current = run_current(run_live_d, run_gen_d, jump_tag.channel, jump_tag.gen);
+  assign jump_lfsr = jump_tag.code_type == CODE_LFSR;
+  assign jump_write = jump_valid && jump_current && (jump_tag.kind != PASS_REFILL || jump_lfsr);
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
@@ -435,7 +434,7 @@ module az_codeng
       rsp_q.channel          <= jump_tag.channel;
       rsp_q.gen              <= jump_tag.gen;
       rsp_q.half             <= jump_tag.half;
-      rsp_q.chips            <= jump_tag.live ? jump_chips : '0;
+      rsp_q.chips            <= (jump_current && jump_lfsr) ? jump_chips : '0;
       rsp_stamp_q            <= jump_tag.stamp;
     end
   end

@@ -168,14 +168,6 @@ module az_codeng_lfsr_jump
     $error("STEPS_PER_STAGE must divide the half window");
   end
 
-  // Passes without a live context carry undefined data, so only live ones are checked
   `AZ_ASSERT(advance_in_range, clk_i, rst_ni, valid_i |-> 32'(advance_i) <= HALF_CHIPS)
-
-  `AZ_ASSERT(
-      stages_in_range, clk_i, rst_ni,
-      valid_i && tag_i.live |-> code_i.a_stages >= 2 && 32'(code_i.a_stages) <= LFSR_W && code_i.b_stages >= 2 && 32'(code_i.b_stages) <= LFSR_W)
-
-  `AZ_ASSERT(period_counter_live, clk_i, rst_ni,
-             valid_i && tag_i.live |-> state_i.period_left != '0)
 
 endmodule

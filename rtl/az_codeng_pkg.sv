@@ -55,7 +55,6 @@ package az_codeng_pkg;
     logic [CHANNEL_W-1:0] channel;
     logic [GEN_W-1:0]     gen;
     logic                 half;
-    logic                 live;
     code_type_e           code_type;
     logic [LATENCY_W-1:0] stamp;
   } pass_tag_t;

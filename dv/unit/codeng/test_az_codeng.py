@@ -481,10 +481,14 @@ async def test_setup_teardown_in_flight(dut):
     for channel in range(6):
         bench.request(channel)
     await ClockCycles(dut.core_clk_i, 2)
+    stopped_gen = bench.channels[2].gen
     await bench.teardown(2)
     await bench.drain()
-    bench.request(2, gen=5)
+
+    # A request of the stopped run itself finds no context
+    bench.request(2, gen=stopped_gen)
     await bench.drain()
+    assert bench.responses[-1][1]["chips"] == 0, "refill after teardown delivered chips"
     await bench.setup(2, code_new, first_chip=500)
 
     # A request of the stopped run after the restart
