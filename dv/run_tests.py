@@ -221,6 +221,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test module")
     args = parser.parse_args()
+    started = time.time()
 
     spec = importlib.util.spec_from_file_location("simulator", args.hook)
     hook = importlib.util.module_from_spec(spec)
@@ -289,6 +290,7 @@ def main():
                 print(f"    note: {test} passed but is listed as a known issue", flush=True)
 
     # Summarize
+    print(f"ran {len(jobs)} test modules in {time.time() - started:.0f} s")
     for test, reason in known_failed:
         print(f"known failure: {test} ({reason})")
     for test, detail in failures:
