@@ -685,9 +685,11 @@ update tag, dump sequence number and period counter restart at 0, and its first 
 
 The dispatcher loads the code context, slews the generators to the start phase and preloads both
 window halves. If that is not finished before the slot of sample ``S`` begins, the channel does not
-start and a ``LATE_START`` event names it. The preparation takes at most 8,192 core cycles plus one
-refill per channel already waiting, so a start 2,048 samples ahead of the current count is always in
-time on an otherwise idle dispatcher. Rejections: ``BAD_CHANNEL``, ``BAD_ARGUMENT`` (rate, chip or
+start and a ``LATE_START`` event names it. The code engine slews 32 chips at a time, so the preparation
+takes about 12 x ceil(f / 32) + 200 core cycles on an otherwise idle dispatcher, where f is the first
+window chip (``start_chip`` - 2 modulo L). That is under 500 cycles for a 1,023-chip code and about
+49,400 cycles for the longest LFSR code, so a start 4,096 samples ahead of the current count is always
+in time. Rejections: ``BAD_CHANNEL``, ``BAD_ARGUMENT`` (rate, chip or
 dump periods out of range, or a secondary index not below the slot's length), ``UNIT_ABSENT``
 (band or loop), ``CHANNEL_BUSY``, ``NO_CODE``.
 
@@ -1127,7 +1129,8 @@ Rings
 
 Each ring is an array of 2^size records at its base address. Record i is written at base + (i mod
 2^size) x record size as one INCR burst (8 beats for 64 bytes, 4 for 32, 2 for 16). A ring is full
-when write index minus read index equals 2^size. Firmware consumes records and then writes the new
+when write index minus read index equals 2^size. ``RING_FAIL_COUNT`` and ``RING_LAST_FAIL`` are
+cleared only by a core reset, not by disabling the ring. Firmware consumes records and then writes the new
 read index.
 
 The write index advances only after every beat of a record has been answered OKAY, or after it has
@@ -1319,7 +1322,9 @@ Requests that meet
      - The epoch latches the values before the update. The update applies on that sample, which is
        also the first sample of the next dump.
    * - ``CHAN_STOP`` then ``CHAN_START`` of one channel with refills, dumps or loop results in flight
-     - Results of the old generation are discarded wherever they land. The new run starts clean.
+     - Results of the old generation are discarded wherever they land. A refill requested by the old
+       run is still answered (with zero chips) so the requester's outstanding flag clears, but it
+       writes nothing. The new run starts clean.
    * - ``CODE_LOAD`` or ``LEGENDRE_BUILD`` and a refill on the code RAM
      - Refills have priority. The command is rejected if an active channel or queued job uses a slot
        it writes, so a refill never reads a slot being written.
