@@ -19,7 +19,9 @@ SLANG_FLAGS := --top $(TOP) -f lint/slang.f --error-limit=0 -Wextra -Werror
 
 .PHONY: ci lint test elab synth clean $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
-ci: lint test elab
+# Run all three checks, even after one fails
+ci:
+	$(MAKE) -k lint test elab
 
 # Lint every shipped build with Verilator and slang
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
