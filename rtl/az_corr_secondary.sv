@@ -52,19 +52,21 @@ module az_corr_secondary
   typedef logic [SET-1:0][SEC_INDEX_W-1:0] index_set_t;
 
   logic       [   CONTEXTS-1:0] enable_q;
-  logic       [            1:0] slot_q            [CONTEXTS];
-  logic       [SEC_INDEX_W-1:0] length_m1_q       [CONTEXTS];
-  logic       [SEC_INDEX_W-1:0] run_index_q       [CONTEXTS];
-  chip_set_t                    run_chip_q        [CONTEXTS];
-  chip_set_t                    run_valid_q       [CONTEXTS];
+  logic       [            1:0] slot_q             [CONTEXTS];
+  logic       [SEC_INDEX_W-1:0] length_m1_q        [CONTEXTS];
+  logic       [SEC_INDEX_W-1:0] run_index_q        [CONTEXTS];
+  chip_set_t                    run_chip_q         [CONTEXTS];
+  chip_set_t                    run_valid_q        [CONTEXTS];
   logic       [   CONTEXTS-1:0] pending_q;
-  logic       [SEC_INDEX_W-1:0] pending_index_q   [CONTEXTS];
-  chip_set_t                    pending_chip_q    [CONTEXTS];
+  logic       [SEC_INDEX_W-1:0] pending_index_q    [CONTEXTS];
+  chip_set_t                    pending_chip_q     [CONTEXTS];
   logic       [   CONTEXTS-1:0] need_q;
   logic       [   CONTEXTS-1:0] outstanding_q;
 
   logic                         engine_busy_q;
   logic                         engine_to_run_q;
+  logic                         engine_prepare_q;
+  logic       [SEC_INDEX_W-1:0] engine_length_m1_q;
   logic       [  CONTEXT_W-1:0] engine_context_q;
   logic       [            1:0] engine_slot_q;
   logic       [SEC_INDEX_W-1:0] engine_base_q;
@@ -119,6 +121,7 @@ module az_corr_secondary
     if (!rst_ni) begin
       engine_busy_q <= 1'b0;
       engine_to_run_q <= 1'b0;
+      engine_prepare_q <= 1'b0;
       engine_issued_q <= '0;
       engine_received_q <= '0;
       engine_valid_q <= '0;
@@ -126,10 +129,12 @@ module az_corr_secondary
       if (engine_begin) begin
         engine_busy_q <= 1'b1;
         engine_to_run_q <= start_i;
+        engine_prepare_q <= 1'b1;
         engine_issued_q <= '0;
         engine_received_q <= '0;
         engine_valid_q <= '0;
       end else begin
+        engine_prepare_q <= 1'b0;
         if (engine_done) begin
           engine_busy_q <= 1'b0;
         end
@@ -148,19 +153,22 @@ module az_corr_secondary
     end
   end
 
+  // Form the index set one cycle after the command, which arrives late in the cycle
   always_ff @(posedge clk_i) begin
     if (engine_begin) begin
       if (start_i) begin
-        engine_context_q <= start_context_i;
-        engine_slot_q    <= start_slot_i;
-        engine_base_q    <= start_index_i;
-        engine_index_q   <= index_set(start_index_i, start_length_m1_i);
+        engine_context_q   <= start_context_i;
+        engine_slot_q      <= start_slot_i;
+        engine_base_q      <= start_index_i;
+        engine_length_m1_q <= start_length_m1_i;
       end else begin
-        engine_context_q <= fetch_context_i;
-        engine_slot_q    <= slot_q[fetch_context_i];
-        engine_base_q    <= fetch_index_i;
-        engine_index_q   <= index_set(fetch_index_i, length_m1_q[fetch_context_i]);
+        engine_context_q   <= fetch_context_i;
+        engine_slot_q      <= slot_q[fetch_context_i];
+        engine_base_q      <= fetch_index_i;
+        engine_length_m1_q <= length_m1_q[fetch_context_i];
       end
+    end else if (engine_prepare_q) begin
+      engine_index_q <= index_set(engine_base_q, engine_length_m1_q);
     end else if (sec_rsp_valid_i && rsp_to_engine) begin
       for (int unsigned i = 0; i < SET; i++) begin
         if (engine_index_q[i] == sec_rsp_i.index) begin
@@ -179,7 +187,8 @@ module az_corr_secondary
   end
 
   assign req_load = !req_valid_q || sec_req_ready_i;
-  assign engine_issue = req_load && engine_busy_q && (engine_issued_q < 3'(SET));
+  assign engine_issue = req_load && engine_busy_q && !engine_prepare_q &&
+      (engine_issued_q < 3'(SET));
   assign prefetch_issue = req_load && !engine_issue && prefetch_any;
 
   az_corr_rr #(

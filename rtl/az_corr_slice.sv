@@ -93,8 +93,12 @@ module az_corr_slice
   logic       [                   PHASE_W-1:0] loop_code_q          [CONTEXTS];
 
   // Command decode
+  logic                                        cmd_valid_q;
+  chan_cmd_t                                   cmd_q;
+  logic       [              CMD_NUMBER_W-1:0] cmd_number_q;
+  logic                                        cmd_ready;
   logic                                        cmd_accept;
-  logic       [                 CONTEXT_W-1:0] cmd_context;
+  logic       [                 CONTEXT_W-1:0] cmd_context_q;
   logic                                        cmd_start;
   logic                                        cmd_stop;
   logic                                        cmd_update;
@@ -239,27 +243,47 @@ module az_corr_slice
     return CHANNEL_W'(CHANNEL_BASE) + CHANNEL_W'(context_index);
   endfunction
 
-  // Decode the channel command
-  assign cmd_context = CONTEXT_W'(cmd_i.channel - CHANNEL_W'(CHANNEL_BASE));
-  assign cmd_needs_fetch = (cmd_i.op == CHAN_OP_START) ? cmd_i.sec_enable :
-      (cmd_i.op == CHAN_OP_UPDATE) && cmd_i.mask.sec_index &&
-      (armed_q[cmd_context] || active_q[cmd_context]);
-
-  always_comb begin
-    cmd_ready_o = !sec_busy;
-    if (cmd_i.op == CHAN_OP_START && stage_valid_q) begin
-      cmd_ready_o = 1'b0;
-    end
-    if (cmd_needs_fetch && sec_outstanding[cmd_context]) begin
-      cmd_ready_o = 1'b0;
+  // Register the command, which arrives late in the cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+    end else if (cmd_valid_i && cmd_ready_o) begin
+      cmd_valid_q <= 1'b1;
+    end else if (cmd_ready) begin
+      cmd_valid_q <= 1'b0;
     end
   end
 
-  assign cmd_accept = cmd_valid_i && cmd_ready_o;
-  assign cmd_start = cmd_accept && cmd_i.op == CHAN_OP_START;
-  assign cmd_stop = cmd_accept && cmd_i.op == CHAN_OP_STOP;
-  assign cmd_update = cmd_accept && cmd_i.op == CHAN_OP_UPDATE &&
-      (armed_q[cmd_context] || active_q[cmd_context]);
+  always_ff @(posedge clk_i) begin
+    if (cmd_valid_i && cmd_ready_o) begin
+      cmd_q <= cmd_i;
+      cmd_number_q <= cmd_number_i;
+      cmd_context_q <= CONTEXT_W'(cmd_i.channel - CHANNEL_W'(CHANNEL_BASE));
+    end
+  end
+
+  assign cmd_ready_o = !cmd_valid_q;
+
+  // Decode the channel command
+  assign cmd_needs_fetch = (cmd_q.op == CHAN_OP_START) ? cmd_q.sec_enable :
+      (cmd_q.op == CHAN_OP_UPDATE) && cmd_q.mask.sec_index &&
+      (armed_q[cmd_context_q] || active_q[cmd_context_q]);
+
+  always_comb begin
+    cmd_ready = !sec_busy;
+    if (cmd_q.op == CHAN_OP_START && stage_valid_q) begin
+      cmd_ready = 1'b0;
+    end
+    if (cmd_needs_fetch && sec_outstanding[cmd_context_q]) begin
+      cmd_ready = 1'b0;
+    end
+  end
+
+  assign cmd_accept = cmd_valid_q && cmd_ready;
+  assign cmd_start = cmd_accept && cmd_q.op == CHAN_OP_START;
+  assign cmd_stop = cmd_accept && cmd_q.op == CHAN_OP_STOP;
+  assign cmd_update = cmd_accept && cmd_q.op == CHAN_OP_UPDATE &&
+      (armed_q[cmd_context_q] || active_q[cmd_context_q]);
 
   // Hold an update while its secondary chips are fetched
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -273,27 +297,27 @@ module az_corr_slice
   end
 
   assign cmd_update_fields = '{
-          carrier_rate_set: cmd_i.mask.carrier_rate,
-          code_rate_set: cmd_i.mask.code_rate,
-          spacing_set: cmd_i.mask.spacing,
-          dump_periods_set: cmd_i.mask.dump_periods,
-          tag: cmd_i.tag,
-          carrier_rate: cmd_i.carrier_rate,
-          code_rate: cmd_i.code_rate,
-          spacing: cmd_i.spacing,
-          dump_periods: cmd_i.dump_periods
+          carrier_rate_set: cmd_q.mask.carrier_rate,
+          code_rate_set: cmd_q.mask.code_rate,
+          spacing_set: cmd_q.mask.spacing,
+          dump_periods_set: cmd_q.mask.dump_periods,
+          tag: cmd_q.tag,
+          carrier_rate: cmd_q.carrier_rate,
+          code_rate: cmd_q.code_rate,
+          spacing: cmd_q.spacing,
+          dump_periods: cmd_q.dump_periods
       };
 
   always_ff @(posedge clk_i) begin
     if (cmd_update && cmd_needs_fetch) begin
       held_q <= cmd_update_fields;
-      held_context_q <= cmd_context;
+      held_context_q <= cmd_context_q;
     end
   end
 
   assign update_write   = (cmd_update && !cmd_needs_fetch) || (held_valid_q && sec_fetch_done);
   assign update_source  = held_valid_q ? held_q : cmd_update_fields;
-  assign update_context = held_valid_q ? held_context_q : cmd_context;
+  assign update_context = held_valid_q ? held_context_q : cmd_context_q;
 
   // An invalid sample arrives as zero and is correlated like any other
   logic unused_token_gap;
@@ -301,7 +325,7 @@ module az_corr_slice
 
   // Loop settings concern az_loop only, which sees them through the update tag
   logic unused_loop_fields;
-  assign unused_loop_fields = cmd_i.loop_enable ^ cmd_i.mask.loop;
+  assign unused_loop_fields = cmd_q.loop_enable ^ cmd_q.mask.loop;
 
   // Accept loop rates and secondary phases
   assign rate_context = CONTEXT_W'(rate_i.channel - CHANNEL_W'(CHANNEL_BASE));
@@ -309,7 +333,7 @@ module az_corr_slice
       (armed_q[rate_context] || active_q[rate_context]);
 
   assign phase_context = CONTEXT_W'(phase_i.channel - CHANNEL_W'(CHANNEL_BASE));
-  assign phase_ready_o = !sec_busy && !cmd_valid_i && !sec_outstanding[phase_context];
+  assign phase_ready_o = !sec_busy && !cmd_valid_q && !sec_outstanding[phase_context];
   assign phase_accept = phase_valid_i && phase_ready_o;
   assign phase_fetch = phase_accept && phase_i.gen == gen_q[phase_context] &&
       (armed_q[phase_context] || active_q[phase_context]);
@@ -321,16 +345,16 @@ module az_corr_slice
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .start_i          (cmd_start),
-      .start_context_i  (cmd_context),
-      .start_enable_i   (cmd_i.sec_enable),
-      .start_slot_i     (cmd_i.sec_slot),
-      .start_length_m1_i(cmd_i.sec_length_m1),
-      .start_index_i    (cmd_i.sec_index),
+      .start_context_i  (cmd_context_q),
+      .start_enable_i   (cmd_q.sec_enable),
+      .start_slot_i     (cmd_q.sec_slot),
+      .start_length_m1_i(cmd_q.sec_length_m1),
+      .start_index_i    (cmd_q.sec_index),
       .stop_i           (cmd_stop),
-      .stop_context_i   (cmd_context),
+      .stop_context_i   (cmd_context_q),
       .fetch_i          ((cmd_update && cmd_needs_fetch) || phase_fetch),
-      .fetch_context_i  (cmd_valid_i ? cmd_context : phase_context),
-      .fetch_index_i    (cmd_valid_i ? cmd_i.sec_index : phase_i.sec_index),
+      .fetch_context_i  (cmd_valid_q ? cmd_context_q : phase_context),
+      .fetch_index_i    (cmd_valid_q ? cmd_q.sec_index : phase_i.sec_index),
       .busy_o           (sec_busy),
       .outstanding_o    (sec_outstanding),
       .run_ready_o      (sec_run_ready),
@@ -362,22 +386,22 @@ module az_corr_slice
 
   always_ff @(posedge clk_i) begin
     if (cmd_start) begin
-      stage_context_q <= cmd_context;
+      stage_context_q <= cmd_context_q;
       stage_state_q <= '{
-          carrier_phase: cmd_i.carrier_phase,
-          carrier_rate: cmd_i.carrier_rate,
-          code_fraction: cmd_i.code_fraction,
-          code_rate: cmd_i.code_rate,
+          carrier_phase: cmd_q.carrier_phase,
+          carrier_rate: cmd_q.carrier_rate,
+          code_fraction: cmd_q.code_fraction,
+          code_rate: cmd_q.code_rate,
           carrier_cycles: '0,
-          chip: cmd_i.start_chip,
+          chip: cmd_q.start_chip,
           window_pos: WINDOW_POS_W'(START_POS),
           period_count: '0,
           periods: '0,
           samples: '0,
           wrapped: 1'b0,
-          first_dump: cmd_i.start_chip != '0,
-          spacing: cmd_i.spacing,
-          dump_periods: cmd_i.dump_periods,
+          first_dump: cmd_q.start_chip != '0,
+          spacing: cmd_q.spacing,
+          dump_periods: cmd_q.dump_periods,
           seq: '0
       };
     end
@@ -420,8 +444,8 @@ module az_corr_slice
   ) u_start_ram (
       .clk_i  (clk_i),
       .we_i   (cmd_start),
-      .waddr_i(cmd_context),
-      .wdata_i({cmd_i.start_count, cmd_number_i}),
+      .waddr_i(cmd_context_q),
+      .wdata_i({cmd_q.start_count, cmd_number_q}),
       .re_i   (sequence_busy_q),
       .raddr_i(sequence_context_q),
       .rdata_o(p1_start)
@@ -452,13 +476,13 @@ module az_corr_slice
       p1_valid_q <= sequence_busy_q;
       p2_valid_q <= p1_valid_q;
       p1_known_q <= start_seen_q[sequence_context_q] &&
-          !(cmd_start && cmd_context == sequence_context_q);
+          !(cmd_start && cmd_context_q == sequence_context_q);
       p2_known_q <= p1_known_q;
       if (sequence_busy_q) begin
         start_seen_q[sequence_context_q] <= 1'b1;
       end
       if (cmd_start) begin
-        start_seen_q[cmd_context] <= 1'b0;
+        start_seen_q[cmd_context_q] <= 1'b0;
       end
     end
   end
@@ -678,7 +702,7 @@ module az_corr_slice
           sums: close_sums
       };
 
-  az_fifo #(
+  az_fifo_ram #(
       .WIDTH($bits(dump_t)),
       .DEPTH(DUMP_FIFO_DEPTH)
   ) u_dump_fifo (
@@ -820,11 +844,11 @@ module az_corr_slice
         end
 
         // Commands win over the pipeline
-        if (cmd_start && cmd_context == CONTEXT_W'(c)) begin
+        if (cmd_start && cmd_context_q == CONTEXT_W'(c)) begin
           armed_q[c] <= 1'b1;
           active_q[c] <= 1'b0;
           init_done_q[c] <= 1'b0;
-          gen_q[c] <= cmd_i.gen;
+          gen_q[c] <= cmd_q.gen;
           tag_q[c] <= '0;
           need_q[c] <= 2'b11;
           loaded_q[c] <= 2'b00;
@@ -832,7 +856,7 @@ module az_corr_slice
           loop_q[c] <= 1'b0;
           lost_q[c] <= 1'b0;
         end
-        if (cmd_stop && cmd_context == CONTEXT_W'(c)) begin
+        if (cmd_stop && cmd_context_q == CONTEXT_W'(c)) begin
           armed_q[c]  <= 1'b0;
           active_q[c] <= 1'b0;
           need_q[c]   <= 2'b00;
@@ -881,11 +905,11 @@ module az_corr_slice
         loop_code_q[c] <= rate_i.code_rate;
       end
 
-      if (cmd_start && cmd_context == CONTEXT_W'(c)) begin
-        band_q[c] <= cmd_i.band;
-        boc_q[c] <= cmd_i.boc;
-        sec_enable_q[c] <= cmd_i.sec_enable;
-        length_m1_q[c] <= cmd_i.length - 1'b1;
+      if (cmd_start && cmd_context_q == CONTEXT_W'(c)) begin
+        band_q[c] <= cmd_q.band;
+        boc_q[c] <= cmd_q.boc;
+        sec_enable_q[c] <= cmd_q.sec_enable;
+        length_m1_q[c] <= cmd_q.length - 1'b1;
       end
     end
   end
@@ -973,9 +997,9 @@ module az_corr_slice
              trigger_valid |-> need_q[trigger_context] == 2'b00 && !outstanding_q[trigger_context])
 
   `AZ_ASSERT(start_is_idle, clk_i, rst_ni,
-             cmd_start |-> !armed_q[cmd_context] && !active_q[cmd_context])
+             cmd_start |-> !armed_q[cmd_context_q] && !active_q[cmd_context_q])
 
-  `AZ_ASSERT(command_in_slice, clk_i, rst_ni, cmd_valid_i |-> 32'(cmd_context) < CONTEXTS)
+  `AZ_ASSERT(command_in_slice, clk_i, rst_ni, cmd_valid_q |-> 32'(cmd_context_q) < CONTEXTS)
 
   `AZ_ASSERT(command_held, clk_i, rst_ni, cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable
                                           (cmd_i))
