@@ -139,7 +139,6 @@ module az_corr_slice
   logic       [            EPOCH_NUMBER_W-1:0] epoch_number_q;
 
   // Pipeline registers
-  logic       [                  CONTEXTS-1:0] start_seen_q;
   logic                                        p1_valid_q;
   logic                                        p1_known_q;
   logic                                        p2_known_q;
@@ -464,26 +463,19 @@ module az_corr_slice
       .rdata_o(p1_state)
   );
 
-  // The first read after a start may precede the start RAM write, so decide one slot later
+  // A start written in the cycle of a read, or in the next one, is missing from that read while
+  // its armed flag is already seen at the decision, so such a read decides nothing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p1_valid_q   <= 1'b0;
-      p2_valid_q   <= 1'b0;
-      p1_known_q   <= 1'b0;
-      p2_known_q   <= 1'b0;
-      start_seen_q <= '0;
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p1_known_q <= 1'b0;
+      p2_known_q <= 1'b0;
     end else begin
       p1_valid_q <= sequence_busy_q;
       p2_valid_q <= p1_valid_q;
-      p1_known_q <= start_seen_q[sequence_context_q] &&
-          !(cmd_start && cmd_context_q == sequence_context_q);
-      p2_known_q <= p1_known_q;
-      if (sequence_busy_q) begin
-        start_seen_q[sequence_context_q] <= 1'b1;
-      end
-      if (cmd_start) begin
-        start_seen_q[cmd_context_q] <= 1'b0;
-      end
+      p1_known_q <= !(cmd_start && cmd_context_q == sequence_context_q);
+      p2_known_q <= p1_known_q && !(cmd_start && cmd_context_q == p1_context_q);
     end
   end
 
