@@ -1,4 +1,4 @@
-# Full-size synthesis at the slow corner
+# Synthesis of the design or one unit at the slow corner
 # Words: top, file list, SDC, output folder, then NAME=VALUE parameters and LIB= Liberty files
 
 lassign $argv top file_list sdc out
