@@ -17,7 +17,7 @@ MACRO_MODELS = $(shell grep -v '^\s*\(#\|//\)' $(MACROS))
 LINT_FLAGS := --top-module $(TOP) lint/verilator.vlt -Wall
 SLANG_FLAGS := --top $(TOP) -f lint/slang.f --error-limit=0 -Wextra -Werror
 
-.PHONY: ci lint test elab synth clean $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
+.PHONY: ci lint test elab synth synth-unit clean $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
 # Run all three checks, even after one fails
 ci:
@@ -49,6 +49,19 @@ $(addprefix elab-,$(BUILDS)): elab-%: $(DESIGN) $(MACROS)
 synth: $(DESIGN) $(MACROS) syn/constraints.sdc
 	mkdir -p build/synth
 	$(call SYNTH_CMD,$(TOP),$(PARAMS_full),$(DESIGN),$(basename $(notdir $(MACRO_MODELS))),build/synth)
+
+# Synthesize one unit at the core clock, for example
+# make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"
+UNIT ?=
+PARAMS ?=
+UNIT_DIR = build/synth/$(UNIT)
+UNIT_LIST = $(firstword $(filter-out $(DESIGN),$(shell grep -l '^rtl/$(UNIT)\.sv' rtl/*.f)))
+
+synth-unit: syn/unit.sdc $(MACROS)
+	$(if $(UNIT_LIST),,$(error no file list in rtl/ names rtl/$(UNIT).sv; set UNIT))
+	mkdir -p $(UNIT_DIR)
+	printf '+incdir+rtl\nrtl/az_pkg.sv\n-f rtl/az_wrappers.f\n-f %s\n' $(UNIT_LIST) > $(UNIT_DIR)/files.f
+	$(call SYNTH_CMD,$(UNIT),$(PARAMS),$(UNIT_DIR)/files.f,$(basename $(notdir $(MACRO_MODELS))),$(UNIT_DIR),syn/unit.sdc)
 
 clean:
 	rm -rf build
