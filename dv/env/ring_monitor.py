@@ -121,12 +121,13 @@ class RingMonitor(uvm_component):
         if record.ring_seq != index & 0xFFFF:
             self.errors.append(f"{regs.RING_NAMES[self.ring]} record {index} has sequence {record.ring_seq}")
         if self.ring == regs.RING_DUMP:
-            expected = self.chan_next_seq.get(record.channel)
+            key = (record.channel, record.gen)
+            expected = self.chan_next_seq.get(key)
             gap = (record.seq - expected) & 0xFFFF if expected is not None else 0
             excused = self.allow_seq_gaps or index - 1 in self.failed
             if gap and not (excused and gap < 0x8000):
                 self.errors.append(f"channel {record.channel} dump {record.seq} after {expected - 1}")
-            self.chan_next_seq[record.channel] = (record.seq + 1) & 0xFFFF
+            self.chan_next_seq[key] = (record.seq + 1) & 0xFFFF
         self.records.append(record)
         self.ap.write(record)
 

@@ -42,6 +42,7 @@ module az_tb
   output logic [63:0]               core_release_cycle,
   output logic [63:0]               fe_release_cycle,
   output logic [63:0]               axil_first_accept_cycle,
+  output logic [63:0]               axil_first_valid_cycle,
   output logic [63:0]               axi_first_issue_cycle,
   output logic [31:0]               axi_issues_in_reset,
   output logic [31:0]               player_loads,
@@ -122,6 +123,7 @@ module az_tb
 
   logic pps_seen;
   logic axil_accepted;
+  logic axil_requested;
   logic axi_issued;
   logic axi_quiet;
 
@@ -140,6 +142,7 @@ module az_tb
     core_release_cycle = '0;
     fe_release_cycle = '0;
     axil_first_accept_cycle = '0;
+    axil_first_valid_cycle = '0;
     axi_first_issue_cycle = '0;
     axi_issues_in_reset = '0;
     player_loads = '0;
@@ -226,6 +229,28 @@ module az_tb
                   (s_axil_arvalid && s_axil_arready))) begin
       axil_accepted <= 1'b1;
       axil_first_accept_cycle <= core_cycles + 1;
+    end
+  end
+
+  // Record the first cycle with an AXI4-Lite request after core reset
+  always @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      axil_requested <= 1'b0;
+    end else if (!axil_requested && (s_axil_awvalid || s_axil_wvalid || s_axil_arvalid)) begin
+      axil_requested <= 1'b1;
+      axil_first_valid_cycle <= core_cycles + 1;
+    end
+  end
+
+  // Check that read data is known, naming the register
+  logic [AXIL_ADDR_W-1:0] axil_read_address;
+
+  always @(posedge core_clk) begin
+    if (s_axil_arvalid && s_axil_arready) begin
+      axil_read_address <= s_axil_araddr;
+    end
+    if (core_rst_n && s_axil_rvalid && $isunknown(s_axil_rdata)) begin
+      $error("AXI4-Lite read of 0x%03x returned unknown data %h", axil_read_address, s_axil_rdata);
     end
   end
 

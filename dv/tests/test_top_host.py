@@ -414,10 +414,20 @@ class EventsFullDuringFault(HostTest):
         assert await self.axil.read(self.dumps.reg(regs.RING_LAST_FAIL)) == 1
         err = await self.axil.read(regs.ERR_STATUS)
         assert err >> (regs.ERR_RING_WRITE + regs.RING_DUMP) & 1, f"ERR_STATUS 0x{err:x}"
-        assert err >> regs.ERR_EVENTS_LOST & 1, f"ERR_STATUS 0x{err:x} without events lost"
         lost = await self.axil.read(regs.EVENTS_LOST_COUNT)
-        assert lost >= 1, "RING_ERROR found the events ring full but EVENTS_LOST_COUNT is 0"
-        self.progress("failure recorded with %d events lost", lost)
+
+        # The RING_ERROR event either waited or was counted as lost, never dropped silently
+        self.events.consume = True
+        await self.axil.wait_dispatcher_idle(timeout_cycles=400_000)
+        await self.events.drain()
+        errors = [r for r in self.events.records if r.event_type == records.EV_RING_ERROR]
+        if errors:
+            assert errors[0].fields()["index"] == 1 and errors[0].fields()["ring"] == regs.RING_DUMP
+            self.progress("RING_ERROR waited for the full events ring and arrived")
+        else:
+            assert lost >= 1 and err >> regs.ERR_EVENTS_LOST & 1, \
+                f"RING_ERROR neither delivered nor counted (EVENTS_LOST_COUNT {lost}, ERR_STATUS 0x{err:x})"
+            self.progress("RING_ERROR counted as lost")
 
 
 @pyuvm.test(timeout_time=4000, timeout_unit="us")

@@ -100,7 +100,10 @@ class CoreResetAlone(ResetTest):
         await traffic
         stall.cancel()
         assert not self.ready_in_reset, "AXI4-Lite ready high during core reset"
-        assert accept - release == 3, f"first access accepted in cycle {accept - release} after release"
+        offered = int(self.dut.axil_first_valid_cycle.value)
+        assert offered - release <= 3, f"testbench offered the first access only in cycle {offered - release}"
+        assert accept - release == 3, \
+            f"first access offered in cycle {offered - release}, accepted in cycle {accept - release}"
         assert value == regs.ID_VALUE
         assert int(self.dut.axi_issues_in_reset.value) == issues, "AXI4 request during core reset"
         issue = int(self.dut.axi_first_issue_cycle.value)
@@ -147,7 +150,9 @@ class CoreResetAlone(ResetTest):
         self.axil.forget()
         await self.axil.write_ok(regs.IRQ_ENABLE, 0x21)
         accept = int(self.dut.axil_first_accept_cycle.value)
-        assert accept - release == 3, f"first write accepted in cycle {accept - release}"
+        offered = int(self.dut.axil_first_valid_cycle.value)
+        assert accept - release == 3, \
+            f"first write offered in cycle {offered - release}, accepted in cycle {accept - release}"
         assert await self.axil.read(regs.IRQ_ENABLE) == 0x21
 
     async def watch_ready_in_reset(self):

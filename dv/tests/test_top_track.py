@@ -241,7 +241,9 @@ class EpochMeasurements(TrackTest):
         self.scoreboard.check()
         assert count >= 15, f"only {count} measurements compared"
         epoch_count = await self.axil.read64(regs.EPOCH_COUNT_LO)
-        assert (epoch_count - first) % period == 0 and epoch_count <= end
+        now = await self.sample_count()
+        assert (epoch_count - first) % period == 0 and now - period < epoch_count <= now, \
+            f"EPOCH_COUNT {epoch_count} at sample {now}"
         events = [r for r in self.events.records if r.event_type == records.EV_EPOCH]
         numbers = [(e.fields()["number"], e.fields()["count"]) for e in events]
         assert numbers[:5] == [(k, first + k * period) for k in range(5)], f"epoch events {numbers[:5]}"
