@@ -1,0 +1,11 @@
+# Planted-fault campaign
+
+MUTANT_JOBS ?= 2
+MUTANTS ?=
+MUTANT_FLAGS ?=
+
+.PHONY: mutants
+
+# Run every row of the fault table, or the units or rows named in MUTANTS
+mutants: dv/mutants/mutants.rst
+	$(PYTHON) dv/mutants/run.py --hook $(SIM_HOOK) --jobs $(MUTANT_JOBS) $(MUTANT_FLAGS) $(MUTANTS)
