@@ -311,8 +311,8 @@ module az_corr_datapath
     p6_head_q <= p5_head_q;
   end
 
-  // Hand over the closed dump
-  assign close_valid_o = p6_alive && p6_close_q;
+  // Hand over the closed dump, also when a stop has come since the boundary decided it
+  assign close_valid_o = p6_valid_q && p6_close_q;
   assign close_context_o = p6_context_q;
   assign close_gen_o = p6_gen_q;
   assign close_head_o = p6_head_q;

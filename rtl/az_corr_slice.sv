@@ -817,7 +817,9 @@ module az_corr_slice
           dump_loss_q[c] <= 1'b0;
         end
         if (dump_in_valid && close_context == CONTEXT_W'(c)) begin
-          lost_q[c] <= !dump_in_ready;
+          if (close_gen == gen_q[c]) begin
+            lost_q[c] <= !dump_in_ready;
+          end
           if (!dump_in_ready) begin
             dump_loss_q[c] <= 1'b1;
           end

@@ -101,6 +101,7 @@ class Bench:
         self.count = 0
         self.cycle = 0
         self.actions = {}
+        self.cycle_actions = {}
         self.epochs = []
         self.cmd_queue = deque()
         self.cmd_current = None
@@ -151,6 +152,10 @@ class Bench:
     def at(self, count, action):
         self.actions.setdefault(count, []).append(action)
 
+    def after(self, cycles, action):
+        """Run an action a number of core cycles after the current one."""
+        self.cycle_actions.setdefault(self.cycle + cycles, []).append(action)
+
     # Channel operations, each scheduled on the sample count at which firmware would issue it
 
     def start(self, channel, chips, start_count, lead=60, chip=0, fraction=0, code_rate=0x6000_0000,
@@ -180,10 +185,14 @@ class Bench:
         self.at(start_count - lead, issue)
         return run
 
-    def stop(self, channel, count):
+    def stop(self, channel, count, delay=0):
+        """Stop before sample count; a delay issues the command that many cycles into the slot."""
         run = self.runs[channel][-1]
         run.stop = count
-        self.at(count - 1, lambda: self.cmd_queue.append(CMD.pack(op=OP_STOP, channel=channel)))
+
+        def issue():
+            self.cmd_queue.append(CMD.pack(op=OP_STOP, channel=channel))
+        self.at(count - 1, lambda: self.after(delay, issue))
 
     def update(self, channel, count, tag, carrier_rate=None, code_rate=None, spacing=None,
                dump_periods=None, sec_index=None):
@@ -324,6 +333,9 @@ class Bench:
             elif self.count >= end_count and drain is None:
                 drain = self.cycle + cycles_after
             dut.token_valid_i.value = token
+
+            for action in self.cycle_actions.pop(self.cycle, []):
+                action()
 
             # Offer commands and writes
             if self.cmd_current is None and self.cmd_queue:

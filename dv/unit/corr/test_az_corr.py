@@ -271,3 +271,29 @@ async def test_dump_fifo_full(dut):
     assert meas_losses == len(bench.epochs) * bench.channels - len(bench.meas)
     assert sum(1 for e in bench.events if e["event_type"] == EV_DUMP_LOST) == 1
     dut._log.info(f"{lost_total} dumps and {meas_losses} measurements lost and reported")
+
+
+@cocotb.test()
+async def test_stop_after_boundary(dut):
+    """A CHAN_STOP a few cycles after a boundary sample still delivers the dump closed there"""
+    bench = make_bench(dut, 19, 1600)
+    await bench.reset()
+    chips = m_sequence(5, [3])
+    for c in channel_list(bench):
+        random_start(bench, c, chips, 60 + 3 * c, spacing=7)
+    closing = {}
+    for c in channel_list(bench):
+        edge = bench.boundaries(c, 700 + 120 * c, 900 + 120 * c)[0]
+        closing[c] = edge
+
+        # The command lands after both contexts have read the boundary sample, before its dump
+        # leaves the pipeline
+        bench.stop(c, edge + 1, delay=4)
+    await bench.run()
+    bench.check_branches()
+    for c in channel_list(bench):
+        got, _ = bench.check_channel(c)
+        assert got[-1]["boundary_count"] == closing[c], \
+            f"channel {c}: last dump closed at {got[-1]['boundary_count']}, stop after {closing[c]}"
+        assert bench.status(c)["active"] == 0
+    assert bench.late_pulses == 0 and not bench.events
