@@ -66,5 +66,7 @@ synth-unit: syn/unit.sdc $(MACROS)
 clean:
 	rm -rf build
 
+include $(wildcard mk/*.mk)
+
 $(DESIGN) $(MACROS) dv/tb/tb.f:
 	$(error missing $@)
