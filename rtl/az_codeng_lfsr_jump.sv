@@ -35,32 +35,65 @@ module az_codeng_lfsr_jump
     return |(a_state & a_select) ^ (b_enable & |(b_state & b_select));
   endfunction
 
-  // Advance both registers and the restart counters by one chip
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The step needs every code field except the stage counts and the B enable
-  function automatic lfsr_state_t step(lfsr_code_t code, lfsr_state_t state, logic a_short_enable,
-                                       logic b_short_enable);
-    lfsr_state_t next;
-    logic period_hit;
-    logic a_restart;
-    logic b_restart;
+  // Restarts of one counter over a stage's steps, and the count left after them
+  typedef struct packed {
+    logic [STEPS_PER_STAGE-1:0] restart;
+    logic [CHIP_W-1:0]          left;
+  } count_t;
 
-    // Find the restarts after this chip
-    period_hit = state.period_left == CHIP_W'(1);
-    a_restart = period_hit || (a_short_enable && state.a_left == CHIP_W'(1));
-    b_restart = period_hit || (b_short_enable && state.b_left == CHIP_W'(1));
+  // Find each step's restart from comparisons of the stage's inputs with small constants, which
+  // avoids a chain of decrements and compares through the stage
+  function automatic count_t count_steps(logic [CHIP_W-1:0] left, logic [CHIP_W-1:0] reload,
+                                         logic self_enable, logic [STEPS_PER_STAGE-1:0] forced,
+                                         logic [STEPS_PER_STAGE-1:0] taken);
+    count_t result;
+    logic [STEPS_PER_STAGE:0] left_is;
+    logic [STEPS_PER_STAGE-1:0] reload_is;
+    logic [STEPS_PER_STAGE-1:0] last;
+    logic none;
+    logic one;
+    logic [CHIP_W-1:0] steps;
 
-    // Shift or reload the registers
-    next.a_state = a_restart ? code.a_init : {state.a_state[LFSR_W-2:0], ^(state.a_state & code.a_taps)};
-    next.b_state = b_restart ? code.b_init : {state.b_state[LFSR_W-2:0], ^(state.b_state & code.b_taps)};
+    // Compare the counts with the step numbers
+    for (int m = 1; m <= STEPS_PER_STAGE; m++) begin
+      left_is[m] = left == CHIP_W'(m);
+    end
+    for (int m = 1; m < STEPS_PER_STAGE; m++) begin
+      reload_is[m] = reload == CHIP_W'(m);
+    end
 
-    // Count down to the next restarts
-    next.period_left = period_hit ? code.length : state.period_left - CHIP_W'(1);
-    next.a_left = a_restart ? code.a_short : state.a_left - CHIP_W'(1);
-    next.b_left = b_restart ? code.b_short : state.b_left - CHIP_W'(1);
-    return next;
+    // Track the last restart, since the count reaches 1 a fixed number of steps after it
+    none  = 1'b1;
+    last  = '0;
+    steps = '0;
+    for (int k = 0; k < STEPS_PER_STAGE; k++) begin
+      one = none && left_is[k+1];
+      for (int j = 0; j < k; j++) begin
+        one = one || (last[j] && reload_is[k-j]);
+      end
+      result.restart[k] = taken[k] && (forced[k] || (self_enable && one));
+      if (result.restart[k]) begin
+        none = 1'b0;
+        last = '0;
+        last[k] = 1'b1;
+      end
+      steps = steps + CHIP_W'(taken[k]);
+    end
+
+    // Count down from the last reload, or from the stage input
+    result.left = left - steps;
+    for (int j = 0; j < STEPS_PER_STAGE; j++) begin
+      if (last[j]) begin
+        result.left = reload - (steps - CHIP_W'(j + 1));
+      end
+    end
+    return result;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Shift a register by one chip
+  function automatic logic [LFSR_W-1:0] shift(logic [LFSR_W-1:0] state, logic [LFSR_W-1:0] taps);
+    return {state[LFSR_W-2:0], ^(state & taps)};
+  endfunction
 
   for (genvar s = 0; s < STAGES; s++) begin : gen_stage
     localparam int unsigned CHIPS_IN = s * STEPS_PER_STAGE;
@@ -94,24 +127,39 @@ module az_codeng_lfsr_jump
       assign in_advance = gen_stage[s-1].gen_advance.advance_q;
     end
 
-    // Run this stage's steps
+    // Run this stage's steps, restarting a register after its count reaches 1 and both
+    // registers after the period count does
     always_comb begin
       logic [LFSR_W-1:0] a_select;
       logic [LFSR_W-1:0] b_select;
-      logic a_short_enable;
-      logic b_short_enable;
+      logic [STEPS_PER_STAGE-1:0] taken;
+      count_t period;
+      count_t a_count;
+      count_t b_count;
       a_select = output_select(in_code.a_stages);
       b_select = output_select(in_code.b_stages);
-      a_short_enable = in_code.a_short != '0;
-      b_short_enable = in_code.b_short != '0;
+      for (int k = 0; k < STEPS_PER_STAGE; k++) begin
+        taken[k] = 32'(in_advance) > CHIPS_IN + k;
+      end
+      period = count_steps(in_state.period_left, in_code.length, 1'b1, '0, taken);
+      a_count = count_steps(in_state.a_left, in_code.a_short, in_code.a_short != '0, period.restart,
+                            taken);
+      b_count = count_steps(in_state.b_left, in_code.b_short, in_code.b_short != '0, period.restart,
+                            taken);
       out_state = in_state;
       for (int k = 0; k < STEPS_PER_STAGE; k++) begin
         out_chips[k] =
             output_chip(in_code.b_enable, out_state.a_state, out_state.b_state, a_select, b_select);
-        if (32'(in_advance) > CHIPS_IN + k) begin
-          out_state = step(in_code, out_state, a_short_enable, b_short_enable);
+        if (taken[k]) begin
+          out_state.a_state = a_count.restart[k] ? in_code.a_init :
+              shift(out_state.a_state, in_code.a_taps);
+          out_state.b_state = b_count.restart[k] ? in_code.b_init :
+              shift(out_state.b_state, in_code.b_taps);
         end
       end
+      out_state.period_left = period.left;
+      out_state.a_left = a_count.left;
+      out_state.b_left = b_count.left;
     end
 
     // Register the stage
