@@ -995,6 +995,9 @@ module az_corr_slice
 
   `AZ_ASSERT(command_in_slice, clk_i, rst_ni, cmd_valid_q |-> 32'(cmd_context_q) < CONTEXTS)
 
+  `AZ_ASSERT(command_context_kept, clk_i, rst_ni, cmd_valid_q |-> cmd_q.channel == channel_of(
+                                                  cmd_context_q))
+
   `AZ_ASSERT(command_held, clk_i, rst_ni, cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable
                                           (cmd_i))
 
