@@ -324,7 +324,7 @@ module az_regs
     end
   end
 
-  az_fifo #(
+  az_fifo_ram #(
       .WIDTH(ENTRY_W),
       .DEPTH(CMD_FIFO_DEPTH)
   ) u_cmd_fifo (
