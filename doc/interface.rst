@@ -118,7 +118,7 @@ between them is unknown. Each reset is synchronized into its own clock domain an
      - Every register, queue, channel, job and counter returns to its reset value. The sample FIFO
        is held empty, so samples arriving in the front-end clock are dropped until the core leaves
        reset. The sample counter restarts at 0 with the first sample after reset. No AXI4-Lite
-       transfer is accepted while the reset is asserted or in the two core cycles after it is
+       transfer is accepted while the reset is asserted or in the four core cycles after it is
        released. The AXI4 master issues nothing during that time. The attached interconnect ports
        (AXI4-Lite and AXI4) must be reset by the same reset, because a burst that is open when
        ``core_rst_ni`` asserts is abandoned and never completed.
@@ -129,7 +129,8 @@ between them is unknown. Each reset is synchronized into its own clock domain an
        clock (`Slot sequencer`_), sample counting resumes from the frozen value, and a
        ``SAMPLE_DISCONTINUITY`` event is raised.
 
-The first AXI4-Lite access after ``core_rst_ni`` releases is accepted from the third core cycle.
+The first AXI4-Lite handshake after ``core_rst_ni`` rises can complete at the fifth core clock edge
+after the release (two edges synchronize the release, two more open the register port).
 ``awready``, ``wready`` and ``arready`` are low before that.
 
 Sample path

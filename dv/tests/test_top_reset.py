@@ -13,6 +13,9 @@ GOLD_127 = codes.gold(codes.taps_from_exponents(7, [3]), codes.taps_from_exponen
                       0x7F, 0x15, len=127, stages_a=7, stages_b=7)
 FAST_RATE = int(0.4 * 2**32)
 
+# Interface specification, Clocks and resets: first handshake at the fifth edge after release
+FIRST_ACCEPT_EDGE = 5
+
 
 class ResetTest(AzTest):
     async def traffic(self):
@@ -101,8 +104,8 @@ class CoreResetAlone(ResetTest):
         stall.cancel()
         assert not self.ready_in_reset, "AXI4-Lite ready high during core reset"
         offered = int(self.dut.axil_first_valid_cycle.value)
-        assert offered - release <= 3, f"testbench offered the first access only in cycle {offered - release}"
-        assert accept - release == 3, \
+        assert offered - release <= FIRST_ACCEPT_EDGE, f"testbench offered the first access only in cycle {offered - release}"
+        assert accept - release == FIRST_ACCEPT_EDGE, \
             f"first access offered in cycle {offered - release}, accepted in cycle {accept - release}"
         assert value == regs.ID_VALUE
         assert int(self.dut.axi_issues_in_reset.value) == issues, "AXI4 request during core reset"
@@ -151,7 +154,7 @@ class CoreResetAlone(ResetTest):
         await self.axil.write_ok(regs.IRQ_ENABLE, 0x21)
         accept = int(self.dut.axil_first_accept_cycle.value)
         offered = int(self.dut.axil_first_valid_cycle.value)
-        assert accept - release == 3, \
+        assert accept - release == FIRST_ACCEPT_EDGE, \
             f"first write offered in cycle {offered - release}, accepted in cycle {accept - release}"
         assert await self.axil.read(regs.IRQ_ENABLE) == 0x21
 

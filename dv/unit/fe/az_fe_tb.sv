@@ -4,7 +4,8 @@
 
 module az_fe_tb #(
     parameter int unsigned FE_OFFSET = 0,
-    parameter logic [1:0] DC_ENABLE = 2'b00
+    parameter logic [1:0] DC_ENABLE = 2'b00,
+    parameter int unsigned FE_JITTER = 0
 );
   import az_pkg::*;
 
@@ -47,10 +48,29 @@ module az_fe_tb #(
     forever #(CORE_PERIOD / 2) core_clk = !core_clk;
   end
 
+  // Move each front-end rising edge by up to FE_JITTER ps around its nominal time
   initial begin
-    #(fe_offset);
-    forever #(FE_PERIOD / 2) fe_clk = !fe_clk;
+    longint nominal;
+    longint wait_ps;
+    int shift;
+    int jitter;
+    jitter  = int'(FE_JITTER);
+    nominal = longint'(fe_offset) + longint'(FE_PERIOD);
+    forever begin
+      shift = 0;
+      if (jitter != 0) begin
+        shift = int'($urandom_range(2 * FE_JITTER, 0));
+        shift = shift - jitter;
+      end
+      wait_ps = nominal + longint'(shift) - longint'($time);
+      #(wait_ps);
+      fe_clk = 1'b1;
+      #(FE_PERIOD / 2);
+      fe_clk = 1'b0;
+      nominal += longint'(FE_PERIOD);
+    end
   end
+
 
   az_fe #(
       .NUM_BANDS(2)
@@ -162,8 +182,8 @@ module az_fe_tb #(
       // Find the first slot's sample by its edge time, since samples before the reset ends are dropped
       if (first_delay < 0) begin
         for (int index = 0; index < int'(sent); index++) begin
-          if (slot_time - sent_time[index] > 42 * CORE_PERIOD
-              && slot_time - sent_time[index] <= 43 * CORE_PERIOD) begin
+          if (slot_time - sent_time[index] > 42 * CORE_PERIOD - FE_JITTER
+              && slot_time - sent_time[index] <= 43 * CORE_PERIOD + FE_JITTER) begin
             received = index;
             skipped  = index;
           end
@@ -175,12 +195,12 @@ module az_fe_tb #(
                sent_word[received]);
         errors++;
       end
-      if (delay <= 42 * CORE_PERIOD || delay > 43 * CORE_PERIOD) begin
+      if (delay <= 42 * CORE_PERIOD - FE_JITTER || delay > 43 * CORE_PERIOD + FE_JITTER) begin
         $error("sample %0d: slot starts %0d ps after its edge", received, delay);
         errors++;
       end
       if (first_delay < 0) first_delay = delay;
-      if (delay != first_delay) begin
+      if (delay > first_delay + 2 * FE_JITTER || delay + 2 * FE_JITTER < first_delay) begin
         $error("sample %0d: delay %0d ps changed from %0d ps", received, delay, first_delay);
         errors++;
       end
