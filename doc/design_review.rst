@@ -1,0 +1,159 @@
+Design review
+#############
+
+The architecture was reviewed before design work by reviewers who had no part in it and were given
+only the requirements and the plan. Each row gives a case that failed against the plan, its severity,
+the fix now in the design or the specification, and the test or run that covers it. Rows DR-01 to
+DR-13 come from the first review. Rows SR-1 to SR-6 come from a second reading of the plan, and each
+of them held against the plan as it then stood.
+
+Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
+test. "Not built" means the unit is not in the design yet. Its rule is in ``doc/interface.rst`` and
+its test is planned in ``doc/test_plan.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 7 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - The dump ring fills because firmware is late. One dump stream feeds the loops, bit sync and
+       the ring, so it stalls, every slice FIFO overflows and all loops lose lock.
+     - high
+     - The dump stream forks. The ring branch holds the collector only for AXI backpressure. Ring
+       copies that find the ring full are dropped, counted per channel and reported.
+     - ``dma`` test_dump_copy_dropped, ``test_top_host`` RingFullAndRecovery, ``corr_2x2``
+       test_dump_fifo_full. The loop and bit-sync branches are not built, so that they keep
+       receiving every dump is not yet shown.
+   * - DR-02
+     - Record 40 of the dump ring gets SLVERR while 41 to 47 get OKAY. The index stalls, or a torn
+       record looks valid. With the events ring full nothing says which slot failed, and a rejected
+       command's event is lost.
+     - high
+     - No retry. The slot is skipped and recorded in a last-failed index, a failure counter, a
+       sticky bit and an event. Records carry sequence numbers. A rejected command waits for its
+       event, so a full events ring backs up into the command FIFO.
+     - ``dma`` test_slverr_mid_record, test_decerr_mid_record; ``test_top_host`` DumpRingSlverr,
+       DumpRingDecerr, EventsFullDuringFault, CommandFifoFill
+   * - DR-03
+     - Channel 17 is stopped and restarted while a refill is in the code pipeline. The old
+       write-back overwrites the new context, and an old dump corrupts the new loop state.
+     - high
+     - Setup and teardown are ordered operations in the code engine. Every write-back checks the
+       generation, dumps carry it, and a stale refill is answered with no write.
+     - ``codeng`` test_setup_teardown_in_flight, ``corr_2x2`` test_restart_with_refill_in_flight,
+       ``test_top_track`` StopAndRestart
+   * - DR-04
+     - A secondary phase applied at a boundary meets a window already XORed with the old secondary
+       chip, so a short code is a period off for ever. Loop coefficients written straight into the
+       loop RAM are lost to a read-modify-write on the same boundary.
+     - high
+     - Windows hold primary chips only. The correlator applies each tap's own secondary chip.
+       Coefficients travel in order with the dumps, selected by the update tag.
+     - ``corr_2x2`` test_boc_and_secondary, test_secondary_phase; ``test_top_track`` LfsrCodes. The
+       coefficient path to the loop engine is not built.
+   * - DR-05
+     - A memory code's spectrum is cached, the slot is reloaded, and the next search uses the old
+       spectrum without an error.
+     - medium
+     - Every write into the code RAM invalidates the cached spectra of memory and Weil codes.
+     - Not built (code RAM and acquisition).
+   * - DR-06
+     - A 1,023-chip code at 8 samples per chip, zero-padded from 8,184 to 8,192 points, splits the
+       peak over two lags and loses up to 6 dB.
+     - high
+     - Each segment and the replica are resampled to 8,192 points per millisecond by a fractional
+       read address.
+     - Model: ``model`` test_model_acq checks detection against the noncentral chi-square law.
+       RTL not built.
+   * - DR-07
+     - At 1-chip spacing the wrong tap freed a half, so a refill overwrote chips still in use, and
+       after a slew the trailing tap sat outside the window.
+     - high
+     - Early taps read higher chips. The trailing tap frees a half, halves are aligned to 32 chips,
+       and the preload puts the trailing tap in the older half.
+     - ``corr_2x2`` test_codes_and_spacings (all 16 spacings) with the ``taps_in_loaded_halves``
+       assertion
+   * - DR-08
+     - ``coh_ms`` = 2 at -9,500 Hz cancels the coherent pair when the wipe-off restarts each
+       segment, and ``coh_ms`` = 2 with ``noncoh`` = 10 reads past the snapshot.
+     - medium
+     - The wipe-off phase comes from the absolute snapshot index. A job above 16 ms is rejected.
+     - Model only (``model`` test_model_block rejects the job). RTL not built.
+   * - DR-09
+     - A separate peak-search pass after each bin costs 335,872 cycles and misses 3.5 M.
+     - medium
+     - Peak, second peak and noise are updated during the last segment's write.
+     - Not built.
+   * - DR-10
+     - The delay from a sample to its slot varies by 13 or more cycles after each reset, so PPS and
+       time marks cannot be placed to one cycle.
+     - medium
+     - The slot sequencer starts once at a fixed FIFO occupancy and then runs from a free-running
+       counter. The specification states the delay.
+     - ``fe_phase0``, ``fe_phase_mid``, ``fe_phase_end``; ``test_top_timing`` PpsFeToSlot,
+       TimeMarks
+   * - DR-11
+     - At 27 dB-Hz a margin in raw metric units misses 1.3 to 2.8% of trials, against the 1% target.
+     - medium
+     - Sums are scaled to the reference method's scale by an amplitude estimate, and the margin is
+       in those units.
+     - Model: ``model`` test_model_bsync (500 trials). RTL not built.
+   * - DR-12
+     - The worked sequence gives edges at 8 and 28 ms with the natural convention.
+     - low
+     - An edge is the index of the last millisecond of the old bit.
+     - Model: ``model`` test_model_bsync worked sequence. RTL not built.
+   * - DR-13
+     - The 26.9-kbit code-context array is a single-port macro and cannot take a request every
+       cycle.
+     - low
+     - The code engine takes a request every second cycle.
+     - ``codeng`` test_full_load (worst refill latency 227 cycles against 1,456)
+   * - SR-1
+     - Each slot was timed from a synchronized front-end edge. Jitter near a core edge makes a
+       12-cycle slot, and the last context of every slice misses a sample.
+     - high
+     - A free-running divide-by-13 counter starts every slot. It aligns once, after a reset or a
+       discontinuity.
+     - ``fe_jitter`` (150 ps edge jitter) with the ``slot_every_thirteen_cycles`` assertion
+   * - SR-2
+     - One front-end cycle with ``fe_valid_i`` low lowers the FIFO occupancy for good and shifts
+       every later sample by 13 cycles, unreported.
+     - medium
+     - Every front-end cycle pushes an entry. An invalid sample is zero, counted, and advances the
+       NCOs like any other.
+     - ``fe_phase0`` (random gaps, constant delay); ``test_top_timing`` SampleGaps
+   * - SR-3
+     - A ``CHAN_UPDATE`` that sets 5 ms dumps lands after 7 periods of a 20-period dump. The dump
+       length and the coefficients for that dump are undefined.
+     - medium
+     - The running dump closes at that boundary with its old tag, its periods and the short flag.
+       The loop engine skips short dumps.
+     - ``corr_2x2`` test_update_and_loop_rates; ``test_top_track`` ChanUpdateAtBoundary
+   * - SR-4
+     - Acquisition results and bit-sync events have no time origin, so firmware cannot place a
+       channel or match an edge to a dump.
+     - medium
+     - The acquisition record carries the snapshot's first sample count, and the bit-sync event the
+       sequence number of the first summed dump.
+     - Specified. Not built.
+   * - SR-5
+     - A core reset in the middle of a write burst leaves the interconnect expecting beats, so later
+       data lands at the wrong address.
+     - medium
+     - The specification requires the attached interconnect ports to share the core reset.
+     - ``dma`` test_reset_mid_traffic; ``test_top_reset`` CoreResetAlone (the memory model is reset
+       with the core)
+   * - SR-6
+     - A write error on the events ring raises an error event on the same ring, which fails again,
+       without end.
+     - medium
+     - A failed events-ring write is reported only by its counter, last-failed index, sticky bit and
+       interrupt.
+     - ``dma`` test_events_ring_error_raises_no_event; ``test_top_host`` EventRingSlverr,
+       EventRingDecerr
