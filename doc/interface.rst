@@ -1006,7 +1006,7 @@ LFSR codes
 Each LFSR is a Fibonacci register of n stages (2 to 17). Bit i of the state is stage i+1. One step
 computes the feedback as the XOR of the stages whose tap bit is set, shifts every stage up by one
 (stage i+1 takes stage i) and puts the feedback into stage 1. The output chip of a step is stage n
-before the step. For taps from the polynomial x^n + ... + 1, set tap bits n-1 and every bit i-1 for
+before the step. Tap and initial-state bits at or above bit n are ignored. For taps from the polynomial x^n + ... + 1, set tap bits n-1 and every bit i-1 for
 each term x^i. The GPS C/A G1 register (1 + x^3 + x^10, all ones) is n = 10, taps 0x204, state 0x3FF.
 
 Chip 0 of every code period is the output of the initial state. Register A restarts from its initial

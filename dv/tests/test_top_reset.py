@@ -96,6 +96,10 @@ class CoreResetAlone(ResetTest):
         # Reset in mid-traffic, with a read queued for the release
         for ring in self.rings:
             ring.enabled = False
+
+        # Stop the player first, so that every sample after the reset is invalid and the gap
+        # counter, which the reset clears, numbers them
+        self.dut.player_enable.value = 0
         issues = int(self.dut.axi_issues_in_reset.value)
         stall = cocotb.start_soon(self.watch_ready_in_reset())
         release, accept, value = await self.env.reset.first_access_after_core_reset(self.axil)
@@ -130,7 +134,6 @@ class CoreResetAlone(ResetTest):
 
         # Numbering restarts at 0 and a new run works
         self.harness.clear_segments()
-        await self.axil.read(regs.SAMPLE_GAP_COUNT)
         await self.calibrate(base=0)
         self.scoreboard.build_phase()
         self.scoreboard.harness = self.harness
