@@ -111,6 +111,8 @@ module az_corr_datapath
   logic       [    NUM_TAPS-1:0]                p6_sign_q;
   product_t                                     p6_i_q;
   product_t                                     p6_q_q;
+  product_t                                     p6_i_negated_q;
+  product_t                                     p6_q_negated_q;
   logic                                         p6_close_q;
   logic                                         p6_clear_q;
   dump_head_t                                   p6_head_q;
@@ -306,6 +308,8 @@ module az_corr_datapath
     p6_sign_q <= p5_sign_q;
     p6_i_q <= p5_i_cos_q + p5_q_sin_q;
     p6_q_q <= p5_q_cos_q - p5_i_sin_q;
+    p6_i_negated_q <= -p5_i_cos_q - p5_q_sin_q;
+    p6_q_negated_q <= p5_i_sin_q - p5_q_cos_q;
     p6_close_q <= p5_close_q;
     p6_clear_q <= p5_clear_q;
     p6_head_q <= p5_head_q;
@@ -326,7 +330,8 @@ module az_corr_datapath
     end
   end
 
-  // Accumulate the five taps
+  // Accumulate the five taps, with both signs of the wiped sample formed a stage earlier so that
+  // the stage holds only the 28-bit add
   always_ff @(posedge clk_i) begin
     p7_context_q <= p6_context_q;
     for (int t = 0; t < NUM_TAPS; t++) begin
@@ -336,8 +341,8 @@ module az_corr_datapath
       logic signed [ACC_W-1:0] term_q;
       base_i = p6_clear_q ? '0 : p6_sums[t].i;
       base_q = p6_clear_q ? '0 : p6_sums[t].q;
-      term_i = p6_sign_q[t] ? -ACC_W'(p6_i_q) : ACC_W'(p6_i_q);
-      term_q = p6_sign_q[t] ? -ACC_W'(p6_q_q) : ACC_W'(p6_q_q);
+      term_i = ACC_W'(p6_sign_q[t] ? p6_i_negated_q : p6_i_q);
+      term_q = ACC_W'(p6_sign_q[t] ? p6_q_negated_q : p6_q_q);
       p7_sums_q[t].i <= base_i + term_i;
       p7_sums_q[t].q <= base_q + term_q;
     end
