@@ -74,91 +74,97 @@ module az_corr_control
   localparam int unsigned START_POS = 2;
 
   // Channel control
-  logic       [      CONTEXTS-1:0] armed_q;
-  logic       [      CONTEXTS-1:0] active_q;
-  logic       [      CONTEXTS-1:0] init_done_q;
-  logic       [         GEN_W-1:0] gen_q             [CONTEXTS];
-  logic       [         TAG_W-1:0] tag_q             [CONTEXTS];
-  logic       [      CONTEXTS-1:0] band_q;
-  logic       [               1:0] boc_q             [CONTEXTS];
-  logic       [      CONTEXTS-1:0] sec_enable_q;
-  logic       [        CHIP_W-1:0] length_m1_q       [CONTEXTS];
+  logic             [      CONTEXTS-1:0] armed_q;
+  logic             [      CONTEXTS-1:0] active_q;
+  logic             [      CONTEXTS-1:0] init_done_q;
+  logic             [         GEN_W-1:0] gen_q             [CONTEXTS];
+  logic             [         TAG_W-1:0] tag_q             [CONTEXTS];
+  logic             [      CONTEXTS-1:0] band_q;
+  logic             [               1:0] boc_q             [CONTEXTS];
+  logic             [      CONTEXTS-1:0] sec_enable_q;
+  logic             [        CHIP_W-1:0] length_m1_q       [CONTEXTS];
 
   // Pending sets
-  logic       [      CONTEXTS-1:0] update_q;
-  update_t                         update_set_q      [CONTEXTS];
-  logic       [      CONTEXTS-1:0] loop_q;
-  logic       [       PHASE_W-1:0] loop_carrier_q    [CONTEXTS];
-  logic       [       PHASE_W-1:0] loop_code_q       [CONTEXTS];
+  logic             [      CONTEXTS-1:0] update_q;
+  update_t                               update_set_q      [CONTEXTS];
+  logic             [      CONTEXTS-1:0] loop_q;
+  logic             [       PHASE_W-1:0] loop_carrier_q    [CONTEXTS];
+  logic             [       PHASE_W-1:0] loop_code_q       [CONTEXTS];
 
   // Command decode
-  logic                            cmd_valid_q;
-  chan_cmd_t                       cmd_q;
-  logic       [  CMD_NUMBER_W-1:0] cmd_number_q;
-  logic                            cmd_ready;
-  logic                            cmd_accept;
-  logic       [     CONTEXT_W-1:0] cmd_context_q;
-  logic                            cmd_start;
-  logic                            cmd_stop;
-  logic                            cmd_update;
-  logic                            cmd_needs_fetch;
-  logic                            held_valid_q;
-  update_t                         held_q;
-  logic       [     CONTEXT_W-1:0] held_context_q;
-  update_t                         cmd_update_fields;
-  logic                            update_write;
-  update_t                         update_source;
-  logic       [     CONTEXT_W-1:0] update_context;
-  logic       [     CONTEXT_W-1:0] rate_context;
-  logic                            rate_accept;
-  logic       [     CONTEXT_W-1:0] phase_context;
-  logic                            phase_accept;
-  logic                            phase_fetch;
+  logic                                  cmd_valid_q;
+  chan_cmd_t                             cmd_q;
+  logic             [  CMD_NUMBER_W-1:0] cmd_number_q;
+  logic                                  cmd_ready;
+  logic                                  cmd_accept;
+  logic             [     CONTEXT_W-1:0] cmd_context_q;
+  logic             [      CONTEXTS-1:0] cmd_select_q;
+  logic                                  cmd_start;
+  logic                                  cmd_stop;
+  logic                                  cmd_update;
+  logic                                  cmd_needs_fetch;
+  logic                                  held_valid_q;
+  update_t                               held_q;
+  logic             [     CONTEXT_W-1:0] held_context_q;
+  update_t                               cmd_update_fields;
+  logic                                  update_write;
+  update_t                               update_source;
+  logic             [     CONTEXT_W-1:0] update_context;
+  logic                                  rate_valid_q;
+  rate_write_t                           rate_q;
+  logic             [     CONTEXT_W-1:0] rate_context_q;
+  logic                                  rate_accept;
+  logic                                  phase_valid_q;
+  sec_phase_write_t                      phase_q;
+  logic             [     CONTEXT_W-1:0] phase_context_q;
+  logic                                  phase_ready;
+  logic                                  phase_accept;
+  logic                                  phase_fetch;
 
   // Secondary chips
-  logic                            sec_busy;
-  logic       [      CONTEXTS-1:0] sec_outstanding;
-  logic       [      CONTEXTS-1:0] sec_run_ready;
-  logic                            sec_fetch_done;
-  logic                            sec_apply;
+  logic                                  sec_busy;
+  logic             [      CONTEXTS-1:0] sec_outstanding;
+  logic             [      CONTEXTS-1:0] sec_run_ready;
+  logic                                  sec_fetch_done;
+  logic                                  sec_apply;
 
   // Context initialisation
-  logic                            stage_valid_q;
-  logic       [     CONTEXT_W-1:0] stage_context_q;
-  state_t                          stage_state_q;
-  logic                            stage_write;
+  logic                                  stage_valid_q;
+  logic             [     CONTEXT_W-1:0] stage_context_q;
+  state_t                                stage_state_q;
+  logic                                  stage_write;
 
   // Start decision
-  start_t                          p1_start;
-  logic                            p1_known_q;
-  logic                            p2_known_q;
-  logic       [  CMD_NUMBER_W-1:0] p2_number_q;
-  logic                            p2_high_equal_q;
-  logic                            p2_high_greater_q;
-  logic                            p2_low_equal_q;
-  logic                            p2_low_greater_q;
-  logic                            late_start_q;
+  start_t                                p1_start;
+  logic                                  p1_known_q;
+  logic                                  p2_known_q;
+  logic             [  CMD_NUMBER_W-1:0] p2_number_q;
+  logic                                  p2_high_equal_q;
+  logic                                  p2_high_greater_q;
+  logic                                  p2_low_equal_q;
+  logic                                  p2_low_greater_q;
+  logic                                  late_start_q;
 
-  logic                            p2_ready;
-  logic                            p2_starting;
-  logic                            p2_late;
-  logic                            p2_running;
-  logic                            p2_write;
-  logic                            p2_wrap;
-  logic                            p2_boundary;
-  logic                            p2_update_apply;
-  logic                            p2_loop_apply;
-  logic                            p2_loop_use;
-  logic                            p2_full;
-  logic                            p2_close;
-  logic       [DUMP_PERIODS_W-1:0] p2_periods_done;
-  state_t                          p2_next;
-  dump_head_t                      p2_head;
-  update_t                         p2_update;
-  logic                            p2_set_carrier;
-  logic                            p2_set_code;
-  logic                            p2_set_spacing;
-  logic                            p2_set_periods;
+  logic                                  p2_ready;
+  logic                                  p2_starting;
+  logic                                  p2_late;
+  logic                                  p2_running;
+  logic                                  p2_write;
+  logic                                  p2_wrap;
+  logic                                  p2_boundary;
+  logic                                  p2_update_apply;
+  logic                                  p2_loop_apply;
+  logic                                  p2_loop_use;
+  logic                                  p2_full;
+  logic                                  p2_close;
+  logic             [DUMP_PERIODS_W-1:0] p2_periods_done;
+  state_t                                p2_next;
+  dump_head_t                            p2_head;
+  update_t                               p2_update;
+  logic                                  p2_set_carrier;
+  logic                                  p2_set_code;
+  logic                                  p2_set_spacing;
+  logic                                  p2_set_periods;
 
   function automatic logic [CHANNEL_W-1:0] channel_of(logic [CONTEXT_W-1:0] context_index);
     return CHANNEL_W'(CHANNEL_BASE) + CHANNEL_W'(context_index);
@@ -180,22 +186,24 @@ module az_corr_control
       cmd_q <= cmd_i;
       cmd_number_q <= cmd_number_i;
       cmd_context_q <= CONTEXT_W'(cmd_i.channel - CHANNEL_W'(CHANNEL_BASE));
+      cmd_select_q <= CONTEXTS'(1) << (cmd_i.channel - CHANNEL_W'(CHANNEL_BASE));
     end
   end
 
   assign cmd_ready_o = !cmd_valid_q;
 
-  // Decode the channel command
+  // Decode the channel command, selecting its context by a one-hot mask because the decision
+  // fans out to every context
   assign cmd_needs_fetch = (cmd_q.op == CHAN_OP_START) ? cmd_q.sec_enable :
       (cmd_q.op == CHAN_OP_UPDATE) && cmd_q.mask.sec_index &&
-      (armed_q[cmd_context_q] || active_q[cmd_context_q]);
+      ((armed_q | active_q) & cmd_select_q) != '0;
 
   always_comb begin
     cmd_ready = !sec_busy;
     if (cmd_q.op == CHAN_OP_START && stage_valid_q) begin
       cmd_ready = 1'b0;
     end
-    if (cmd_needs_fetch && sec_outstanding[cmd_context_q]) begin
+    if (cmd_needs_fetch && (sec_outstanding & cmd_select_q) != '0) begin
       cmd_ready = 1'b0;
     end
   end
@@ -204,7 +212,7 @@ module az_corr_control
   assign cmd_start = cmd_accept && cmd_q.op == CHAN_OP_START;
   assign cmd_stop = cmd_accept && cmd_q.op == CHAN_OP_STOP;
   assign cmd_update = cmd_accept && cmd_q.op == CHAN_OP_UPDATE &&
-      (armed_q[cmd_context_q] || active_q[cmd_context_q]);
+      ((armed_q | active_q) & cmd_select_q) != '0;
 
   assign start_o = cmd_start;
   assign stop_o = cmd_stop;
@@ -248,16 +256,41 @@ module az_corr_control
   logic unused_loop_fields;
   assign unused_loop_fields = cmd_q.loop_enable ^ cmd_q.mask.loop;
 
-  // Accept loop rates and secondary phases
-  assign rate_context = CONTEXT_W'(rate_i.channel - CHANNEL_W'(CHANNEL_BASE));
-  assign rate_accept = rate_valid_i && rate_i.gen == gen_q[rate_context] &&
-      (armed_q[rate_context] || active_q[rate_context]);
+  // Register loop rates and secondary phases like commands
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_valid_q  <= 1'b0;
+      phase_valid_q <= 1'b0;
+    end else begin
+      rate_valid_q <= rate_valid_i;
+      if (phase_valid_i && phase_ready_o) begin
+        phase_valid_q <= 1'b1;
+      end else if (phase_ready) begin
+        phase_valid_q <= 1'b0;
+      end
+    end
+  end
 
-  assign phase_context = CONTEXT_W'(phase_i.channel - CHANNEL_W'(CHANNEL_BASE));
-  assign phase_ready_o = !sec_busy && !cmd_valid_q && !sec_outstanding[phase_context];
-  assign phase_accept = phase_valid_i && phase_ready_o;
-  assign phase_fetch = phase_accept && phase_i.gen == gen_q[phase_context] &&
-      (armed_q[phase_context] || active_q[phase_context]);
+  always_ff @(posedge clk_i) begin
+    if (rate_valid_i) begin
+      rate_q <= rate_i;
+      rate_context_q <= CONTEXT_W'(rate_i.channel - CHANNEL_W'(CHANNEL_BASE));
+    end
+    if (phase_valid_i && phase_ready_o) begin
+      phase_q <= phase_i;
+      phase_context_q <= CONTEXT_W'(phase_i.channel - CHANNEL_W'(CHANNEL_BASE));
+    end
+  end
+
+  // Accept loop rates and secondary phases, commands first
+  assign rate_accept = rate_valid_q && rate_q.gen == gen_q[rate_context_q] &&
+      (armed_q[rate_context_q] || active_q[rate_context_q]);
+
+  assign phase_ready_o = !phase_valid_q;
+  assign phase_ready = !sec_busy && !cmd_valid_q && !sec_outstanding[phase_context_q];
+  assign phase_accept = phase_valid_q && phase_ready;
+  assign phase_fetch = phase_accept && phase_q.gen == gen_q[phase_context_q] &&
+      (armed_q[phase_context_q] || active_q[phase_context_q]);
 
   az_corr_secondary #(
       .SLICE_INDEX(SLICE_INDEX),
@@ -274,8 +307,8 @@ module az_corr_control
       .stop_i           (cmd_stop),
       .stop_context_i   (cmd_context_q),
       .fetch_i          ((cmd_update && cmd_needs_fetch) || phase_fetch),
-      .fetch_context_i  (cmd_valid_q ? cmd_context_q : phase_context),
-      .fetch_index_i    (cmd_valid_q ? cmd_q.sec_index : phase_i.sec_index),
+      .fetch_context_i  (cmd_valid_q ? cmd_context_q : phase_context_q),
+      .fetch_index_i    (cmd_valid_q ? cmd_q.sec_index : phase_q.sec_index),
       .busy_o           (sec_busy),
       .outstanding_o    (sec_outstanding),
       .run_ready_o      (sec_run_ready),
@@ -509,7 +542,7 @@ module az_corr_control
         if (update_write && update_context == CONTEXT_W'(c)) begin
           update_q[c] <= 1'b1;
         end
-        if (rate_accept && rate_context == CONTEXT_W'(c)) begin
+        if (rate_accept && rate_context_q == CONTEXT_W'(c)) begin
           loop_q[c] <= 1'b1;
         end
 
@@ -518,7 +551,7 @@ module az_corr_control
         end
 
         // Commands win over the pipeline
-        if (cmd_start && cmd_context_q == CONTEXT_W'(c)) begin
+        if (cmd_start && cmd_select_q[c]) begin
           armed_q[c] <= 1'b1;
           active_q[c] <= 1'b0;
           init_done_q[c] <= 1'b0;
@@ -527,7 +560,7 @@ module az_corr_control
           update_q[c] <= 1'b0;
           loop_q[c] <= 1'b0;
         end
-        if (cmd_stop && cmd_context_q == CONTEXT_W'(c)) begin
+        if (cmd_stop && cmd_select_q[c]) begin
           armed_q[c]  <= 1'b0;
           active_q[c] <= 1'b0;
           update_q[c] <= 1'b0;
@@ -565,12 +598,12 @@ module az_corr_control
         end
       end
 
-      if (rate_accept && rate_context == CONTEXT_W'(c)) begin
-        loop_carrier_q[c] <= rate_i.carrier_rate;
-        loop_code_q[c] <= rate_i.code_rate;
+      if (rate_accept && rate_context_q == CONTEXT_W'(c)) begin
+        loop_carrier_q[c] <= rate_q.carrier_rate;
+        loop_code_q[c] <= rate_q.code_rate;
       end
 
-      if (cmd_start && cmd_context_q == CONTEXT_W'(c)) begin
+      if (cmd_start && cmd_select_q[c]) begin
         band_q[c] <= cmd_q.band;
         boc_q[c] <= cmd_q.boc;
         sec_enable_q[c] <= cmd_q.sec_enable;
@@ -599,8 +632,17 @@ module az_corr_control
 
   `AZ_ASSERT(command_in_slice, clk_i, rst_ni, cmd_valid_q |-> 32'(cmd_context_q) < CONTEXTS)
 
+  `AZ_ASSERT(command_selects_context, clk_i, rst_ni,
+             cmd_valid_q |-> cmd_select_q == CONTEXTS'(1) << cmd_context_q)
+
   `AZ_ASSERT(command_context_kept, clk_i, rst_ni, cmd_valid_q |-> cmd_q.channel == channel_of(
                                                   cmd_context_q))
+
+  `AZ_ASSERT(rate_context_kept, clk_i, rst_ni, rate_valid_q |-> rate_q.channel == channel_of(
+                                               rate_context_q))
+
+  `AZ_ASSERT(phase_context_kept, clk_i, rst_ni, phase_valid_q |-> phase_q.channel == channel_of(
+                                                phase_context_q))
 
   `AZ_ASSERT(command_held, clk_i, rst_ni, cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable
                                           (cmd_i))
