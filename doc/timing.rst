@@ -1,0 +1,68 @@
+Timing
+######
+
+The core clock runs at 531.96 MHz, a period of 1,880 ps. The units are pipelined so that every
+32-bit NCO add, 28-bit accumulate and multiply has a stage of its own, and every command, loop rate
+and secondary phase that enters a correlator slice is registered before it is decoded. Each unit is
+checked on its own by synthesis at the ASAP7 slow corner (SS, RVT cells).
+
+Unit synthesis
+==============
+
+``make synth-unit`` synthesizes one unit at the core clock. You name the unit and give it the
+parameters that it has inside the full design, for example::
+
+    make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"
+
+The unit's constraints are in ``syn/unit.sdc``. They put one clock of 1,880 ps with 40 ps of
+uncertainty on the unit's clock port and leave 30% of the period to the logic around the unit at
+every input and output. RAM and register-file macros enter as black boxes with their Liberty
+timing. The reports go to ``build/synth/<unit>/``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Contents
+   * - ``worst_slack.txt``
+     - worst setup slack and total negative slack of the synthesized netlist
+   * - ``endpoints.txt``
+     - the 20 worst endpoints with their start points
+   * - ``worst_path.txt``
+     - the worst path, cell by cell
+   * - ``estimate.txt``
+     - the worst paths again, with wires, clock tree and port buffers estimated
+
+Results
+=======
+
+You can reproduce these figures with the commands in the table. Both units meet the core clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 12 12 16
+
+   * - Unit
+     - Command
+     - Worst slack, netlist
+     - Worst slack, layout estimate
+     - Cells (registers)
+   * - ``az_corr_slice``, one slice of 13 contexts
+     - ``make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
+     - +27 ps
+     - +22 ps
+     - 70,304 (19,526)
+   * - ``az_codeng``
+     - ``make synth-unit UNIT=az_codeng``
+     - +6 ps
+     - +62 ps
+     - 20,639 (3,586)
+
+Synthesis spends spare time on area, so the slack of a unit that meets the clock ends close to zero.
+The figures show that every path fits the period, not how much margin the logic leaves. In the slice
+the closest paths are the 28-bit accumulate and the carrier NCO add. In the code engine they are the
+restart counters of the 32-step LFSR jump.
+
+These figures come from synthesis alone. Place and route, hold timing and the fast corner were not
+run for these units, and no other unit was synthesized on its own.
