@@ -39,8 +39,10 @@ module az_corr_control
     output logic   [CONTEXT_W-1:0] stage_context_o,
     output state_t                 stage_state_o,
 
+    input logic                 slot_start_i,
     input logic                 sequence_busy_i,
     input logic [CONTEXT_W-1:0] sequence_context_i,
+    input logic                 p1_valid_i,
     input logic [CONTEXT_W-1:0] p1_context_i,
     input logic [  COUNT_W-1:0] p1_count_i,
 
@@ -99,6 +101,8 @@ module az_corr_control
   logic                                  cmd_accept;
   logic             [     CONTEXT_W-1:0] cmd_context_q;
   logic             [      CONTEXTS-1:0] cmd_select_q;
+  logic                                  cmd_slot_seen_q;
+  logic                                  stop_ready;
   logic                                  cmd_start;
   logic                                  cmd_stop;
   logic                                  cmd_update;
@@ -181,6 +185,17 @@ module az_corr_control
     end
   end
 
+  // Note whether a slot has begun since the command arrived
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_slot_seen_q <= 1'b0;
+    end else if (cmd_valid_i && cmd_ready_o) begin
+      cmd_slot_seen_q <= 1'b0;
+    end else if (slot_start_i) begin
+      cmd_slot_seen_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (cmd_valid_i && cmd_ready_o) begin
       cmd_q <= cmd_i;
@@ -198,9 +213,17 @@ module az_corr_control
       (cmd_q.op == CHAN_OP_UPDATE) && cmd_q.mask.sec_index &&
       ((armed_q | active_q) & cmd_select_q) != '0;
 
+  // A stop lets every context finish the slot in which it arrived, so it waits until its context
+  // is read in a later slot, or until no context is in the pipeline
+  assign stop_ready = (!sequence_busy_i && !p1_valid_i && !p2_valid_i) ||
+      (sequence_busy_i && sequence_context_i == cmd_context_q && cmd_slot_seen_q);
+
   always_comb begin
     cmd_ready = !sec_busy;
     if (cmd_q.op == CHAN_OP_START && stage_valid_q) begin
+      cmd_ready = 1'b0;
+    end
+    if (cmd_q.op == CHAN_OP_STOP && !stop_ready) begin
       cmd_ready = 1'b0;
     end
     if (cmd_needs_fetch && (sec_outstanding & cmd_select_q) != '0) begin
@@ -653,6 +676,8 @@ module az_corr_control
   `AZ_ASSERT(armed_or_active, clk_i, rst_ni, (armed_q & active_q) == '0)
 
   `AZ_COVER(late_start, clk_i, rst_ni, p2_late)
+
+  `AZ_COVER(stop_at_read, clk_i, rst_ni, cmd_stop && sequence_busy_i)
 
   `AZ_COVER(update_meets_apply, clk_i, rst_ni,
             update_write && p2_write && p2_update_apply && update_context == p2_context_i)

@@ -273,27 +273,35 @@ async def test_dump_fifo_full(dut):
     dut._log.info(f"{lost_total} dumps and {meas_losses} measurements lost and reported")
 
 
+def stop_after_boundaries(bench, channels, first, gap):
+    """Stop each channel right after a boundary, at a different cycle of the next slot."""
+    closing = {}
+    for n, c in enumerate(channels):
+        edge = bench.boundaries(c, first + gap * n, first + gap * (n + 1))[0]
+        closing[c] = edge
+        bench.stop(c, edge + 1, delay=(0, 4, 9)[n % 3])
+    return closing
+
+
+def check_stopped(bench, closing):
+    """Every channel delivers the dump closed at its last boundary and ends idle."""
+    bench.check_branches()
+    for c, edge in closing.items():
+        got, _ = bench.check_channel(c)
+        assert got[-1]["boundary_count"] == edge, \
+            f"channel {c}: last dump closed at {got[-1]['boundary_count']}, stop after {edge}"
+        assert bench.status(c)["active"] == 0
+    assert bench.late_pulses == 0 and not bench.events
+
+
 @cocotb.test()
 async def test_stop_after_boundary(dut):
-    """A CHAN_STOP a few cycles after a boundary sample still delivers the dump closed there"""
+    """A CHAN_STOP during the slot after a boundary still delivers the dump closed there"""
     bench = make_bench(dut, 19, 1600)
     await bench.reset()
     chips = m_sequence(5, [3])
     for c in channel_list(bench):
         random_start(bench, c, chips, 60 + 3 * c, spacing=7)
-    closing = {}
-    for c in channel_list(bench):
-        edge = bench.boundaries(c, 700 + 120 * c, 900 + 120 * c)[0]
-        closing[c] = edge
-
-        # The command lands after both contexts have read the boundary sample, before its dump
-        # leaves the pipeline
-        bench.stop(c, edge + 1, delay=4)
+    closing = stop_after_boundaries(bench, channel_list(bench), 700, 120)
     await bench.run()
-    bench.check_branches()
-    for c in channel_list(bench):
-        got, _ = bench.check_channel(c)
-        assert got[-1]["boundary_count"] == closing[c], \
-            f"channel {c}: last dump closed at {got[-1]['boundary_count']}, stop after {closing[c]}"
-        assert bench.status(c)["active"] == 0
-    assert bench.late_pulses == 0 and not bench.events
+    check_stopped(bench, closing)

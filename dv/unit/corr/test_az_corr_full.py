@@ -2,7 +2,8 @@
 
 import cocotb
 
-from test_az_corr import gold31, m_sequence, make_bench, random_start
+from test_az_corr import (check_stopped, gold31, m_sequence, make_bench, random_start,
+                          stop_after_boundaries)
 
 
 @cocotb.test()
@@ -25,3 +26,17 @@ async def test_full_size_smoke(dut):
         assert bench.status(c)["active"] == 1
     assert {m["channel"] for m in bench.meas} == set(picks)
     assert not bench.events and bench.late_pulses == 0
+
+
+@cocotb.test()
+async def test_full_size_stops(dut):
+    """Stops after a boundary at the first, middle and last contexts, which wait for a later slot"""
+    bench = make_bench(dut, 22, 1500)
+    await bench.reset()
+    picks = [0, 6, 12, 25, 51, 103]
+    chips = m_sequence(5, [3])
+    for n, c in enumerate(picks):
+        random_start(bench, c, chips, 60 + 5 * n, spacing=(3 * n) % 16)
+    closing = stop_after_boundaries(bench, picks, 500, 140)
+    await bench.run()
+    check_stopped(bench, closing)
