@@ -50,9 +50,9 @@ You can reproduce these figures with the commands in the table. Both units meet 
      - Cells (registers)
    * - ``az_corr_slice``, one slice of 13 contexts
      - ``make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
-     - +27 ps
-     - +22 ps
-     - 70,304 (19,526)
+     - +35 ps
+     - +45 ps
+     - 70,251 (19,527)
    * - ``az_codeng``
      - ``make synth-unit UNIT=az_codeng``
      - +6 ps
@@ -61,8 +61,8 @@ You can reproduce these figures with the commands in the table. Both units meet 
 
 Synthesis spends spare time on area, so the slack of a unit that meets the clock ends close to zero.
 The figures show that every path fits the period, not how much margin the logic leaves. In the slice
-the closest paths are the 28-bit accumulate and the carrier NCO add. In the code engine they are the
-restart counters of the 32-step LFSR jump.
+the closest paths are the 32-bit adds of the carrier phase and the carrier cycle count, and the 28-bit
+accumulate. In the code engine they are the restart counters of the 32-step LFSR jump.
 
 These figures come from synthesis alone. Place and route, hold timing and the fast corner were not
 run for these units, and no other unit was synthesized on its own.
