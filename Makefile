@@ -19,9 +19,9 @@ SLANG_FLAGS := --top $(TOP) -f lint/slang.f --error-limit=0 -Wextra -Werror
 
 .PHONY: ci lint test elab synth synth-unit clean $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
-# Run all three checks, even after one fails
+# Run every check, even after one fails; the planted faults use at most four jobs
 ci:
-	$(MAKE) -k lint test elab
+	$(MAKE) -k lint test elab mutants MUTANT_JOBS=$(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
 
 # Lint every shipped build with Verilator and slang
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))

@@ -697,8 +697,9 @@ dump periods out of range, or a secondary index not below the slot's length), ``
 CHAN_STOP
 =========
 
-ARG0 [6:0] names channel c (0 to 103). The channel stops before the next slot that the dispatcher
-reaches. Its running dump is discarded and not delivered, its measurement stops, and any bit sync or
+ARG0 [6:0] names channel c (0 to 103). The channel stops at the first slot that starts after the
+command reaches the correlator, at most two slots after the dispatcher takes it. A dump that closed
+before that slot is still delivered. The running dump is discarded and not delivered, its measurement stops, and any bit sync or
 secondary search on it ends with an ``ABORTED`` status event. Stopping a stopped channel has no
 effect. Rejection: ``BAD_CHANNEL``.
 
