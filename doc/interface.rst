@@ -1139,7 +1139,9 @@ The write index advances only after every beat of a record has been answered OKA
 failed. Responses return in order (one AXI ID), so indexes advance in record order. When the ring
 has a write-index copy, the new index is written as a 4-byte write at base + copy offset after the
 register advances. Copies can be merged, so memory may skip intermediate values but never shows an
-index ahead of the register.
+index ahead of the register. A write-index copy that gets SLVERR or DECERR is not retried. It counts in
+``RING_FAIL_COUNT`` and sets ``ERR_STATUS[8+r]``, but leaves ``RING_LAST_FAIL`` as it is and raises
+no event, and the next publication writes the copy again.
 
 Every record starts with a 32-bit header word: [15:0] per-ring sequence number (0 for the first
 record after the ring is enabled, counting every record including failed ones), [23:16] record type,
