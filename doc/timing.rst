@@ -66,3 +66,16 @@ accumulate. In the code engine they are the restart counters of the 32-step LFSR
 
 These figures come from synthesis alone. Place and route, hold timing and the fast corner were not
 run for these units, and no other unit was synthesized on its own.
+
+Full design
+===========
+
+``make synth`` synthesizes the full build flat at the slow corner against ``syn/constraints.sdc``.
+It gives 621,673 cells. The netlist's worst setup slack before repair is -204 ps, at the 32-step LFSR
+jump of the code engine and at the 28-bit accumulate of the correlator. After the estimated repair
+(``build/synth/estimate.txt``), only the accumulate misses, by 50 ps: the clear of a closing dump
+fans out to 126 loads ahead of a 28-bit carry chain that synthesis built as a ripple adder in the
+flat run, while the same stage meets the clock when the slice is synthesized alone. This is the first
+attempt at the full design. The intended fix is to move the clear off the carry chain, by a
+multiplexer after the adder or by splitting the accumulate into two 14-bit halves with a registered
+carry, which the 13-cycle read-modify-write loop of a context allows.
