@@ -226,7 +226,9 @@ module az_dma
   logic [NUM_RINGS-1:0] copy_grant;
   logic [NUM_RINGS-1:0] session;
   logic [NUM_RINGS-1:0] publish;
+  logic [NUM_RINGS-1:0] copy_done;
   logic [NUM_RINGS-1:0] ring_drop;
+  logic [NUM_RINGS-1:0] error_event;
   logic [NUM_RINGS-1:0] error_decerr;
   logic [NUM_RINGS-1:0][31:0] error_index;
   logic [NUM_RINGS-1:0] full_event;
@@ -316,11 +318,13 @@ module az_dma
         .copy_address_o   (copy_address[r]),
         .copy_index_o     (copy_index[r]),
         .publish_i        (publish[r]),
+        .copy_done_i      (copy_done[r]),
         .publish_session_i(response_tag.session),
         .publish_resp_i   (response_resp),
         .status_o         (ring_status_o[r]),
         .irq_o            (ring_irq_o[r]),
         .error_o          (ring_error),
+        .error_event_o    (error_event[r]),
         .error_decerr_o   (error_decerr[r]),
         .error_index_o    (error_index[r]),
         .full_event_o     (full_event[r]),
@@ -336,6 +340,7 @@ module az_dma
     assign ring_error_o[r] = ring_error;
     assign ring_full_o[r] = ring_status_o[r].full;
     assign publish[r] = response_valid && !response_tag.copy && response_tag.ring == r;
+    assign copy_done[r] = response_valid && response_tag.copy && response_tag.ring == r;
   end
 
   // Lay out the head record of every ring
@@ -465,8 +470,9 @@ module az_dma
         };
   end
 
+  // Raise a ring error event for failed records only, never for failed index copies
   for (genvar r = 0; r < NUM_RINGS - 1; r++) begin : gen_error_event
-    assign raise[NUM_RINGS+r] = ring_error_o[r];
+    assign raise[NUM_RINGS+r] = error_event[r];
     assign raise_event[NUM_RINGS+r] = '{
             event_type: EV_RING_ERROR,
             channel: '0,
@@ -476,7 +482,9 @@ module az_dma
   end
 
   // The events ring raises no event of its own failures
-  assign unused_event_ring_error = ^{error_decerr[EVENT_RING], error_index[EVENT_RING]};
+  assign unused_event_ring_error = ^{
+    error_event[EVENT_RING], error_decerr[EVENT_RING], error_index[EVENT_RING]
+  };
 
   assign raise[NUM_INTERNAL-1] = ring_drop[DUMP_RING] && !copy_lost_q;
   assign raise_event[NUM_INTERNAL-1] = '{

@@ -32,12 +32,14 @@ module az_dma_ring
     output logic [          31:0] copy_index_o,
 
     input logic       publish_i,
+    input logic       copy_done_i,
     input logic       publish_session_i,
     input logic [1:0] publish_resp_i,
 
     output ring_status_t        status_o,
     output logic                irq_o,
     output logic                error_o,
+    output logic                error_event_o,
     output logic                error_decerr_o,
     output logic         [31:0] error_index_o,
     output logic                full_event_o,
@@ -87,9 +89,11 @@ module az_dma_ring
 
   logic publish;
   logic publish_failed;
+  logic write_failed;
   logic [INDEX_W-1:0] fail_count_q;
   logic [INDEX_W-1:0] last_fail_q;
   logic error_q;
+  logic error_event_q;
   logic error_decerr_q;
   logic published_ok_q;
   logic copy_pending_q;
@@ -104,6 +108,10 @@ module az_dma_ring
   assign enable = cfg_i.enable;
   assign publish = publish_i && (publish_session_i == session_q) && enable;
   assign publish_failed = publish && publish_resp_i[1];
+
+  // Count a failed record or write-index copy of this session
+  assign write_failed = (publish_i || copy_done_i) && (publish_session_i == session_q) && enable &&
+      publish_resp_i[1];
 
   // Hold the input closed for the first cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -244,17 +252,19 @@ module az_dma_ring
       fail_count_q <= '0;
       last_fail_q <= '0;
       error_q <= 1'b0;
+      error_event_q <= 1'b0;
       error_decerr_q <= 1'b0;
       published_ok_q <= 1'b0;
     end else begin
-      error_q <= publish_failed;
+      error_q <= write_failed;
+      error_event_q <= publish_failed;
       error_decerr_q <= publish_resp_i == AXI_RESP_DECERR;
       published_ok_q <= publish && !publish_resp_i[1];
       if (publish_failed) begin
         last_fail_q <= write_q;
-        if (fail_count_q != '1) begin
-          fail_count_q <= fail_count_q + 1'b1;
-        end
+      end
+      if (write_failed && fail_count_q != '1) begin
+        fail_count_q <= fail_count_q + 1'b1;
       end
     end
   end
@@ -294,12 +304,15 @@ module az_dma_ring
   assign status_o.full = full_q;
   assign irq_o = irq_q;
   assign error_o = error_q;
+  assign error_event_o = error_event_q;
   assign error_decerr_o = error_decerr_q;
   assign error_index_o = last_fail_q;
   assign full_event_o = full_event_q;
   assign published_ok_o = published_ok_q;
 
   `AZ_ASSERT(grant_only_when_requested, clk_i, rst_ni, record_grant_i |-> record_request_o)
+
+  `AZ_ASSERT(one_response_at_a_time, clk_i, rst_ni, !(publish_i && copy_done_i))
 
   `AZ_ASSERT(copy_grant_only_when_requested, clk_i, rst_ni, copy_grant_i |-> copy_request_o)
 

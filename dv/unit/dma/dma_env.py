@@ -179,7 +179,10 @@ def port_bus(bus_class, dut):
 
 
 class ErrorSlave:
-    """AXI4 memory that answers chosen beats with SLVERR or DECERR and can hold write responses."""
+    """AXI4 memory that answers chosen beats with SLVERR or DECERR and can hold write responses.
+
+    A failing beat writes its data unless store_failed is cleared.
+    """
 
     def __init__(self, dut, size=1 << 20):
         clock, reset = dut.core_clk_i, dut.core_rst_ni
@@ -193,6 +196,7 @@ class ErrorSlave:
         self.w.queue_occupancy_limit = 16
         self.write_errors = {}
         self.read_errors = {}
+        self.store_failed = True
         self.hold_responses = False
         self.held = []
         cocotb.start_soon(self._writes())
@@ -217,10 +221,12 @@ class ErrorSlave:
                 at = address + 8 * beat
                 data = int(w.wdata).to_bytes(8, "little")
                 strobe = int(w.wstrb)
-                for lane in range(8):
-                    if strobe >> lane & 1:
-                        self.mem[at + lane] = data[lane]
-                resp = max(resp, self.write_errors.get(at, OKAY))
+                beat_resp = self.write_errors.get(at, OKAY)
+                if self.store_failed or beat_resp == OKAY:
+                    for lane in range(8):
+                        if strobe >> lane & 1:
+                            self.mem[at + lane] = data[lane]
+                resp = max(resp, beat_resp)
                 assert int(w.wlast) == (beat == beats - 1), "wlast on the wrong beat"
             response = self.b._transaction_obj()
             response.bid = 0

@@ -225,6 +225,86 @@ async def test_events_ring_error_raises_no_event(dut):
     env.bus.check()
 
 
+async def publish_one(env, ring, item, copy_address):
+    """Send one record, wait for its publication and for the index copy it causes to be answered."""
+    index = env.status(ring)["write_index"]
+    copies = copy_bursts(env, copy_address)
+    env.send(ring, item)
+    await env.wait_index(ring, index + 1)
+    for _ in range(2000):
+        if copy_bursts(env, copy_address) > copies:
+            break
+        await RisingEdge(env.dut.core_clk_i)
+    assert copy_bursts(env, copy_address) == copies + 1, f"no index copy after record {index}"
+    await env.settle(60)
+
+
+def copy_bursts(env, copy_address):
+    return sum(1 for address, length in env.bus.write_bursts if address == copy_address)
+
+
+@cocotb.test()
+async def test_index_copy_error(dut):
+    """A failed index copy is counted and flagged, raises no event and is written again later."""
+    env = DmaEnv(dut, memory="error")
+    await env.start()
+    env.memory.store_failed = False
+    env.configure(MEAS, enable=1, size_log2=4, copy_offset=0x400)
+    env.configure(EVENTS, enable=1, size_log2=4)
+    copy_address = env.cfg[MEAS]["base"] + 0x400
+    rng = random.Random(25)
+    meas = [random_meas(rng) for _ in range(8)]
+
+    # Fail record 1 so that the last failed index holds a known value
+    env.memory.write_errors[env.cfg[MEAS]["base"] + 1 * RECORD_BYTES[MEAS]] = SLVERR
+    for item in meas[:3]:
+        await publish_one(env, MEAS, item, copy_address)
+    status = env.status(MEAS)
+    assert (status["fail_count"], status["last_fail"]) == (1, 1), status
+    assert env.errors[MEAS] == 1, env.errors
+    assert env.read_copy(MEAS) == 3
+    env.memory.write_errors.clear()
+    dut._log.info("record 1 failed: fail count 1, last failed index 1, copy 3")
+
+    # Fail every copy with SLVERR, then DECERR
+    for k, resp in zip(range(3, 7), (SLVERR, SLVERR, DECERR, DECERR)):
+        env.memory.write_errors[copy_address] = resp
+        await publish_one(env, MEAS, meas[k], copy_address)
+        failed = k - 2
+        status = env.status(MEAS)
+        assert status["write_index"] == k + 1, status
+        assert status["fail_count"] == 1 + failed, f"fail count {status['fail_count']} after " \
+            f"{failed} failed copies"
+        assert status["last_fail"] == 1, f"last failed index moved to {status['last_fail']}"
+        assert env.errors[MEAS] == 1 + failed, f"{env.errors[MEAS]} ring error pulses"
+        assert env.read_copy(MEAS) == 3, "a failed copy reached memory"
+        dut._log.info("copy of index %d failed with %s: fail count %d, last failed index %d",
+                      k + 1, "SLVERR" if resp == SLVERR else "DECERR", status["fail_count"],
+                      status["last_fail"])
+
+    # Clear the region and publish once more
+    env.memory.write_errors.clear()
+    await publish_one(env, MEAS, meas[7], copy_address)
+    status = env.status(MEAS)
+    assert status == {"write_index": 8, "fail_count": 5, "last_fail": 1, "full": 0}, status
+    assert env.read_copy(MEAS) == 8, f"copy {env.read_copy(MEAS)} after the region was cleared"
+    assert env.errors == [0, 5, 0, 0], env.errors
+    dut._log.info("copy written again as 8 at the next publication")
+
+    # Every record but the failed one is readable, and only record 1 raised an event
+    for k in range(8):
+        if k != 1:
+            expect_records(env, MEAS, [meas[k]], first_index=k)
+    await env.settle(100)
+    count = env.status(EVENTS)["write_index"]
+    errors = events_of_type(env, count, EV_RING_ERROR)
+    assert [(w[1], w[2], w[3]) for w in errors] == [(MEAS, 1, 0)], errors
+    assert count == 1, f"events ring holds {count} records"
+    assert copy_bursts(env, copy_address) == 8
+    dut._log.info("records readable, one RING_ERROR event for record 1 and none for copies")
+    env.bus.check()
+
+
 @cocotb.test()
 async def test_publication_order_under_backpressure(dut):
     """Indexes advance only over complete records and the memory copy never runs ahead."""
