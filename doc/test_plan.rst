@@ -31,11 +31,12 @@ Unit tests
        and short-cycled codes, codes of 2 to 31 chips, slews, setup and teardown with refills in
        flight, 105 requesters at full load with the refill latency, the secondary-code RAM, reset
        in traffic
-   * - ``corr_2x2``, ``corr_full``
+   * - ``corr_2x2``, ``corr_full``, ``corr_fullscale``
      - Correlator dumps and measurements bit-exact against the channel model: every spacing, BOC,
        secondary codes, multi-period dumps, updates inside a dump, loop rate writes, secondary
-       phase writes, stop and restart with a refill in flight, epochs, late start, full dump FIFOs,
-       and a smoke test at 8 slices of 13 contexts
+       phase writes, stop and restart with a refill in flight, a stop just after a boundary, epochs,
+       late start, full dump FIFOs, a smoke test at 8 slices of 13 contexts, and one 20 ms dump of
+       full-scale input whose sums must be exact
    * - ``host``, ``host_nb1``
      - Register reset values and access types, strobes, latching reads, counters with a clearing
        read in the same cycle, W1C against a new set, interrupts, the command FIFO, and every
