@@ -2,7 +2,9 @@
 
 `include "az_assert.svh"
 
-module az_ram_1r1w #(
+module az_ram_1r1w
+  import az_ram_pkg::*;
+#(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 32,
     localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -15,50 +17,6 @@ module az_ram_1r1w #(
     input  logic [ADDR_WIDTH-1:0] raddr_i,
     output logic [     WIDTH-1:0] rdata_o
 );
-
-  localparam int unsigned FLOP_LIMIT_BITS = 4096;
-  localparam int unsigned NUM_MACROS = 3;
-
-  // Macro shapes and footprints in square micrometres, including the 2 um placement halo
-  function automatic int unsigned macro_depth(int unsigned index);
-    case (index)
-      0: return 128;
-      1: return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(int unsigned index);
-    case (index)
-      0: return 64;
-      1: return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_footprint(int unsigned index);
-    case (index)
-      0: return 465;
-      1: return 396;
-      default: return 210;
-    endcase
-  endfunction
-
-  // Pick the macro whose tiling takes the least area, the first one on a tie
-  function automatic int unsigned best_macro();
-    int unsigned best_index = 0;
-    int unsigned best_area = 0;
-    for (int unsigned index = 0; index < NUM_MACROS; index++) begin
-      int unsigned rows = (DEPTH + macro_depth(index) - 1) / macro_depth(index);
-      int unsigned columns = (WIDTH + macro_width(index) - 1) / macro_width(index);
-      int unsigned area = rows * columns * macro_footprint(index);
-      if (index == 0 || area < best_area) begin
-        best_index = index;
-        best_area  = area;
-      end
-    end
-    return best_index;
-  endfunction
 
   if (WIDTH * DEPTH <= FLOP_LIMIT_BITS) begin : gen_flops
 
@@ -93,9 +51,9 @@ module az_ram_1r1w #(
 
   end else begin : gen_macros
 
-    localparam int unsigned MACRO = best_macro();
-    localparam int unsigned TILE_DEPTH = macro_depth(MACRO);
-    localparam int unsigned TILE_WIDTH = macro_width(MACRO);
+    localparam int unsigned MACRO = best_macro(RAM_KIND_1R1W, WIDTH, DEPTH);
+    localparam int unsigned TILE_DEPTH = macro_depth(RAM_KIND_1R1W, MACRO);
+    localparam int unsigned TILE_WIDTH = macro_width(RAM_KIND_1R1W, MACRO);
     localparam int TILE_ADDR_WIDTH = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;

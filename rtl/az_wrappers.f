@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/az_ram_pkg.sv
 rtl/az_sync.sv
 rtl/az_reset_sync.sv
 rtl/az_pulse_sync.sv
