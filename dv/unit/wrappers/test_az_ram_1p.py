@@ -3,12 +3,9 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-CLOCK_PERIOD_PS = 1880
-FLOP_LIMIT_BITS = 4096
-HALO_UM = 2.0
+from bench import check_tiling, describe_tiling, expected_tiling, start_clock
 
 # Macro shapes (depth, width) and outlines (um) as the PDK's LEF views give them
 MACROS = [
@@ -22,21 +19,6 @@ MACROS = [
     ("fakeram7_64x25", 64, 25, 13.110, 6.000),
     ("fakeram7_64x21", 64, 21, 5.510, 11.200),
 ]
-
-
-def expected_tiling(width, depth):
-    """Return (macro name, rows, columns) of the smallest tiling, or None for flops."""
-    if width * depth <= FLOP_LIMIT_BITS:
-        return None
-    best = None
-    for name, macro_depth, macro_width, size_x, size_y in MACROS:
-        rows = -(-depth // macro_depth)
-        columns = -(-width // macro_width)
-        footprint = round((size_x + 2 * HALO_UM) * (size_y + 2 * HALO_UM))
-        area = rows * columns * footprint
-        if best is None or area < best[0]:
-            best = (area, name, rows, columns)
-    return best[1:]
 
 
 class RamModel:
@@ -53,7 +35,7 @@ class RamModel:
 
 
 async def setup(dut):
-    cocotb.start_soon(Clock(dut.clk_i, CLOCK_PERIOD_PS, unit="ps").start())
+    start_clock(dut)
     dut.en_i.value = 0
     dut.we_i.value = 0
     dut.addr_i.value = 0
@@ -89,21 +71,11 @@ async def random_access(dut):
     depth = int(dut.DEPTH.value)
     rng = random.Random(0x1A5)
     model = RamModel(depth)
-    tiling = expected_tiling(width, depth)
-    dut._log.info(
-        "RAM %d x %d bits, expected mapping %s",
-        depth,
-        width,
-        "flops" if tiling is None else f"{tiling[1]} x {tiling[2]} of {tiling[0]}",
-    )
+    tiling = expected_tiling(width, depth, MACROS)
+    dut._log.info("RAM %d x %d bits, expected mapping %s", depth, width, describe_tiling(tiling))
 
     # Check the chosen macro
-    if tiling is not None:
-        name, rows, columns = tiling
-        block = dut.gen_macros.gen_row[rows - 1].gen_column[columns - 1]
-        for other, *_ in MACROS:
-            present = hasattr(block, "gen_" + other.split("_")[1])
-            assert present == (other == name), f"expected {name} tiles, {other} present: {present}"
+    check_tiling(dut, MACROS, tiling)
 
     await setup(dut)
 

@@ -3,12 +3,9 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-CLOCK_PERIOD_PS = 1880
-FLOP_LIMIT_BITS = 4096
-HALO_UM = 2.0
+from bench import check_tiling, describe_tiling, expected_tiling, start_clock
 
 # Macro shapes (depth, width) and outlines (um) as the PDK's LEF views give them
 MACROS = [
@@ -18,21 +15,6 @@ MACROS = [
 ]
 
 
-def expected_tiling(width, depth):
-    """Return (macro name, rows, columns) of the smallest tiling, or None for flops."""
-    if width * depth <= FLOP_LIMIT_BITS:
-        return None
-    best = None
-    for name, macro_depth, macro_width, size_x, size_y in MACROS:
-        rows = -(-depth // macro_depth)
-        columns = -(-width // macro_width)
-        footprint = round((size_x + 2 * HALO_UM) * (size_y + 2 * HALO_UM))
-        area = rows * columns * footprint
-        if best is None or area < best[0]:
-            best = (area, name, rows, columns)
-    return best[1:]
-
-
 @cocotb.test()
 async def random_access(dut):
     """Random reads and writes on both ports, with collisions on one address."""
@@ -40,23 +22,15 @@ async def random_access(dut):
     depth = int(dut.DEPTH.value)
     rng = random.Random(0x3C9)
     words = [None] * depth
-    tiling = expected_tiling(width, depth)
+    tiling = expected_tiling(width, depth, MACROS)
     dut._log.info(
-        "register file %d x %d bits, expected mapping %s",
-        depth,
-        width,
-        "flops" if tiling is None else f"{tiling[1]} x {tiling[2]} of {tiling[0]}",
+        "register file %d x %d bits, expected mapping %s", depth, width, describe_tiling(tiling)
     )
 
     # Check the chosen macro
-    if tiling is not None:
-        name, rows, columns = tiling
-        block = dut.gen_macros.gen_row[rows - 1].gen_column[columns - 1]
-        for other, *_ in MACROS:
-            present = hasattr(block, "gen_" + other.split("_")[1])
-            assert present == (other == name), f"expected {name} tiles, {other} present: {present}"
+    check_tiling(dut, MACROS, tiling)
 
-    cocotb.start_soon(Clock(dut.clk_i, CLOCK_PERIOD_PS, unit="ps").start())
+    start_clock(dut)
     dut.we_i.value = 0
     dut.re_i.value = 0
     await FallingEdge(dut.clk_i)

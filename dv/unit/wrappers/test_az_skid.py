@@ -1,161 +1,23 @@
 """Unit test of the skid buffer against a Python queue."""
 
-import random
-from collections import deque
-
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
 
-CLOCK_PERIOD_PS = 1880
+from bench import StreamBench
 
 
-class Bench:
-    def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
-        self.depth = 2
-        self.mask = (1 << len(dut.in_data_i)) - 1
-        self.words = deque()
-        self.next_word = 0
-        self.offered = None
-        self.in_reset = True
-        self.valid_probability = 0.5
-        self.ready_probability = 0.5
-        self.pushed = 0
-        self.popped = 0
-        self.flushed = 0
-        self.full_cycles = 0
-
-    async def start(self):
-        dut = self.dut
-
-        # Pulse the reset before the clock starts, so the random start state is cleared
-        dut.rst_ni.value = 1
-        await Timer(1, unit="ns")
-        dut.rst_ni.value = 0
-        dut.in_valid_i.value = 0
-        dut.in_data_i.value = 0
-        dut.out_ready_i.value = 0
-        cocotb.start_soon(Clock(dut.clk_i, CLOCK_PERIOD_PS, unit="ps").start())
-        cocotb.start_soon(self.driver())
-        await self.cycles(3)
-        await self.release()
-
-    async def cycles(self, count):
-        for _ in range(count):
-            await FallingEdge(self.dut.clk_i)
-
-    async def driver(self):
-        """Sample the outputs and drive both sides at every falling edge."""
-        dut = self.dut
-        while True:
-            await FallingEdge(dut.clk_i)
-            if self.in_reset:
-                continue
-            in_ready = int(dut.in_ready_o.value)
-            out_valid = int(dut.out_valid_o.value)
-            level = len(self.words)
-
-            # Check the flags against the queue
-            assert out_valid == (level > 0), f"valid {out_valid} with {level} words held"
-            assert in_ready == (level < self.depth), f"ready {in_ready} with {level} words held"
-            if level == self.depth:
-                self.full_cycles += 1
-
-            # Pop and compare the head word
-            pop = out_valid and self.rng.random() < self.ready_probability
-            if pop:
-                word = int(dut.out_data_o.value)
-                expected = self.words.popleft()
-                assert word == expected, f"read {word:#x}, expected {expected:#x}"
-                self.popped += 1
-            dut.out_ready_i.value = int(pop)
-
-            # Offer a word and hold it until it is taken
-            if self.offered is None and self.rng.random() < self.valid_probability:
-                self.offered = self.next_word & self.mask
-                self.next_word += 1
-            dut.in_valid_i.value = int(self.offered is not None)
-            dut.in_data_i.value = self.offered if self.offered is not None else 0
-            if self.offered is not None and in_ready:
-                self.words.append(self.offered)
-                self.pushed += 1
-                self.offered = None
-
-    async def reset(self):
-        """Assert the reset in mid-traffic and check that both ports close."""
-        await FallingEdge(self.dut.clk_i)
-        self.offered = None
-        await Timer(1, unit="ps")
-        self.in_reset = True
-        self.dut.rst_ni.value = 0
-        self.flushed += len(self.words)
-        self.words.clear()
-        await Timer(1, unit="ps")
-        assert int(self.dut.in_ready_o.value) == 0, "ready during reset"
-        assert int(self.dut.out_valid_o.value) == 0, "valid during reset"
-        await self.cycles(self.rng.randrange(1, 4))
-        await self.release()
-
-    async def release(self):
-        """Release the reset and offer a word in the first cycle after it."""
-        dut = self.dut
-        await FallingEdge(dut.clk_i)
-        await Timer(1, unit="ps")
-        dut.rst_ni.value = 1
-        self.offered = self.next_word & self.mask
-        self.next_word += 1
-        dut.in_valid_i.value = 1
-        dut.in_data_i.value = self.offered
-        dut.out_ready_i.value = 0
-        self.in_reset = False
-        await Timer(1, unit="ps")
-        assert int(dut.in_ready_o.value) == 0, "ready in the first cycle after reset"
-
-    async def traffic(self, cycles):
-        done = 0
-        while done < cycles:
-            self.valid_probability = self.rng.choice([0.1, 0.5, 0.9, 1.0])
-            self.ready_probability = self.rng.choice([0.0, 0.1, 0.5, 0.9, 1.0])
-            burst = self.rng.randrange(4, 60)
-            await self.cycles(burst)
-            done += burst
-
-    async def drain(self):
-        self.valid_probability = 0.0
-        self.ready_probability = 1.0
-        await self.cycles(self.depth + 4)
-        assert self.offered is None, "offered word never taken"
-        assert not self.words, f"{len(self.words)} words never arrived"
+class SkidBench(StreamBench):
+    def check_flags(self, in_ready, out_valid):
+        level = len(self.words)
+        assert out_valid == (level > 0), f"valid {out_valid} with {level} words held"
+        assert in_ready == (level < self.depth), f"ready {in_ready} with {level} words held"
+        return level
 
 
 @cocotb.test()
 async def random_traffic_with_resets(dut):
     """Random valid and ready with resets in mid-traffic."""
-    bench = Bench(dut, seed=404)
+    bench = SkidBench(dut, seed=404, depth=2, has_level=False)
     await bench.start()
     dut._log.info("width %d", len(dut.in_data_i))
-    for round_index in range(4):
-        await bench.traffic(1500)
-        await bench.reset()
-        dut._log.info(
-            "reset %d: pushed %d, popped %d, flushed %d",
-            round_index,
-            bench.pushed,
-            bench.popped,
-            bench.flushed,
-        )
-    await bench.traffic(1500)
-    await bench.drain()
-    dut._log.info(
-        "pushed %d, popped %d, flushed %d, full in %d cycles",
-        bench.pushed,
-        bench.popped,
-        bench.flushed,
-        bench.full_cycles,
-    )
-    assert bench.pushed == bench.popped + bench.flushed
-    assert bench.popped > 1000, "too little traffic"
-    assert bench.full_cycles > 0, "the skid register never filled"
-    assert bench.flushed > 0, "no reset met a stored word"
+    await bench.traffic_with_resets()
+    await bench.finish("skid register")
