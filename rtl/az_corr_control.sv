@@ -74,6 +74,7 @@ module az_corr_control
 
   localparam int unsigned CHANNEL_BASE = SLICE_INDEX * CONTEXTS;
   localparam int unsigned START_POS = 2;
+  localparam int unsigned CONTEXT_ENTRIES = 2 ** CONTEXT_W;
 
   // Channel control
   logic             [      CONTEXTS-1:0] armed_q;
@@ -305,15 +306,62 @@ module az_corr_control
     end
   end
 
+  // Pad the context reads with zeros, so that an index past the last context reads a known value
+  // instead of one that synthesis may choose freely
+  logic    [CONTEXT_ENTRIES-1:0] live_padded;
+  logic    [CONTEXT_ENTRIES-1:0] armed_padded;
+  logic    [CONTEXT_ENTRIES-1:0] active_padded;
+  logic    [CONTEXT_ENTRIES-1:0] ready_padded;
+  logic    [CONTEXT_ENTRIES-1:0] update_padded;
+  logic    [CONTEXT_ENTRIES-1:0] loop_padded;
+  logic    [CONTEXT_ENTRIES-1:0] outstanding_padded;
+  logic    [          GEN_W-1:0] gen_padded         [CONTEXT_ENTRIES];
+  logic    [          TAG_W-1:0] tag_padded         [CONTEXT_ENTRIES];
+  update_t                       update_set_padded  [CONTEXT_ENTRIES];
+  logic    [        PHASE_W-1:0] loop_carrier_padded[CONTEXT_ENTRIES];
+  logic    [        PHASE_W-1:0] loop_code_padded   [CONTEXT_ENTRIES];
+
+  always_comb begin
+    for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
+      if (c < CONTEXTS) begin
+        live_padded[c] = armed_q[c] || active_q[c];
+        armed_padded[c] = armed_q[c];
+        active_padded[c] = active_q[c];
+        ready_padded[c] = init_done_q[c] && windows_loaded_i[c] && sec_run_ready[c];
+        update_padded[c] = update_q[c];
+        loop_padded[c] = loop_q[c];
+        outstanding_padded[c] = sec_outstanding[c];
+        gen_padded[c] = gen_q[c];
+        tag_padded[c] = tag_q[c];
+        update_set_padded[c] = update_set_q[c];
+        loop_carrier_padded[c] = loop_carrier_q[c];
+        loop_code_padded[c] = loop_code_q[c];
+      end else begin
+        live_padded[c] = 1'b0;
+        armed_padded[c] = 1'b0;
+        active_padded[c] = 1'b0;
+        ready_padded[c] = 1'b0;
+        update_padded[c] = 1'b0;
+        loop_padded[c] = 1'b0;
+        outstanding_padded[c] = 1'b0;
+        gen_padded[c] = '0;
+        tag_padded[c] = '0;
+        update_set_padded[c] = '0;
+        loop_carrier_padded[c] = '0;
+        loop_code_padded[c] = '0;
+      end
+    end
+  end
+
   // Accept loop rates and secondary phases, commands first
-  assign rate_accept = rate_valid_q && rate_q.gen == gen_q[rate_context_q] &&
-      (armed_q[rate_context_q] || active_q[rate_context_q]);
+  assign rate_accept = rate_valid_q && rate_q.gen == gen_padded[rate_context_q] &&
+      live_padded[rate_context_q];
 
   assign phase_ready_o = !phase_valid_q;
-  assign phase_ready = !sec_busy && !cmd_valid_q && !sec_outstanding[phase_context_q];
+  assign phase_ready = !sec_busy && !cmd_valid_q && !outstanding_padded[phase_context_q];
   assign phase_accept = phase_valid_q && phase_ready;
-  assign phase_fetch = phase_accept && phase_q.gen == gen_q[phase_context_q] &&
-      (armed_q[phase_context_q] || active_q[phase_context_q]);
+  assign phase_fetch = phase_accept && phase_q.gen == gen_padded[phase_context_q] &&
+      live_padded[phase_context_q];
 
   az_corr_secondary #(
       .SLICE_INDEX(SLICE_INDEX),
@@ -427,29 +475,28 @@ module az_corr_control
   end
 
   // Decide start, late start and boundary
-  assign p2_ready = init_done_q[p2_context_i] && windows_loaded_i[p2_context_i] &&
-      sec_run_ready[p2_context_i];
+  assign p2_ready = ready_padded[p2_context_i];
 
   always_comb begin
     logic count_equal;
     logic count_greater;
     count_equal = p2_high_equal_q && p2_low_equal_q;
     count_greater = p2_high_greater_q || (p2_high_equal_q && p2_low_greater_q);
-    p2_starting = p2_valid_i && p2_known_q && armed_q[p2_context_i] && count_equal && p2_ready;
-    p2_late = p2_valid_i && p2_known_q && armed_q[p2_context_i] && event_ready_i &&
+    p2_starting = p2_valid_i && p2_known_q && armed_padded[p2_context_i] && count_equal && p2_ready;
+    p2_late = p2_valid_i && p2_known_q && armed_padded[p2_context_i] && event_ready_i &&
         (count_greater || (count_equal && !p2_ready));
   end
 
-  assign p2_running = p2_valid_i && active_q[p2_context_i];
+  assign p2_running = p2_valid_i && active_padded[p2_context_i];
   assign p2_write = p2_starting || p2_running;
   assign p2_wrap = p2_running && p2_state_i.wrapped;
   assign p2_boundary = p2_wrap || (p2_starting && p2_state_i.chip == '0);
-  assign p2_update_apply = p2_boundary && update_q[p2_context_i];
-  assign p2_loop_apply = p2_boundary && loop_q[p2_context_i];
+  assign p2_update_apply = p2_boundary && update_padded[p2_context_i];
+  assign p2_loop_apply = p2_boundary && loop_padded[p2_context_i];
 
   // A command at the same boundary discards the loop's rates
   assign p2_loop_use = p2_loop_apply && !p2_update_apply;
-  assign p2_update = update_set_q[p2_context_i];
+  assign p2_update = update_set_padded[p2_context_i];
   assign p2_set_carrier = p2_update_apply && p2_update.carrier_rate_set;
   assign p2_set_code = p2_update_apply && p2_update.code_rate_set;
   assign p2_set_spacing = p2_update_apply && p2_update.spacing_set;
@@ -466,7 +513,7 @@ module az_corr_control
     p2_periods_done = state.first_dump ? state.periods : state.periods + 1'b1;
 
     p2_head.seq = state.seq;
-    p2_head.tag = tag_q[p2_context_i];
+    p2_head.tag = tag_padded[p2_context_i];
     p2_head.periods = p2_periods_done;
     p2_head.short_dump = !p2_full;
     p2_head.long_dump = state.samples > SAMPLES_W'(DUMP_MAX_SAMPLES);
@@ -476,12 +523,12 @@ module az_corr_control
     if (p2_set_carrier) begin
       p2_next.carrier_rate = p2_update.carrier_rate;
     end else if (p2_loop_use) begin
-      p2_next.carrier_rate = loop_carrier_q[p2_context_i];
+      p2_next.carrier_rate = loop_carrier_padded[p2_context_i];
     end
     if (p2_set_code) begin
       p2_next.code_rate = p2_update.code_rate;
     end else if (p2_loop_use) begin
-      p2_next.code_rate = loop_code_q[p2_context_i];
+      p2_next.code_rate = loop_code_padded[p2_context_i];
     end
     if (p2_set_spacing) begin
       p2_next.spacing = p2_update.spacing;
@@ -516,7 +563,7 @@ module az_corr_control
   assign event_o = '{
           event_type: EV_LATE_START,
           channel: channel_of(p2_context_i),
-          word1: {p2_number_q, 12'd0, gen_q[p2_context_i]},
+          word1: {p2_number_q, 12'd0, gen_padded[p2_context_i]},
           words23: p2_count_i
       };
 

@@ -47,6 +47,8 @@ module az_corr_datapath
     output sums_t                      close_sums_o
 );
 
+  localparam int unsigned CONTEXT_ENTRIES = 2 ** CONTEXT_W;
+
   typedef logic signed [TABLE_W-1:0] table_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [TAP_POS_W-1:0] offset_t;
@@ -139,14 +141,34 @@ module az_corr_datapath
   logic                                         leading_half;
   logic                                         trailing_half;
 
-  assign p4_alive = p4_valid_q && alive_i[p4_context_q] && gen_i[p4_context_q] == p4_gen_q;
-  assign p5_alive = p5_valid_q && alive_i[p5_context_q] && gen_i[p5_context_q] == p5_gen_q;
-  assign p6_alive = p6_valid_q && alive_i[p6_context_q] && gen_i[p6_context_q] == p6_gen_q;
-
   // Advance both NCOs
   assign p3_carrier_sum = {2'b00, p3_state_i.carrier_phase} +
       {{2{p3_state_i.carrier_rate[PHASE_W-1]}}, p3_state_i.carrier_rate};
   assign p3_code_sum = {1'b0, p3_state_i.code_fraction} + {1'b0, p3_state_i.code_rate};
+
+  // Pad the context reads with zeros, so that an index past the last context reads a known value
+  // instead of one that synthesis may choose freely
+  logic [CONTEXT_ENTRIES-1:0] alive_padded;
+  logic [GEN_W-1:0] gen_padded[CONTEXT_ENTRIES];
+
+  always_comb begin
+    for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
+      if (c < CONTEXTS) begin
+        alive_padded[c] = alive_i[c];
+        gen_padded[c]   = gen_i[c];
+      end else begin
+        alive_padded[c] = 1'b0;
+        gen_padded[c]   = '0;
+      end
+    end
+  end
+
+  assign p4_alive = p4_valid_q && alive_padded[p4_context_q] &&
+      gen_padded[p4_context_q] == p4_gen_q;
+  assign p5_alive = p5_valid_q && alive_padded[p5_context_q] &&
+      gen_padded[p5_context_q] == p5_gen_q;
+  assign p6_alive = p6_valid_q && alive_padded[p6_context_q] &&
+      gen_padded[p6_context_q] == p6_gen_q;
 
   // Place the taps around the prompt
   always_comb begin

@@ -5,7 +5,8 @@
 module az_corr_merge #(
     parameter int unsigned COUNT = 4,
     parameter int unsigned WIDTH = 32,
-    localparam int INDEX_W = (COUNT > 1) ? $clog2(COUNT) : 1
+    localparam int INDEX_W = (COUNT > 1) ? $clog2(COUNT) : 1,
+    localparam int unsigned ENTRIES = 2 ** INDEX_W
 ) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
@@ -44,6 +45,16 @@ module az_corr_merge #(
     end
   end
 
+  // Pad the inputs with zeros, so that an index past the last input reads a known value instead of
+  // one that synthesis may choose freely
+  logic [ENTRIES-1:0][WIDTH-1:0] in_data_padded;
+
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      in_data_padded[i] = (i < COUNT) ? in_data_i[i] : '0;
+    end
+  end
+
   // Register the output
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -55,7 +66,7 @@ module az_corr_merge #(
 
   always_ff @(posedge clk_i) begin
     if (load && any) begin
-      out_data_q <= in_data_i[pick];
+      out_data_q <= in_data_padded[pick];
     end
   end
 

@@ -26,6 +26,7 @@ module az_corr_refill
 );
 
   localparam int unsigned CHANNEL_BASE = SLICE_INDEX * CONTEXTS;
+  localparam int unsigned CONTEXT_ENTRIES = 2 ** CONTEXT_W;
 
   logic        [ CONTEXTS-1:0] request;
   logic                        any;
@@ -52,12 +53,29 @@ module az_corr_refill
       .index_o  (pick)
   );
 
+  // Pad the context reads with zeros, so that an index past the last context reads a known value
+  // instead of one that synthesis may choose freely
+  logic [1:0] need_padded[CONTEXT_ENTRIES];
+  logic [GEN_W-1:0] gen_padded[CONTEXT_ENTRIES];
+
+  always_comb begin
+    for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
+      if (c < CONTEXTS) begin
+        need_padded[c] = need_i[c];
+        gen_padded[c]  = gen_i[c];
+      end else begin
+        need_padded[c] = '0;
+        gen_padded[c]  = '0;
+      end
+    end
+  end
+
   assign load = !valid_q || refill_req_ready_i;
   assign issue_o = load && any;
   assign issue_context_o = pick;
 
   // The older half goes first when both are free
-  assign issue_half_o = !need_i[pick][0];
+  assign issue_half_o = !need_padded[pick][0];
 
   // Hold the request until it is taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -71,7 +89,7 @@ module az_corr_refill
   always_ff @(posedge clk_i) begin
     if (issue_o) begin
       req_q.channel <= CHANNEL_W'(CHANNEL_BASE) + CHANNEL_W'(pick);
-      req_q.gen <= gen_i[pick];
+      req_q.gen <= gen_padded[pick];
       req_q.half <= issue_half_o;
     end
   end

@@ -46,6 +46,7 @@ module az_corr_secondary
 
   localparam int unsigned CHANNEL_BASE = SLICE_INDEX * CONTEXTS;
   localparam int unsigned SET = 4;
+  localparam int unsigned CONTEXT_ENTRIES = 2 ** CONTEXT_W;
 
   // Chips of periods q-1, q, q+1 and q+2, lowest first
   typedef logic [SET-1:0] chip_set_t;
@@ -153,6 +154,37 @@ module az_corr_secondary
     end
   end
 
+  // Pad the context reads with zeros, so that an index past the last context reads a known value
+  // instead of one that synthesis may choose freely
+  logic      [                1:0] slot_padded        [CONTEXT_ENTRIES];
+  logic      [    SEC_INDEX_W-1:0] length_m1_padded   [CONTEXT_ENTRIES];
+  logic      [    SEC_INDEX_W-1:0] run_index_padded   [CONTEXT_ENTRIES];
+  chip_set_t                       run_chip_padded    [CONTEXT_ENTRIES];
+  chip_set_t                       pending_chip_padded[CONTEXT_ENTRIES];
+  logic      [CONTEXT_ENTRIES-1:0] pending_padded;
+  logic      [    SEC_INDEX_W-1:0] prefetch_run_index;
+  logic      [    SEC_INDEX_W-1:0] prefetch_length_m1;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
+      if (c < CONTEXTS) begin
+        slot_padded[c] = slot_q[c];
+        length_m1_padded[c] = length_m1_q[c];
+        run_index_padded[c] = run_index_q[c];
+        run_chip_padded[c] = run_chip_q[c];
+        pending_chip_padded[c] = pending_chip_q[c];
+        pending_padded[c] = pending_q[c];
+      end else begin
+        slot_padded[c] = '0;
+        length_m1_padded[c] = '0;
+        run_index_padded[c] = '0;
+        run_chip_padded[c] = '0;
+        pending_chip_padded[c] = '0;
+        pending_padded[c] = 1'b0;
+      end
+    end
+  end
+
   // Form the index set one cycle after the command, which arrives late in the cycle
   always_ff @(posedge clk_i) begin
     if (engine_begin) begin
@@ -163,9 +195,9 @@ module az_corr_secondary
         engine_length_m1_q <= start_length_m1_i;
       end else begin
         engine_context_q   <= fetch_context_i;
-        engine_slot_q      <= slot_q[fetch_context_i];
+        engine_slot_q      <= slot_padded[fetch_context_i];
         engine_base_q      <= fetch_index_i;
-        engine_length_m1_q <= length_m1_q[fetch_context_i];
+        engine_length_m1_q <= length_m1_padded[fetch_context_i];
       end
     end else if (engine_prepare_q) begin
       engine_index_q <= index_set(engine_base_q, engine_length_m1_q);
@@ -202,6 +234,9 @@ module az_corr_secondary
       .index_o  (prefetch_context)
   );
 
+  assign prefetch_run_index = run_index_padded[prefetch_context];
+  assign prefetch_length_m1 = length_m1_padded[prefetch_context];
+
   // Hold the request until it is taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,8 +253,8 @@ module az_corr_secondary
       req_q.index   <= engine_index_q[engine_issued_q[1:0]];
     end else if (prefetch_issue) begin
       req_q.channel <= CHANNEL_W'(CHANNEL_BASE) + CHANNEL_W'(prefetch_context);
-      req_q.slot    <= slot_q[prefetch_context];
-      req_q.index   <= index_set(run_index_q[prefetch_context], length_m1_q[prefetch_context])[3];
+      req_q.slot    <= slot_padded[prefetch_context];
+      req_q.index   <= index_set(prefetch_run_index, prefetch_length_m1)[3];
     end
   end
 
@@ -227,16 +262,16 @@ module az_corr_secondary
   assign sec_req_o = req_q;
 
   // Apply or advance at a boundary
-  assign p2_apply = p2_boundary_i && pending_q[p2_context_i];
+  assign p2_apply = p2_boundary_i && pending_padded[p2_context_i];
   assign p2_advance = p2_wrap_i && !p2_apply;
   assign p2_apply_o = p2_apply;
 
   always_comb begin
-    p2_chips_o = run_chip_q[p2_context_i][2:0];
+    p2_chips_o = run_chip_padded[p2_context_i][2:0];
     if (p2_apply) begin
-      p2_chips_o = pending_chip_q[p2_context_i][2:0];
+      p2_chips_o = pending_chip_padded[p2_context_i][2:0];
     end else if (p2_advance) begin
-      p2_chips_o = run_chip_q[p2_context_i][3:1];
+      p2_chips_o = run_chip_padded[p2_context_i][3:1];
     end
   end
 
