@@ -1,7 +1,7 @@
 """Testbench environment for the host registers and the dispatcher.
 
-Register addresses, field positions and codes are typed from the interface specification.
-The struct layouts mirror the unit ports of the shared package (most significant field first).
+Register addresses and codes come from the shared register map. The struct layouts mirror the
+unit ports of the shared package (most significant field first).
 """
 
 import logging
@@ -12,93 +12,37 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
-CLOCK_PERIOD_PS = 1880
-NUM_CHANNELS = 104
+from env.regs import *  # noqa: F401,F403
 
-# Register map
-ID = 0x000
-CONFIG = 0x004
-FE_CTRL = 0x008
-STATUS = 0x00C
-IRQ_STATUS = 0x010
-IRQ_ENABLE = 0x014
-ERR_STATUS = 0x018
-CMD_ARG0 = 0x020
-CMD_OPCODE = 0x040
-CMD_STATUS = 0x044
-CMD_OVERFLOW_COUNT = 0x048
-CMD_REJECT_COUNT = 0x04C
-SAMPLE_COUNT_LO = 0x050
-SAMPLE_COUNT_HI = 0x054
-EPOCH_COUNT_LO = 0x058
-EPOCH_COUNT_HI = 0x05C
-SAMPLE_GAP_COUNT = 0x060
-DISCONTINUITY_COUNT = 0x064
-EVENTS_LOST_COUNT = 0x068
-MEAS_LOST_COUNT = 0x06C
-TIME_MARK_LO = 0x070
-TIME_MARK_HI = 0x074
-TIME_MARK_PHASE = 0x078
-FE_AGC_MAG = 0x080
-FE_AGC_SAT = 0x084
-FE_DC = 0x088
-RING_BASE = 0x100
-RING_STRIDE = 0x20
-RING_BASE_LO = 0x00
-RING_BASE_HI = 0x04
-RING_CTRL = 0x08
-RING_WRITE_INDEX = 0x0C
-RING_READ_INDEX = 0x10
-RING_COALESCE = 0x14
-RING_FAIL_COUNT = 0x18
-RING_LAST_FAIL = 0x1C
-CHAN_STATUS = 0x400
-CHAN_LOSS = 0x600
+CLOCK_PERIOD_PS = CORE_PERIOD_PS
 
-# Error bits
-ERR_CMD_OVERFLOW = 0
-ERR_CMD_REJECTED = 1
-ERR_DISCONTINUITY = 2
-ERR_SAMPLE_GAP = 3
-ERR_DUMP_LOST = 4
-ERR_DUMP_COPY_LOST = 5
-ERR_EVENTS_LOST = 6
-ERR_MEAS_LOST = 7
-ERR_RING_WRITE = 8
-ERR_LATE_START = 12
+# Block bases of the register map
+FE_AGC_MAG = fe_agc_mag(0)
+FE_AGC_SAT = fe_agc_sat(0)
+FE_DC = fe_dc(0)
+RING_BASE = ring_reg(0, 0)
+RING_STRIDE = ring_reg(1, 0) - RING_BASE
+CHAN_STATUS = chan_status(0)
+CHAN_LOSS = chan_loss(0)
+
+# Error bits of the loop and bit-sync inputs
 ERR_LOOP_INPUT_LOST = 13
 ERR_BSYNC_INPUT_LOST = 14
 
-# Opcodes
-CHAN_CODE = 0x01
-CHAN_START = 0x02
-CHAN_STOP = 0x03
-CHAN_UPDATE = 0x04
-CHAN_LOOP = 0x05
-CODE_LOAD = 0x06
-SECONDARY_LOAD = 0x07
-LEGENDRE_BUILD = 0x08
-ACQ = 0x09
-BITSYNC = 0x0A
-SECONDARY_SEARCH = 0x0B
-EPOCH = 0x0C
-PPS = 0x0D
-
-# Reject causes
-BAD_OPCODE = 1
-BAD_CHANNEL = 2
-BAD_ARGUMENT = 3
-UNIT_ABSENT = 4
-CHANNEL_BUSY = 5
-CHANNEL_IDLE = 6
-SLOT_IN_USE = 7
-QUEUE_FULL = 8
-LOAD_ERROR = 9
-NO_CODE = 10
-
-# Event types
-EV_CMD_REJECTED = 0x10
-EV_CMD_DONE = 0x12
+# Opcodes under the names the host tests use
+CHAN_CODE = OP_CHAN_CODE
+CHAN_START = OP_CHAN_START
+CHAN_STOP = OP_CHAN_STOP
+CHAN_UPDATE = OP_CHAN_UPDATE
+CHAN_LOOP = OP_CHAN_LOOP
+CODE_LOAD = OP_CODE_LOAD
+SECONDARY_LOAD = OP_SECONDARY_LOAD
+LEGENDRE_BUILD = OP_LEGENDRE_BUILD
+ACQ = OP_ACQ
+BITSYNC = OP_BITSYNC
+SECONDARY_SEARCH = OP_SECONDARY_SEARCH
+EPOCH = OP_EPOCH
+PPS = OP_PPS
 
 # Unit operations
 CODENG_SETUP = 0
