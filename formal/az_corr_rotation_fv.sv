@@ -1,0 +1,14 @@
+// Context rotation proof harness
+
+module az_corr_rotation_fv (
+    input logic clk_i
+);
+
+  az_corr_fv_env #(
+      .NUM_SLICES        (2),
+      .CONTEXTS_PER_SLICE(2)
+  ) u_env (
+      .clk_i(clk_i)
+  );
+
+endmodule
