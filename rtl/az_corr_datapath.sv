@@ -353,20 +353,21 @@ module az_corr_datapath
   end
 
   // Accumulate the five taps, with both signs of the wiped sample formed a stage earlier so that
-  // the stage holds only the 28-bit add
+  // the stage holds only the 28-bit add. The dump clear selects after the adder, because its wide
+  // fan-out ahead of the carry chain missed the clock in the full design.
   always_ff @(posedge clk_i) begin
     p7_context_q <= p6_context_q;
     for (int t = 0; t < NUM_TAPS; t++) begin
-      logic signed [ACC_W-1:0] base_i;
-      logic signed [ACC_W-1:0] base_q;
       logic signed [ACC_W-1:0] term_i;
       logic signed [ACC_W-1:0] term_q;
-      base_i = p6_clear_q ? '0 : p6_sums[t].i;
-      base_q = p6_clear_q ? '0 : p6_sums[t].q;
+      logic signed [ACC_W-1:0] sum_i;
+      logic signed [ACC_W-1:0] sum_q;
       term_i = ACC_W'(p6_sign_q[t] ? p6_i_negated_q : p6_i_q);
       term_q = ACC_W'(p6_sign_q[t] ? p6_q_negated_q : p6_q_q);
-      p7_sums_q[t].i <= base_i + term_i;
-      p7_sums_q[t].q <= base_q + term_q;
+      sum_i  = p6_sums[t].i + term_i;
+      sum_q  = p6_sums[t].q + term_q;
+      p7_sums_q[t].i <= p6_clear_q ? term_i : sum_i;
+      p7_sums_q[t].q <= p6_clear_q ? term_q : sum_q;
     end
   end
 
