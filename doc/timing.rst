@@ -37,7 +37,8 @@ timing. The reports go to ``build/synth/<unit>/``:
 Results
 =======
 
-You can reproduce these figures with the commands in the table. Both units meet the core clock.
+You can reproduce these figures with the commands in the table. Both units meet the core clock after
+the estimated repair. The slice's netlist is 7 ps short before repair, on the accumulate.
 
 .. list-table::
    :header-rows: 1
@@ -50,9 +51,9 @@ You can reproduce these figures with the commands in the table. Both units meet 
      - Cells (registers)
    * - ``az_corr_slice``, one slice of 13 contexts
      - ``make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
-     - +35 ps
-     - +45 ps
-     - 70,251 (19,527)
+     - -7 ps
+     - +8 ps
+     - 70,174
    * - ``az_codeng``
      - ``make synth-unit UNIT=az_codeng``
      - +6 ps
@@ -71,11 +72,10 @@ Full design
 ===========
 
 ``make synth`` synthesizes the full build flat at the slow corner against ``syn/constraints.sdc``.
-It gives 621,673 cells. The netlist's worst setup slack before repair is -204 ps, at the 32-step LFSR
-jump of the code engine and at the 28-bit accumulate of the correlator. After the estimated repair
-(``build/synth/estimate.txt``), only the accumulate misses, by 50 ps: the clear of a closing dump
-fans out to 126 loads ahead of a 28-bit carry chain that synthesis built as a ripple adder in the
-flat run, while the same stage meets the clock when the slice is synthesized alone. This is the first
-attempt at the full design. The intended fix is to move the clear off the carry chain, by a
-multiplexer after the adder or by splitting the accumulate into two 14-bit halves with a registered
-carry, which the 13-cycle read-modify-write loop of a context allows.
+The first run gave 621,673 cells and missed by 50 ps after the estimated repair, on the correlator's
+28-bit accumulate, because the clear of a closing dump fanned out to 126 loads ahead of a carry chain
+that synthesis built as a ripple adder in the flat run. The clear now selects after the adder. The
+second run gives 619,627 cells. Its netlist is 256 ps short before repair, and after the estimated
+repair (``build/synth/estimate.txt``) the worst path meets the clock by 10 ps, on the same
+accumulate, with the code engine's LFSR jump next at 11 ps. These are estimates from synthesis only.
+Place and route, hold timing and the fast corner were not run.
