@@ -53,7 +53,7 @@ the estimated repair. The slice's netlist is 7 ps short before repair, on the ac
      - ``make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
      - -7 ps
      - +8 ps
-     - 70,174
+     - 70,174 (19,526)
    * - ``az_codeng``
      - ``make synth-unit UNIT=az_codeng``
      - +6 ps
