@@ -26,6 +26,8 @@ bind az_corr_slice az_corr_rotation_check #(
     .slot_start_i         (token_valid_i && token_i.present),
     .read_i               (sequence_busy_q),
     .read_context_i       (sequence_context_q),
+    .keep_i               (p2_write),
+    .keep_context_i       (p2_context_q),
     .write_back_valid_i   (u_datapath.p5_valid_q),
     .write_back_context_i (u_datapath.p5_context_q),
     .state_write_i        (state_write),

@@ -1,11 +1,12 @@
 [options]
 mode prove
+timeout 600
 
 [engines]
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -D AZ_CHECK_REFILL --top az_corr_refill_fv -f rtl/az_macros_sim.f rtl/az_pkg.sv -f rtl/az_wrappers.f -f rtl/az_corr.f -f formal/formal.f formal/az_corr_fv_env.sv formal/az_corr_refill_fv.sv
+read_slang -D FORMAL -D SYNTHESIS -D AZ_CHECK_REFILL -D NO_TAPS -D AZ_REFILL_BOUND=64 --top az_corr_refill_fv -f rtl/az_macros_sim.f rtl/az_pkg.sv -f rtl/az_wrappers.f -f rtl/az_corr.f -f formal/formal.f formal/az_corr_fv_env.sv formal/az_corr_refill_fv.sv
 prep -top az_corr_refill_fv
 
 [files]

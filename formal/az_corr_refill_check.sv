@@ -13,9 +13,9 @@ module az_corr_refill_check
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [GEN_W-1:0] gen_i[CONTEXTS],
-    input logic [      1:0] need_i[CONTEXTS],
-    input logic [      1:0] loaded_i[CONTEXTS],
+    input logic [   GEN_W-1:0] gen_i        [CONTEXTS],
+    input logic [         1:0] need_i       [CONTEXTS],
+    input logic [         1:0] loaded_i     [CONTEXTS],
     input logic [CONTEXTS-1:0] outstanding_i,
 
     input logic                 issue_i,
@@ -41,9 +41,9 @@ module az_corr_refill_check
   logic [ CONTEXTS-1:0] at_slice_q;
   logic [ CONTEXTS-1:0] beyond_q;
   logic [ CONTEXTS-1:0] half_q;
-  logic [    GEN_W-1:0] gen_q          [CONTEXTS];
+  logic [    GEN_W-1:0] gen_q             [CONTEXTS];
   logic [ CONTEXTS-1:0] cleared_q;
-  logic [    AGE_W-1:0] age_q          [CONTEXTS];
+  logic [    AGE_W-1:0] age_q             [CONTEXTS];
   logic [ CONTEXTS-1:0] issuing;
   logic [ CONTEXTS-1:0] handing;
   logic [ CONTEXTS-1:0] answering;
@@ -63,8 +63,8 @@ module az_corr_refill_check
 
   always_comb begin
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      issuing[c] = issue_i && issue_context_i == CONTEXT_W'(c);
-      handing[c] = handshake && request_context == CONTEXT_W'(c);
+      issuing[c]   = issue_i && issue_context_i == CONTEXT_W'(c);
+      handing[c]   = handshake && request_context == CONTEXT_W'(c);
       answering[c] = response_valid_i && response_context_i == CONTEXT_W'(c);
     end
   end
@@ -149,11 +149,11 @@ module az_corr_refill_check
   end
 `else
   for (genvar c = 0; c < CONTEXTS; c++) begin : gen_context
-    `AZ_ASSERT(refill_one_outstanding, clk_i, rst_ni,
-               issuing[c] |-> !at_slice_q[c] && !beyond_q[c])
+    `AZ_ASSERT(refill_one_outstanding, clk_i, rst_ni, issuing[c] |-> !at_slice_q[c] && !beyond_q[c])
 
-    `AZ_ASSERT(refill_tracked, clk_i, rst_ni,
-               outstanding_i[c] == (at_slice_q[c] || beyond_q[c]) && !(at_slice_q[c] && beyond_q[c]))
+    `AZ_ASSERT(
+        refill_tracked, clk_i, rst_ni,
+        outstanding_i[c] == (at_slice_q[c] || beyond_q[c]) && !(at_slice_q[c] && beyond_q[c]))
 
     `AZ_ASSERT(refill_response_clears, clk_i, rst_ni, answering[c] |=> !outstanding_i[c])
 
@@ -163,17 +163,17 @@ module az_corr_refill_check
   `AZ_ASSERT(refill_response_expected, clk_i, rst_ni,
              response_valid_i |-> beyond_q[response_context_i])
 
-  `AZ_ASSERT(refill_request_expected, clk_i, rst_ni,
-             handshake |-> 32'(request_context) < CONTEXTS && at_slice_q[request_context] &&
-             request_i.half == half_q[request_context] && request_i.gen == gen_q[request_context])
+  `AZ_ASSERT(
+      refill_request_expected, clk_i, rst_ni,
+      handshake |-> 32'(request_context) < CONTEXTS && at_slice_q[request_context] && request_i.half == half_q[request_context] && request_i.gen == gen_q[request_context])
 
-  `AZ_ASSERT(refill_freed_half, clk_i, rst_ni,
-             issue_i |-> need_i[issue_context_i][issue_half_i] &&
-             !loaded_i[issue_context_i][issue_half_i])
+  `AZ_ASSERT(
+      refill_freed_half, clk_i, rst_ni,
+      issue_i |-> need_i[issue_context_i][issue_half_i] && !loaded_i[issue_context_i][issue_half_i])
 
-  `AZ_ASSERT(refill_taps_loaded, clk_i, rst_ni,
-             tap_read_i |-> loaded_i[tap_context_i][leading_half_i] &&
-             loaded_i[tap_context_i][trailing_half_i])
+  `AZ_ASSERT(
+      refill_taps_loaded, clk_i, rst_ni,
+      tap_read_i |-> loaded_i[tap_context_i][leading_half_i] && loaded_i[tap_context_i][trailing_half_i])
 `endif
 
 endmodule

@@ -31,7 +31,7 @@ module az_corr_refill_port_check
   logic        [NUM_CHANNELS-1:0] in_merge_q;
   logic        [NUM_CHANNELS-1:0] at_memory_q;
   logic        [NUM_CHANNELS-1:0] routing_q;
-  refill_req_t                    request_q      [NUM_CHANNELS];
+  refill_req_t                    request_q     [NUM_CHANNELS];
   logic        [NUM_CHANNELS-1:0] entering;
   logic        [NUM_CHANNELS-1:0] leaving;
   logic        [NUM_CHANNELS-1:0] answered;
@@ -49,9 +49,9 @@ module az_corr_refill_port_check
           entering[ch] = 1'b1;
         end
       end
-      leaving[ch] = request_valid_i && request_ready_i && 32'(request_i.channel) == ch;
+      leaving[ch]  = request_valid_i && request_ready_i && 32'(request_i.channel) == ch;
       answered[ch] = response_valid_i && 32'(response_i.channel) == ch;
-      routed[ch] = routed_valid_i[ch/CONTEXTS] && 32'(routed_context_i) == ch % CONTEXTS;
+      routed[ch]   = routed_valid_i[ch/CONTEXTS] && 32'(routed_context_i) == ch % CONTEXTS;
     end
   end
 
@@ -95,9 +95,9 @@ module az_corr_refill_port_check
   `AZ_ASSERT(refill_merge_free, clk_i, rst_ni,
              ((in_merge_q | at_memory_q | routing_q) & entering) == '0)
 
-  `AZ_ASSERT(refill_port_expected, clk_i, rst_ni,
-             request_valid_i && request_ready_i |-> 32'(request_i.channel) < NUM_CHANNELS &&
-             in_merge_q[request_i.channel] && request_i == request_q[request_i.channel])
+  `AZ_ASSERT(
+      refill_port_expected, clk_i, rst_ni,
+      request_valid_i && request_ready_i |-> 32'(request_i.channel) < NUM_CHANNELS && in_merge_q[request_i.channel] && request_i == request_q[request_i.channel])
 
   `AZ_ASSERT(refill_route_exact, clk_i, rst_ni, routed == routing_q)
 `endif
