@@ -16,7 +16,7 @@ ROOT = draw.ROOT
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 import run_tests  # noqa: E402
 
-COPIED = ("rtl", "dv", "tools")
+COPIED = ("rtl", "dv", "tools", "formal")
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed", re.MULTILINE)
 SECONDS = re.compile(r"^\[\d+/\d+\] .* in (\d+) s$", re.MULTILINE)
 ACCEPTED = ("waived", "equivalent")
