@@ -1040,10 +1040,40 @@ m of the slot, where s0 is the secondary index given at ``CHAN_START`` and m the
 Acquisition
 ***********
 
-A capture mixes one band's samples (after DC removal) with the job's LO rate, filters and decimates
-by 5 to 8.184 MS/s and keeps 130,944 samples (16 ms) of 4-bit I and Q in the snapshot. A job searches
-``bins`` Doppler bins from the first bin in steps. For every bin and every millisecond segment of the
-snapshot, the 8,184 samples of the segment are read as 8,192 points: point n of segment s reads
+Jobs run one at a time in queue order. A job with the capture bit first captures ``coh`` x ``noncoh``
+milliseconds of its band into the snapshot and then searches it. A job without it searches the
+snapshot held. The held snapshot keeps its band, its first sample count and its length in
+milliseconds until the next capture or a core reset. A job that finds no snapshot held, a held
+snapshot of the other band or fewer captured milliseconds than ``coh`` x ``noncoh`` is not searched.
+Its record reports status 1 (rejected at start) with the peaks and noise floor 0. ``STATUS[12]`` is
+set while a job is queued or running, and ``CHAN_CODE`` of pseudo-channel 104 is rejected with
+``CHANNEL_BUSY`` during that time, so every queued job searches the code staged when it was queued.
+
+Snapshot capture
+================
+
+A capture starts at the first sample whose count is at least the job's start count (at the next
+sample for 0) and takes 8,184 x ``ms`` snapshot samples from 40,920 x ``ms`` input samples of its band,
+after DC removal (an invalid sample is 0). Input sample j of the capture (j = 0 at the start sample)
+is mixed with the LO phase ``lp`` = j x LO rate (mod 2^32), using the carrier table of `NCOs and
+carrier wipe-off`_ with index ``lp[31:29]``::
+
+    I' = I cos + Q sin
+    Q' = Q cos - I sin
+
+Snapshot sample m is the sum of I' and of Q' over input samples 5m to 5m + 4, rounded and saturated
+to 4 bits::
+
+    y = saturate((sum + 16) >>> 5, -8, 7)
+
+The first sample count of the snapshot is the count of input sample 0. Tracking is not affected by a
+capture.
+
+Search
+======
+
+A job searches ``bins`` Doppler bins from the first bin in steps. For every bin and every millisecond
+segment of the snapshot, the 8,184 samples of the segment are read as 8,192 points: point n of segment s reads
 snapshot sample 8184 s + floor(1023 n / 1024). The Doppler is removed with a phase computed from that
 absolute snapshot index, so coherent segments join without a phase step. The code replica has 8,192
 points per millisecond, point n being chip floor(n x chips per ms / 8192) mod L. Its spectrum is

@@ -294,6 +294,128 @@ package az_pkg;
     logic [31:0]        first_bin_hz;
   } acq_result_t;
 
+  // Acquisition sizes
+  localparam int unsigned ACQ_JOBS = 8;
+  localparam int unsigned ACQ_POINTS = 8192;
+  localparam int unsigned ACQ_POINT_W = 13;
+  localparam int unsigned ACQ_MAX_MS = 16;
+  localparam int unsigned ACQ_MAX_BINS = 64;
+  localparam int unsigned ACQ_BIN_W = 7;
+  localparam int unsigned ACQ_CPM_W = 14;
+  localparam int unsigned SNAPSHOT_MS_SAMPLES = 8184;
+  localparam int unsigned SNAPSHOT_SAMPLES = ACQ_MAX_MS * SNAPSHOT_MS_SAMPLES;
+  localparam int unsigned SNAPSHOT_ADDR_W = 17;
+  localparam int unsigned DECIMATION = 5;
+
+  // Acquisition job, as the dispatcher queues it
+  typedef struct packed {
+    logic [CMD_NUMBER_W-1:0] number;
+    logic [7:0]              job_id;
+    logic                    band;
+    logic                    capture;
+    logic [3:0]              coh_m1;
+    logic [7:0]              noncoh;
+    logic [31:0]             first_bin_hz;
+    logic [15:0]             bin_step_hz;
+    logic [ACQ_BIN_W-1:0]    bin_count;
+    logic [ACQ_CPM_W-1:0]    chips_per_ms;
+    logic [PHASE_W-1:0]      lo_rate;
+    logic [COUNT_W-1:0]      start_count;
+    code_cfg_t               code;
+  } acq_job_t;
+
+  // Snapshot capture request to the front end
+  typedef struct packed {
+    logic               band;
+    logic [PHASE_W-1:0] lo_rate;
+    logic [COUNT_W-1:0] start_count;
+    logic [4:0]         ms;
+  } snap_capture_t;
+
+  // Code of pseudo-channel 104 for the acquisition replica
+  //   Every accepted request brings exactly one response of the next 32 chips, chip base + j in
+  //   bit j. A restart request sets the generator up at chip 0 of cfg and answers chips 0 to 31.
+  typedef struct packed {
+    logic      restart;
+    code_cfg_t cfg;
+  } acq_code_req_t;
+
+  // Code RAM commands
+  typedef enum logic {
+    WEIL_OP_LOAD  = 1'b0,
+    WEIL_OP_BUILD = 1'b1
+  } weil_op_e;
+
+  typedef struct packed {
+    weil_op_e               op;
+    logic [CODE_SLOT_W-1:0] slot;
+    logic [PRIME_W-1:0]     prime;
+    logic [19:0]            chips;
+  } weil_cmd_t;
+
+  // Loop settings of CHAN_LOOP
+  typedef struct packed {
+    logic        enable;
+    logic        third_order;
+    logic        pilot;
+    logic        fll;
+    logic [7:0]  cn0_window;
+    logic [31:0] k1;
+    logic [31:0] k2;
+    logic [31:0] k3;
+    logic [31:0] f1;
+    logic [31:0] f2;
+    logic [31:0] d1;
+    logic [7:0]  phase_lock_threshold;
+    logic [7:0]  code_lock_threshold;
+    logic [15:0] aiding_ratio;
+  } loop_settings_t;
+
+  // Loop engine operations, ordered with the dumps
+  //   START: a channel starts with its rates, STOP: it stops,
+  //   STAGE: CHAN_LOOP stages settings, BIND: CHAN_UPDATE binds the staged settings to its tag
+  typedef enum logic [1:0] {
+    LOOP_OP_START = 2'd0,
+    LOOP_OP_STOP  = 2'd1,
+    LOOP_OP_STAGE = 2'd2,
+    LOOP_OP_BIND  = 2'd3
+  } loop_op_e;
+
+  typedef struct packed {
+    loop_op_e             op;
+    logic [CHANNEL_W-1:0] channel;
+    logic [GEN_W-1:0]     gen;
+    logic [TAG_W-1:0]     tag;
+    logic                 loop_enable;
+    logic [PHASE_W-1:0]   carrier_rate;
+    logic [PHASE_W-1:0]   code_rate;
+    loop_settings_t       settings;
+  } loop_cmd_t;
+
+  // Bit synchronizer operations
+  //   START: BITSYNC, SEARCH: SECONDARY_SEARCH, STOP: the channel stopped
+  typedef enum logic [1:0] {
+    BSYNC_OP_START  = 2'd0,
+    BSYNC_OP_SEARCH = 2'd1,
+    BSYNC_OP_STOP   = 2'd2
+  } bsync_op_e;
+
+  typedef struct packed {
+    bsync_op_e              op;
+    logic [CHANNEL_W-1:0]   channel;
+    logic [GEN_W-1:0]       gen;
+    logic [COUNT_W-1:0]     sample_count;
+    logic                   tint3;
+    logic [5:0]             ppb_m1;
+    logic [15:0]            margin;
+    logic [15:0]            min_sums;
+    logic [15:0]            max_sums;
+    logic                   apply;
+    logic [11:0]            periods;
+    logic [1:0]             sec_slot;
+    logic [SEC_INDEX_W-1:0] sec_length_m1;
+  } bsync_cmd_t;
+
   // Events
   typedef enum logic [7:0] {
     EV_CMD_REJECTED         = 8'h10,
