@@ -307,6 +307,15 @@ package az_pkg;
   localparam int unsigned SNAPSHOT_ADDR_W = 17;
   localparam int unsigned DECIMATION = 5;
 
+  // Complex word of the transforms
+  localparam int unsigned ACQ_WORD_W = 16;
+  localparam int unsigned ACQ_EXP_W = 5;
+
+  typedef struct packed {
+    logic signed [ACQ_WORD_W-1:0] re;
+    logic signed [ACQ_WORD_W-1:0] im;
+  } acq_cplx_t;
+
   // Acquisition job, as the dispatcher queues it
   typedef struct packed {
     logic [CMD_NUMBER_W-1:0] number;
