@@ -70,26 +70,32 @@ def test_trellis_equals_exhaustive(tint, ppb):
 
 
 def test_edge_rate_at_27_dbhz():
-    rng = np.random.default_rng(27)
-    trials, sums, tint, ppb = 500, 333, 3, 20
-    amplitude = np.sqrt(2 * 10 ** 2.7 * 1e-3)
-    alignment = rng.integers(0, ppb, trials)
-    x = np.empty((trials, sums))
+    trials, tint, ppb = 500, 3, 20
+    alignment = np.empty(trials, dtype=np.int64)
+    prompts = []
     for t in range(trials):
-        nbits = bsync.bit_of(sums * tint - 1, int(alignment[t]), ppb) + 1
-        data = list(rng.choice([1, -1], nbits))
-        clean = bsync.template(data, int(alignment[t]), tint, ppb, sums)
-        x[t] = amplitude * clean + rng.normal(0, np.sqrt(tint), sums)
-    scale = np.mean(np.abs(x), axis=1, keepdims=True) / tint
-    trellis = bsync.FastTrellis(tint, ppb, batch=trials)
-    for i in range(sums):
-        trellis.push(x[:, i] / scale[:, 0])
+        alignment[t], p = bsync.trial_prompts(t)
+        prompts.append(p)
+    sums = np.array(prompts).reshape(trials, -1, tint).sum(axis=2)
+    count = sums.shape[1]
+    scaled = bsync.scale_array(sums, tint, count)
+    trellis = bsync.FastTrellis(tint, ppb, batch=trials, one=1 << bsync.SCALE_BITS)
+    for i in range(count):
+        trellis.push(scaled[:, i])
     found = np.argmin(trellis.alignment_metrics(), axis=1)
     misses = np.flatnonzero(found != alignment)
     for t in misses:
         print(f"miss: trial {t}, edge {alignment[t]}, found {found[t]}")
+
+    # The streaming slot model agrees with the batch on a few trials
+    for t in list(misses[:3]) + [0, 1, 2]:
+        job = bsync.BitSyncJob(tint, ppb, 0, count, count)
+        for value in prompts[t]:
+            result = job.push(value)
+        assert result.status == bsync.DECIDED and result.edge == found[t]
+        assert job.scaled == scaled[t].tolist()
     rate = 1 - len(misses) / trials
-    print(f"27 dB-Hz: correct edge in {rate:.1%} of {trials} trials")
+    print(f"27 dB-Hz: correct edge in {rate:.1%} of {trials} trials of {count} sums")
     assert rate >= 0.99
 
 

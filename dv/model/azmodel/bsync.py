@@ -35,7 +35,8 @@ class TrellisResult:
 
 # Viterbi search over (alignment, sign of the latest bit)
 class Trellis:
-    def __init__(self, tint=3, ppb=20):
+    def __init__(self, tint=3, ppb=20, one=1):
+        self.one = one
         self.tint = tint
         self.ppb = ppb
         self.count = 0
@@ -60,7 +61,7 @@ class Trellis:
                                    itertools.product((1, -1), repeat=fresh - 1)]
                     for choice in choices:
                         full = path + list(choice)
-                        expected = sum(full[b] for b in bits)
+                        expected = sum(full[b] for b in bits) * self.one
                         cost = self.metric[a, old_index] + (value - expected) ** 2
                         if cost < metric[a, new_index]:
                             metric[a, new_index] = cost
@@ -83,14 +84,14 @@ class Trellis:
 # Vectorized trellis with back-pointers, for at most one bit edge in a sum. It runs a batch
 # of independent streams side by side when push() gets an array.
 class FastTrellis:
-    def __init__(self, tint=3, ppb=20, batch=1):
+    def __init__(self, tint=3, ppb=20, batch=1, one=1.0):
         if tint > ppb:
             raise ValueError("a sum would hold more than one bit edge")
         self.tint = tint
         self.ppb = ppb
         self.count = 0
         self.metric = np.zeros((batch, ppb, 2))
-        self.signs = np.array([1.0, -1.0])
+        self.signs = np.array([1.0, -1.0]) * one
         self.edges = []
         self.back = []
 
@@ -126,18 +127,14 @@ class FastTrellis:
         order = np.argsort(per_alignment, kind="stable")
         best_a = int(order[0])
         state = int(np.argmin(self.metric[index, best_a]))
-        bits = [int(self.signs[state])]
+        bits = [1 - 2 * state]
         for edge, choice in zip(reversed(self.edges), reversed(self.back)):
             if edge[best_a]:
                 state = int(choice[index, best_a, state])
-                bits.append(int(self.signs[state]))
+                bits.append(1 - 2 * state)
         bits.reverse()
         margin = float(per_alignment[order[1]] - per_alignment[best_a]) if self.ppb > 1 else np.inf
         return TrellisResult(per_alignment, best_a, bits, margin)
-
-
-def make_trellis(tint, ppb):
-    return FastTrellis(tint, ppb) if tint <= ppb else Trellis(tint, ppb)
 
 
 def trellis_search(x, tint=3, ppb=20, general=False):
@@ -179,28 +176,136 @@ class BitSyncResult:
     sums: int = 0
     margin: float = 0.0
 
+    @property
+    def signs(self):
+        return signs_word(self.bits)
 
-# The amplitude is estimated from the first min_sums sums before the trellis starts
-def bitsync(x, tint=3, ppb=20, margin=4.0, min_sums=10, max_sums=None, amplitude=None):
-    x = np.asarray(x, dtype=np.float64)
-    max_sums = len(x) if max_sums is None else min(max_sums, len(x))
-    if amplitude is None:
-        amplitude = np.mean(np.abs(x[: max(min_sums, 1)])) / tint
-    scaled = x[:max_sums] / amplitude if amplitude > 0 else np.zeros(max_sums)
-    trellis = make_trellis(tint, ppb)
-    for n, value in enumerate(scaled.tolist(), start=1):
-        trellis.push(value)
-        if n >= min_sums and _margin(trellis) > margin:
-            result = trellis.result()
-            return BitSyncResult(DECIDED, result.best_alignment, result.bits[:MAX_REPORTED_BITS],
-                                 n, result.margin)
-    return BitSyncResult(UNDECIDED, sums=max_sums)
+
+# Event word of decided signs, first bit in bit 0, 1 for a -1 bit
+def signs_word(bits):
+    return sum(1 << k for k, bit in enumerate(bits[:MAX_REPORTED_BITS]) if bit < 0)
+
+
+# Fixed point of the engine
+SCALE_BITS = 8
+MARGIN_BITS = 8
+
+
+def _round_div(numerator, denominator):
+    """Nearest integer of a quotient, halves away from zero."""
+    magnitude = (2 * abs(numerator) + denominator) // (2 * denominator)
+    return magnitude if numerator >= 0 else -magnitude
+
+
+class BitSyncJob:
+    """One bit-sync slot fed with 1 ms prompt I values, as the engine runs it."""
+
+    def __init__(self, tint=3, ppb=20, margin=0, min_sums=10, max_sums=1000):
+        self.tint = tint
+        self.ppb = ppb
+        self.margin = int(margin)
+        self.min_sums = min_sums
+        self.max_sums = max_sums
+        self.estimate_sums = max(min_sums, 1)
+        self.partial = []
+        self.sums = []
+        self.scaled = []
+        self.total = None
+        self.trellis = None
+        self.result = None
+
+    def scaled_sums(self):
+        return list(self.scaled), 1 << SCALE_BITS
+
+    def push(self, prompt_i):
+        if self.result is not None:
+            return self.result
+        self.partial.append(int(prompt_i))
+        if len(self.partial) < self.tint:
+            return None
+        value = sum(self.partial)
+        self.partial = []
+        return self.push_sum(value)
+
+    def push_sum(self, value):
+        if self.result is not None:
+            return self.result
+        self.sums.append(int(value))
+        n = len(self.sums)
+        if n < self.estimate_sums and n < self.max_sums:
+            return None
+
+        # Estimate the amplitude once, then run the trellis on every scaled sum
+        if self.trellis is None:
+            self.total = sum(abs(x) for x in self.sums)
+            self.trellis = make_trellis(self.tint, self.ppb, one=1 << SCALE_BITS)
+            pending = self.sums
+        else:
+            pending = self.sums[-1:]
+        for x in pending:
+            self.scaled.append(self._scale(x))
+            self.trellis.push(self.scaled[-1])
+
+        # Decide on the margin, or give up at the maximum
+        if n >= self.min_sums and _margin(self.trellis) > self.margin_units():
+            best = self.trellis.result()
+            self.result = BitSyncResult(DECIDED, best.best_alignment,
+                                        best.bits[:MAX_REPORTED_BITS], n,
+                                        best.margin / (1 << 2 * SCALE_BITS))
+        elif n >= self.max_sums:
+            self.result = BitSyncResult(UNDECIDED, sums=n)
+        return self.result
+
+    def _scale(self, x):
+        if self.total == 0:
+            return 0
+        return _round_div(x * (self.tint * len(self.sums[:self.estimate_sums]) << SCALE_BITS),
+                          self.total)
+
+    def margin_units(self):
+        return self.margin << (2 * SCALE_BITS - MARGIN_BITS)
 
 
 def _margin(trellis):
     if isinstance(trellis, FastTrellis):
         return float(trellis.margins()[0])
     return trellis.result().margin
+
+
+def make_trellis(tint, ppb, one=1):
+    return FastTrellis(tint, ppb, one=one) if tint <= ppb else Trellis(tint, ppb, one=one)
+
+
+# Bit sync of sums already formed, margin in normalized units
+def bitsync(x, tint=3, ppb=20, margin=4.0, min_sums=10, max_sums=None):
+    max_sums = len(x) if max_sums is None else min(max_sums, len(x))
+    job = BitSyncJob(tint, ppb, round(margin * (1 << MARGIN_BITS)), min_sums, max_sums)
+    for value in list(x)[:max_sums]:
+        result = job.push_sum(int(value))
+        if result is not None:
+            return result
+    return BitSyncResult(UNDECIDED, sums=max_sums)
+
+
+# Vectorized scaling of many streams' sums, as _scale does one value
+def scale_array(sums, tint, estimate_sums):
+    sums = np.asarray(sums, dtype=np.int64)
+    total = np.abs(sums[:, :estimate_sums]).sum(axis=1, keepdims=True)
+    numerator = sums * (tint * estimate_sums << SCALE_BITS)
+    safe = np.maximum(total, 1)
+    magnitude = (2 * np.abs(numerator) + safe) // (2 * safe)
+    return np.where(total == 0, 0, np.sign(numerator) * magnitude)
+
+
+# 1 ms prompt I values of random data bits in Gaussian noise, one seeded trial
+def trial_prompts(trial, cn0_dbhz=27.0, ms=999, sigma=4000.0, ppb=20, seed_base=27_000):
+    rng = np.random.default_rng(seed_base + trial)
+    alignment = int(rng.integers(0, ppb))
+    amplitude = np.sqrt(2 * 10 ** (cn0_dbhz / 10) * 1e-3) * sigma
+    bits = rng.choice([1, -1], ms // ppb + 2)
+    index = (np.arange(ms) - alignment - 1) // ppb + 1
+    prompts = np.round(amplitude * bits[index] + rng.normal(0, sigma, ms)).astype(np.int64)
+    return alignment, prompts
 
 
 # Correlate 1 ms prompt signs with the secondary code at every phase
