@@ -7,7 +7,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from azmodel import acq, codes, frontend
+from azmodel import acq, codes, frontend, records
 
 
 def test_finds_code_phase_and_doppler():
@@ -64,6 +64,170 @@ def test_detection_within_1_db_of_theory():
             i, q = frontend.signal(rng, samples, chips, fs=acq.SNAPSHOT_RATE, chip_rate=1.023e6,
                                    doppler_hz=0.0, code_phase_chips=0.0, cn0_dbhz=cn0)
             result = acq.search(i + 1j * q, chips, 1023, 0, 500, 1, coh=1, noncoh=noncoh)
+            scale = result.noise_floor / noncoh / 2
+            detected += result.cells[0, 0] / scale > threshold
+        measured = detected / trials
+        predicted = lambda level: stats.ncx2.sf(
+            threshold, 2 * noncoh,
+            noncoh * 2 * 10 ** (level / 10) * 8192**2 / (8208 * acq.SNAPSHOT_RATE))
+        grid = np.linspace(cn0 - 4, cn0 + 4, 801)
+        curve = np.array([predicted(g) for g in grid])
+        equivalent = float(np.interp(measured, curve, grid))
+        print(f"{cn0} dB-Hz: Pd {measured:.2f} measured, {predicted(cn0):.2f} predicted, "
+              f"{equivalent - cn0:+.2f} dB")
+        if 0.05 < measured < 0.95:
+            assert abs(equivalent - cn0) <= 1.0
+            checked += 1
+    assert checked >= 2
+
+
+# Fixed-point model
+
+def _snr_db(reference, measured):
+    return 10 * np.log10(np.sum(np.abs(reference) ** 2) / np.sum(np.abs(measured - reference) ** 2))
+
+
+# Conjugate product of a strong signal's spectrum and its code spectrum, in natural order
+def _correlation_product(rng, chips, order):
+    i, q = frontend.signal(rng, 40_920, chips, doppler_hz=0.0, code_phase_chips=77.0,
+                           cn0_dbhz=55.0)
+    data_re, data_im, _ = acq.fft_forward(*acq.wipe_segment(*acq.capture_exact(i, q, 0, 1), 0, 0))
+    code_re, code_im, _ = acq.code_spectrum(chips, 1023)
+    shift = acq.ARITH.product_shift
+    re = acq._round_shift(data_re * code_re + data_im * code_im, shift)
+    im = acq._round_shift(data_im * code_re - data_re * code_im, shift)
+    return re[order], im[order]
+
+
+def test_transforms_against_numpy_55_db():
+    rng = np.random.default_rng(55)
+    order = acq.bit_reverse(np.arange(acq.POINTS))
+    chips = codes.code_chips(codes.gps_ca(3))
+    i, q = frontend.signal(rng, 40_920, chips, doppler_hz=2200.0, code_phase_chips=512.5,
+                           cn0_dbhz=45.0)
+    wiped = acq.wipe_segment(*acq.capture_exact(i, q, 0, 1), 0, 2000)
+    inputs = {
+        "full-scale noise": (rng.integers(-32768, 32768, acq.POINTS),
+                             rng.integers(-32768, 32768, acq.POINTS)),
+        "noise at 1/64 scale": (rng.integers(-512, 512, acq.POINTS),
+                                rng.integers(-512, 512, acq.POINTS)),
+        "wiped snapshot segment": wiped,
+        "code replica": (acq.replica_points(chips, 1023) << acq.ARITH.replica_shift,
+                         np.zeros(acq.POINTS, dtype=np.int64)),
+        "correlation product": _correlation_product(rng, chips, order),
+    }
+    for name, (re, im) in inputs.items():
+        re = np.asarray(re, dtype=np.int64)
+        im = np.asarray(im, dtype=np.int64)
+        x = re + 1j * im
+        out_re, out_im, exponent = acq.fft_forward(re, im)
+        forward = _snr_db(np.fft.fft(x)[order], (out_re + 1j * out_im) * 2.0**exponent)
+        out_re, out_im, exponent = acq.fft_inverse(re[order], im[order])
+        inverse = _snr_db(np.fft.ifft(x) * acq.POINTS, (out_re + 1j * out_im) * 2.0**exponent)
+        print(f"{name}: forward {forward:.1f} dB, inverse {inverse:.1f} dB")
+        assert forward >= 55.0 and inverse >= 55.0
+
+
+def test_transform_exponent_and_word_range():
+    impulse = np.zeros(acq.POINTS, dtype=np.int64)
+    impulse[0] = 32767
+    re, im, exponent = acq.fft_forward(impulse, np.zeros_like(impulse))
+    assert exponent == 0 and np.all(re == 32767) and np.all(im == 0)
+    flat = np.full(acq.POINTS, 32767, dtype=np.int64)
+    re, im, exponent = acq.fft_forward(flat, np.zeros_like(flat))
+    assert exponent == 13 and re[0] == 32767 and np.all(re[1:] == 0) and np.all(im == 0)
+    rng = np.random.default_rng(7)
+    for _ in range(5):
+        re, im, exponent = acq.fft_inverse(rng.integers(-32768, 32768, acq.POINTS),
+                                           rng.integers(-32768, 32768, acq.POINTS))
+        assert max(np.abs(re).max(), np.abs(im).max()) <= 32767
+        assert 0 <= exponent < 1 << acq.ARITH.exponent
+    print("impulse, constant and random frames stay in 16-bit words with the expected exponents")
+
+
+def test_capture_exact_against_direct_sums():
+    rng = np.random.default_rng(21)
+    i = rng.integers(-8, 8, 40_920)
+    q = rng.integers(-8, 8, 40_920)
+    lo_rate = 0x1234_5678
+    snap_i, snap_q = acq.capture_exact(i, q, lo_rate, 1)
+    assert len(snap_i) == acq.SEGMENT_SAMPLES
+    for m in list(range(40)) + [4091, 8183]:
+        sum_i = sum_q = 0
+        for j in range(5 * m, 5 * m + 5):
+            index = ((j * lo_rate) % 2**32) // 2**29
+            cos, sin = acq.CARRIER_COS[index], acq.CARRIER_SIN[index]
+            sum_i += int(i[j]) * cos + int(q[j]) * sin
+            sum_q += int(q[j]) * cos - int(i[j]) * sin
+        assert snap_i[m] == min(max((sum_i + 16) // 32, -8), 7)
+        assert snap_q[m] == min(max((sum_q + 16) // 32, -8), 7)
+
+    # Saturate five full-scale samples on either side
+    high, low = acq.capture_exact(np.full(40_920, 7), np.full(40_920, -8), 0, 1)
+    assert np.all(high == 7) and np.all(low == -8)
+    print("capture matches direct sums, rounding and saturation")
+
+
+def test_exact_search_finds_signal():
+    rng = np.random.default_rng(5)
+    chips = codes.code_chips(codes.gps_ca(11))
+    i, q = frontend.signal(rng, 40_920 * 4, chips, doppler_hz=-1500.0, code_phase_chips=700.0,
+                           cn0_dbhz=44.0)
+    snap_i, snap_q = acq.capture_exact(i, q, 0, 4)
+    result = acq.search_exact(snap_i, snap_q, chips, 1023, -3000, 500, 7, coh=2, noncoh=2)
+    value, point, bin_index = result.peaks[0]
+    expected = (1023 - 700) * 8192 / 1023
+    assert bin_index == 3 and abs(point - expected) <= 1.5
+    assert value > 20 * result.noise_floor
+    assert result.noise_floor == int(result.cells[-1].sum()) >> 13
+    print(f"peak {value} at point {point}, bin {bin_index}, noise floor {result.noise_floor}")
+
+
+def test_exact_peak_rules():
+    cells = np.zeros((2, acq.POINTS), dtype=np.int64)
+    cells[0, 8190] = 50
+    cells[0, 6] = 60
+    cells[1, 300] = 50
+    cells[1, 309] = 50
+    peaks = acq.peak_cells(cells, 1023)
+    assert peaks == [(60, 6, 0), (50, 300, 1), (50, 309, 1)]
+    assert acq.peak_cells(np.zeros((1, acq.POINTS), dtype=np.int64), 1023) == [
+        (0, 0, 0), (0, 1, 0), (0, 2, 0)]
+    print("wrap suppression and tie order hold")
+
+
+def test_records_and_rejected_job():
+    engine = acq.AcqEngine()
+    chips = codes.code_chips(codes.gps_ca(1))
+    record = engine.run(4, 0, 1, 1, -500, 250, 5, chips, 1023)
+    assert (record.status, record.noise_floor, record.peaks) == (1, 0, [(0, 0, 0)] * 3)
+    rng = np.random.default_rng(2)
+    i, q = frontend.noise(rng, 40_920)
+    engine.capture(1, 12345, i, q, 0, 1)
+    assert engine.run(5, 0, 1, 1, 0, 250, 1, chips, 1023).status == 1
+    assert engine.run(6, 1, 1, 2, 0, 250, 1, chips, 1023).status == 1
+    record = engine.run(7, 1, 1, 1, -250, 250, 3, chips, 1023)
+    decoded = records.AcqRecord.decode(record.encode())
+    assert decoded == record and decoded.snapshot_count == 12345 and decoded.first_bin_hz == -250
+    print("rejected jobs report status 1 with zero peaks; records survive encoding")
+
+
+# Pd of the fixed-point model at the true cell against the noncentral chi-square law
+def test_exact_detection_within_1_db_of_theory():
+    from scipy import stats
+    rng = np.random.default_rng(47)
+    chips = codes.code_chips(codes.gps_ca(9))
+    noncoh, pfa, trials = 2, 1e-3, 100
+    threshold = stats.chi2.isf(pfa, 2 * noncoh)
+    checked = 0
+    for cn0 in (36.0, 38.0, 40.0):
+        detected = 0
+        for _ in range(trials):
+            i, q = frontend.signal(rng, 40_920 * noncoh, chips, doppler_hz=0.0,
+                                   code_phase_chips=0.0, cn0_dbhz=cn0)
+            snap_i, snap_q = acq.capture_exact(i, q, 0, noncoh)
+            result = acq.search_exact(snap_i, snap_q, chips, 1023, 0, 500, 1, coh=1,
+                                      noncoh=noncoh)
             scale = result.noise_floor / noncoh / 2
             detected += result.cells[0, 0] / scale > threshold
         measured = detected / trials
