@@ -21,9 +21,9 @@ module az_dispatch
     output logic       [7:0] opcode_o,
     output logic             reject_o,
 
-    input logic         [COUNT_W-1:0] sample_count_i,
-    input chan_status_t               chan_status_i [NUM_CHANNELS],
-    input logic                       acq_busy_i,
+    input logic         [     COUNT_W-1:0] sample_count_i,
+    input chan_status_t [NUM_CHANNELS-1:0] chan_status_i,
+    input logic                            acq_busy_i,
 
     output logic        codeng_cmd_valid_o,
     output codeng_cmd_t codeng_cmd_o,
@@ -63,6 +63,7 @@ module az_dispatch
   localparam bit LOOP_PRESENT = HAS_LOOP && HAS_LOOP_BUILT;
   localparam int unsigned CODE_CHANNELS = NUM_CHANNELS + 1;
   localparam int unsigned CODE_ADDR_W = $clog2(CODE_CHANNELS);
+  localparam int unsigned CHANNEL_ENTRIES = 2 ** CHANNEL_W;
   localparam int unsigned CODE_CFG_W = $bits(code_cfg_t);
   localparam int unsigned SEC_LENGTH_W = SEC_INDEX_W + 1;
   localparam int unsigned SEC_WORD_W = 5;
@@ -91,13 +92,11 @@ module az_dispatch
   cmd_entry_t entry_q;
   logic [31:0] arg0;
   logic [6:0] channel;
-  logic channel_in_range;
   logic code_channel_in_range;
   logic [CODE_ADDR_W-1:0] code_address;
 
   assign arg0 = entry_q.args[0];
   assign channel = arg0[6:0];
-  assign channel_in_range = 32'(channel) < NUM_CHANNELS;
   assign code_channel_in_range = 32'(channel) < CODE_CHANNELS;
   assign code_address = code_channel_in_range ? channel : '0;
 
@@ -110,7 +109,6 @@ module az_dispatch
   logic [SEC_LENGTH_W-1:0] sec_length_q[SEC_SLOTS];
 
   // Values looked up for the command in hand
-  logic [CHANNEL_W-1:0] lookup_channel;
   logic [GEN_W-1:0] look_gen_q;
   logic [TAG_W-1:0] look_tag_q;
   logic look_active_q;
@@ -174,9 +172,34 @@ module az_dispatch
     end
   end
 
-  // Look up the channel's records
-  assign lookup_channel = channel_in_range ? channel : '0;
+  // Pad the per-channel records with zeros, so that no channel number can read past the last one
+  logic [GEN_W-1:0] gen_padded[CHANNEL_ENTRIES];
+  logic [TAG_W-1:0] tag_padded[CHANNEL_ENTRIES];
+  logic [CHANNEL_ENTRIES-1:0] active_padded;
+  logic [CHANNEL_ENTRIES-1:0] staged_padded;
+  logic [CHANNEL_ENTRIES-1:0] sec_enable_padded;
+  logic [1:0] sec_slot_padded[CHANNEL_ENTRIES];
 
+  always_comb begin
+    active_padded = '0;
+    staged_padded = '0;
+    sec_enable_padded = '0;
+    staged_padded[CODE_CHANNELS-1:0] = staged_q;
+    for (int unsigned c = 0; c < CHANNEL_ENTRIES; c++) begin
+      gen_padded[c] = '0;
+      tag_padded[c] = '0;
+      sec_slot_padded[c] = '0;
+      if (c < NUM_CHANNELS) begin
+        gen_padded[c] = gen_q[c];
+        tag_padded[c] = tag_q[c];
+        active_padded[c] = chan_status_i[c].active;
+        sec_enable_padded[c] = sec_enable_q[c];
+        sec_slot_padded[c] = sec_slot_q[c];
+      end
+    end
+  end
+
+  // Look up the channel's records
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
       look_gen_q <= '0;
@@ -187,12 +210,12 @@ module az_dispatch
       look_sec_slot_q <= '0;
       slot_in_use_q <= 1'b0;
     end else if (state_q == S_LOOKUP) begin
-      look_gen_q <= gen_q[lookup_channel];
-      look_tag_q <= tag_q[lookup_channel];
-      look_active_q <= chan_status_i[lookup_channel].active;
-      look_staged_q <= code_channel_in_range && staged_q[code_address];
-      look_sec_enable_q <= sec_enable_q[lookup_channel];
-      look_sec_slot_q <= sec_slot_q[lookup_channel];
+      look_gen_q <= gen_padded[channel];
+      look_tag_q <= tag_padded[channel];
+      look_active_q <= active_padded[channel];
+      look_staged_q <= staged_padded[channel];
+      look_sec_enable_q <= sec_enable_padded[channel];
+      look_sec_slot_q <= sec_slot_padded[channel];
       slot_in_use_q <= slot_in_use;
     end
   end
@@ -356,14 +379,30 @@ module az_dispatch
       staged_q <= '0;
     end else if (state_q == S_DECIDE && cause_q == REJ_NONE) begin
       case (entry_q.opcode)
-        OP_CHAN_CODE: staged_q[code_address] <= 1'b1;
-        OP_CHAN_START: begin
-          gen_q[lookup_channel] <= next_gen;
-          tag_q[lookup_channel] <= '0;
-          sec_enable_q[lookup_channel] <= code_q.sec_enable;
-          sec_slot_q[lookup_channel] <= code_q.sec_slot;
+        OP_CHAN_CODE: begin
+          for (int unsigned c = 0; c < CODE_CHANNELS; c++) begin
+            if (32'(channel) == c) begin
+              staged_q[c] <= 1'b1;
+            end
+          end
         end
-        OP_CHAN_UPDATE: tag_q[lookup_channel] <= next_tag;
+        OP_CHAN_START: begin
+          for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+            if (32'(channel) == c) begin
+              gen_q[c] <= next_gen;
+              tag_q[c] <= '0;
+              sec_enable_q[c] <= code_q.sec_enable;
+              sec_slot_q[c] <= code_q.sec_slot;
+            end
+          end
+        end
+        OP_CHAN_UPDATE: begin
+          for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+            if (32'(channel) == c) begin
+              tag_q[c] <= next_tag;
+            end
+          end
+        end
         default: ;
       endcase
     end

@@ -39,14 +39,14 @@ module az_regs
     input  logic       [7:0] dispatch_opcode_i,
     input  logic             cmd_reject_i,
 
-    output logic [NUM_BANDS_MAX-1:0] dc_enable_o,
-    output logic [              3:0] agc_log2_o,
-    input  logic                     running_i,
-    input  logic                     gap_i,
-    input  logic                     discontinuity_i,
-    input  logic [             31:0] agc_mag_i      [NUM_BANDS_MAX],
-    input  logic [             31:0] agc_sat_i      [NUM_BANDS_MAX],
-    input  logic [             15:0] dc_i           [NUM_BANDS_MAX],
+    output logic [NUM_BANDS_MAX-1:0]       dc_enable_o,
+    output logic [              3:0]       agc_log2_o,
+    input  logic                           running_i,
+    input  logic                           gap_i,
+    input  logic                           discontinuity_i,
+    input  logic [NUM_BANDS_MAX-1:0][31:0] agc_mag_i,
+    input  logic [NUM_BANDS_MAX-1:0][31:0] agc_sat_i,
+    input  logic [NUM_BANDS_MAX-1:0][15:0] dc_i,
 
     input logic [     COUNT_W-1:0] sample_count_i,
     input logic [     COUNT_W-1:0] epoch_count_i,
@@ -55,25 +55,25 @@ module az_regs
     input logic                    pps_irq_i,
     input logic                    time_mark_irq_i,
 
-    output ring_cfg_t                    ring_cfg_o   [NUM_RINGS],
-    input  ring_status_t                 ring_status_i[NUM_RINGS],
+    output ring_cfg_t    [NUM_RINGS-1:0] ring_cfg_o,
+    input  ring_status_t [NUM_RINGS-1:0] ring_status_i,
     input  logic         [NUM_RINGS-1:0] ring_irq_i,
     input  logic         [NUM_RINGS-1:0] ring_error_i,
     input  logic                         events_lost_i,
 
-    input chan_status_t                    chan_status_i     [NUM_CHANNELS],
-    input logic         [NUM_CHANNELS-1:0] phase_lock_i,
-    input logic         [NUM_CHANNELS-1:0] code_lock_i,
-    input logic         [NUM_CHANNELS-1:0] bsync_running_i,
-    input logic         [            15:0] cn0_i             [NUM_CHANNELS],
-    input logic                            corr_loss_valid_i,
-    input loss_t                           corr_loss_i,
-    input logic                            dma_loss_valid_i,
-    input loss_t                           dma_loss_i,
-    input logic                            late_start_i,
-    input logic                            loop_input_lost_i,
-    input logic                            bsync_input_lost_i,
-    input logic                            acq_busy_i,
+    input chan_status_t [NUM_CHANNELS-1:0]       chan_status_i,
+    input logic         [NUM_CHANNELS-1:0]       phase_lock_i,
+    input logic         [NUM_CHANNELS-1:0]       code_lock_i,
+    input logic         [NUM_CHANNELS-1:0]       bsync_running_i,
+    input logic         [NUM_CHANNELS-1:0][15:0] cn0_i,
+    input logic                                  corr_loss_valid_i,
+    input loss_t                                 corr_loss_i,
+    input logic                                  dma_loss_valid_i,
+    input loss_t                                 dma_loss_i,
+    input logic                                  late_start_i,
+    input logic                                  loop_input_lost_i,
+    input logic                                  bsync_input_lost_i,
+    input logic                                  acq_busy_i,
 
     output logic irq_o
 );
@@ -568,8 +568,8 @@ module az_regs
 
   // Compose the front-end words
   function automatic logic [WORD_W-1:0] fe_word(
-      logic band, logic [1:0] register, logic [31:0] mag[NUM_BANDS_MAX],
-      logic [31:0] sat[NUM_BANDS_MAX], logic [15:0] dc[NUM_BANDS_MAX]);
+      logic band, logic [1:0] register, logic [NUM_BANDS_MAX-1:0][31:0] mag,
+      logic [NUM_BANDS_MAX-1:0][31:0] sat, logic [NUM_BANDS_MAX-1:0][15:0] dc);
     if (32'(band) >= NUM_BANDS) begin
       return '0;
     end

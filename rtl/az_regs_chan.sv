@@ -15,11 +15,11 @@ module az_regs_chan
     output logic                   hit_o,
     output logic [AXIL_DATA_W-1:0] value_o,
 
-    input chan_status_t                    chan_status_i  [NUM_CHANNELS],
-    input logic         [NUM_CHANNELS-1:0] phase_lock_i,
-    input logic         [NUM_CHANNELS-1:0] code_lock_i,
-    input logic         [NUM_CHANNELS-1:0] bsync_running_i,
-    input logic         [            15:0] cn0_i          [NUM_CHANNELS],
+    input chan_status_t [NUM_CHANNELS-1:0]       chan_status_i,
+    input logic         [NUM_CHANNELS-1:0]       phase_lock_i,
+    input logic         [NUM_CHANNELS-1:0]       code_lock_i,
+    input logic         [NUM_CHANNELS-1:0]       bsync_running_i,
+    input logic         [NUM_CHANNELS-1:0][15:0] cn0_i,
 
     input logic                 dump_loss_valid_i,
     input logic [CHANNEL_W-1:0] dump_loss_channel_i,
@@ -30,6 +30,7 @@ module az_regs_chan
   localparam int unsigned LOSS_W = 16;
   localparam logic [LOSS_W-1:0] LOSS_MAX = '1;
   localparam int unsigned BLOCK_SHIFT = 7;
+  localparam int unsigned CHANNEL_ENTRIES = 2 ** CHANNEL_W;
 
   logic [LOSS_W-1:0] dump_loss_q[NUM_CHANNELS];
   logic [LOSS_W-1:0] copy_loss_q[NUM_CHANNELS];
@@ -68,6 +69,32 @@ module az_regs_chan
     end
   end
 
+  // Pad the per-channel reads with zeros, so that no channel number can read past the last channel
+  logic [LOSS_W-1:0] dump_loss_padded[CHANNEL_ENTRIES];
+  logic [LOSS_W-1:0] copy_loss_padded[CHANNEL_ENTRIES];
+  chan_status_t [CHANNEL_ENTRIES-1:0] status_padded;
+  logic [CHANNEL_ENTRIES-1:0][15:0] cn0_padded;
+  logic [CHANNEL_ENTRIES-1:0] phase_lock_padded;
+  logic [CHANNEL_ENTRIES-1:0] code_lock_padded;
+  logic [CHANNEL_ENTRIES-1:0] bsync_running_padded;
+
+  always_comb begin
+    status_padded = '0;
+    cn0_padded = '0;
+    phase_lock_padded = '0;
+    code_lock_padded = '0;
+    bsync_running_padded = '0;
+    status_padded[NUM_CHANNELS-1:0] = chan_status_i;
+    cn0_padded[NUM_CHANNELS-1:0] = cn0_i;
+    phase_lock_padded[NUM_CHANNELS-1:0] = phase_lock_i;
+    code_lock_padded[NUM_CHANNELS-1:0] = code_lock_i;
+    bsync_running_padded[NUM_CHANNELS-1:0] = bsync_running_i;
+    for (int unsigned c = 0; c < CHANNEL_ENTRIES; c++) begin
+      dump_loss_padded[c] = (c < NUM_CHANNELS) ? dump_loss_q[c] : '0;
+      copy_loss_padded[c] = (c < NUM_CHANNELS) ? copy_loss_q[c] : '0;
+    end
+  end
+
   // Count through one incrementer per kind; a clearing read in the same cycle leaves a count of one
   logic [LOSS_W-1:0] dump_loss_base;
   logic [LOSS_W-1:0] copy_loss_base;
@@ -75,9 +102,9 @@ module az_regs_chan
   logic [LOSS_W-1:0] copy_loss_next;
 
   assign dump_loss_base = (read_loss && channel == dump_loss_channel_q) ? '0
-      : dump_loss_q[dump_loss_channel_q];
+      : dump_loss_padded[dump_loss_channel_q];
   assign copy_loss_base = (read_loss && channel == copy_loss_channel_q) ? '0
-      : copy_loss_q[copy_loss_channel_q];
+      : copy_loss_padded[copy_loss_channel_q];
   assign dump_loss_next = (dump_loss_base == LOSS_MAX) ? LOSS_MAX : dump_loss_base + 1'b1;
   assign copy_loss_next = (copy_loss_base == LOSS_MAX) ? LOSS_MAX : copy_loss_base + 1'b1;
 
@@ -88,38 +115,36 @@ module az_regs_chan
         copy_loss_q[c] <= '0;
       end
     end else begin
-      if (read_loss) begin
-        dump_loss_q[channel] <= '0;
-        copy_loss_q[channel] <= '0;
-      end
-      if (dump_loss_valid_q) begin
-        dump_loss_q[dump_loss_channel_q] <= dump_loss_next;
-      end
-      if (copy_loss_valid_q) begin
-        copy_loss_q[copy_loss_channel_q] <= copy_loss_next;
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (read_loss && 32'(channel) == c) begin
+          dump_loss_q[c] <= '0;
+          copy_loss_q[c] <= '0;
+        end
+        if (dump_loss_valid_q && 32'(dump_loss_channel_q) == c) begin
+          dump_loss_q[c] <= dump_loss_next;
+        end
+        if (copy_loss_valid_q && 32'(copy_loss_channel_q) == c) begin
+          copy_loss_q[c] <= copy_loss_next;
+        end
       end
     end
   end
 
   // Select the read word
-  logic [CHANNEL_W-1:0] index;
-
-  assign index = channel_in_range ? channel : '0;
-
   always_comb begin
     value_o = '0;
     if (status_hit) begin
       value_o = {
-        cn0_i[index],
-        chan_status_i[index].tag,
-        bsync_running_i[index],
-        code_lock_i[index],
-        phase_lock_i[index],
-        chan_status_i[index].gen,
-        chan_status_i[index].active
+        cn0_padded[channel],
+        status_padded[channel].tag,
+        bsync_running_padded[channel],
+        code_lock_padded[channel],
+        phase_lock_padded[channel],
+        status_padded[channel].gen,
+        status_padded[channel].active
       };
     end else if (loss_hit) begin
-      value_o = {copy_loss_q[index], dump_loss_q[index]};
+      value_o = {copy_loss_padded[channel], dump_loss_padded[channel]};
     end
   end
 

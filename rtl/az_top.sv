@@ -315,31 +315,6 @@ module az_top
   logic dma_loss_valid;
   loss_t dma_loss;
 
-  logic [31:0] regs_agc_mag[NUM_BANDS_MAX];
-  logic [31:0] regs_agc_sat[NUM_BANDS_MAX];
-  logic [15:0] regs_dc[NUM_BANDS_MAX];
-  ring_cfg_t regs_ring_cfg[NUM_RINGS];
-  ring_status_t regs_ring_status[NUM_RINGS];
-  chan_status_t regs_chan_status[NUM_CHANNELS];
-  logic [15:0] regs_cn0[NUM_CHANNELS];
-
-  // Adapt the array forms between units
-  always_comb begin
-    for (int band = 0; band < int'(NUM_BANDS_MAX); band++) begin
-      regs_agc_mag[band] = agc_mag[band];
-      regs_agc_sat[band] = agc_sat[band];
-      regs_dc[band] = dc_estimate[band];
-    end
-    for (int ring = 0; ring < int'(NUM_RINGS); ring++) begin
-      ring_cfg[ring] = regs_ring_cfg[ring];
-      regs_ring_status[ring] = ring_status[ring];
-    end
-    for (int channel = 0; channel < int'(NUM_CHANNELS); channel++) begin
-      regs_chan_status[channel] = chan_status[channel];
-      regs_cn0[channel] = '0;
-    end
-  end
-
   az_regs #(
       .NUM_BANDS     (NUM_BANDS),
       .HAS_WEIL      (HAS_WEIL),
@@ -377,25 +352,25 @@ module az_top
       .running_i         (running),
       .gap_i             (sample_gap),
       .discontinuity_i   (discontinuity),
-      .agc_mag_i         (regs_agc_mag),
-      .agc_sat_i         (regs_agc_sat),
-      .dc_i              (regs_dc),
+      .agc_mag_i         (agc_mag),
+      .agc_sat_i         (agc_sat),
+      .dc_i              (dc_estimate),
       .sample_count_i    (sample_count),
       .epoch_count_i     (epoch_count),
       .time_mark_count_i (time_mark_count),
       .time_mark_phase_i (time_mark_phase),
       .pps_irq_i         (pps_irq),
       .time_mark_irq_i   (time_mark_irq),
-      .ring_cfg_o        (regs_ring_cfg),
-      .ring_status_i     (regs_ring_status),
+      .ring_cfg_o        (ring_cfg),
+      .ring_status_i     (ring_status),
       .ring_irq_i        (ring_irq),
       .ring_error_i      (ring_error),
       .events_lost_i     (events_lost),
-      .chan_status_i     (regs_chan_status),
+      .chan_status_i     (chan_status),
       .phase_lock_i      ('0),
       .code_lock_i       ('0),
       .bsync_running_i   ('0),
-      .cn0_i             (regs_cn0),
+      .cn0_i             ('0),
       .corr_loss_valid_i (corr_loss_valid),
       .corr_loss_i       (corr_loss),
       .dma_loss_valid_i  (dma_loss_valid),
@@ -433,7 +408,7 @@ module az_top
       .opcode_o          (dispatch_opcode),
       .reject_o          (cmd_reject),
       .sample_count_i    (sample_count),
-      .chan_status_i     (regs_chan_status),
+      .chan_status_i     (chan_status),
       .acq_busy_i        (1'b0),
       .codeng_cmd_valid_o(codeng_cmd_valid),
       .codeng_cmd_o      (codeng_cmd),

@@ -108,28 +108,14 @@ module tb_host
   logic dispatch_busy;
   logic [7:0] dispatch_opcode;
   logic cmd_reject;
-  logic [31:0] agc_mag[NUM_BANDS_MAX];
-  logic [31:0] agc_sat[NUM_BANDS_MAX];
-  logic [15:0] dc[NUM_BANDS_MAX];
-  ring_cfg_t ring_cfg[NUM_RINGS];
-  ring_status_t ring_status[NUM_RINGS];
-  chan_status_t chan_status[NUM_CHANNELS];
-  logic [15:0] cn0[NUM_CHANNELS];
+  logic [NUM_BANDS_MAX-1:0][31:0] agc_mag;
+  logic [NUM_BANDS_MAX-1:0][31:0] agc_sat;
+  logic [NUM_BANDS_MAX-1:0][15:0] dc;
 
-  // Unpack the flat testbench ports
-  assign agc_mag = '{agc_mag0_i, agc_mag1_i};
-  assign agc_sat = '{agc_sat0_i, agc_sat1_i};
-  assign dc = '{dc0_i, dc1_i};
-
-  for (genvar r = 0; r < NUM_RINGS; r++) begin : gen_rings
-    assign ring_cfg_o[r]  = ring_cfg[r];
-    assign ring_status[r] = ring_status_i[r];
-  end
-
-  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channels
-    assign chan_status[c] = chan_status_i[c];
-    assign cn0[c] = cn0_i[c];
-  end
+  // Gather the per-band testbench ports
+  assign agc_mag = {agc_mag1_i, agc_mag0_i};
+  assign agc_sat = {agc_sat1_i, agc_sat0_i};
+  assign dc = {dc1_i, dc0_i};
 
   az_regs #(
       .NUM_BANDS(NUM_BANDS),
@@ -175,16 +161,16 @@ module tb_host
       .time_mark_phase_i (time_mark_phase_i),
       .pps_irq_i         (pps_irq_i),
       .time_mark_irq_i   (time_mark_irq_i),
-      .ring_cfg_o        (ring_cfg),
-      .ring_status_i     (ring_status),
+      .ring_cfg_o        (ring_cfg_o),
+      .ring_status_i     (ring_status_i),
       .ring_irq_i        (ring_irq_i),
       .ring_error_i      (ring_error_i),
       .events_lost_i     (events_lost_i),
-      .chan_status_i     (chan_status),
+      .chan_status_i     (chan_status_i),
       .phase_lock_i      (phase_lock_i),
       .code_lock_i       (code_lock_i),
       .bsync_running_i   (bsync_running_i),
-      .cn0_i             (cn0),
+      .cn0_i             (cn0_i),
       .corr_loss_valid_i (corr_loss_valid_i),
       .corr_loss_i       (corr_loss_i),
       .dma_loss_valid_i  (dma_loss_valid_i),
@@ -210,7 +196,7 @@ module tb_host
       .opcode_o          (dispatch_opcode),
       .reject_o          (cmd_reject),
       .sample_count_i    (sample_count_i),
-      .chan_status_i     (chan_status),
+      .chan_status_i     (chan_status_i),
       .acq_busy_i        (acq_busy_i),
       .codeng_cmd_valid_o(codeng_cmd_valid_o),
       .codeng_cmd_o      (codeng_cmd_o),
