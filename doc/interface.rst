@@ -1119,6 +1119,187 @@ code lock when the power ratio exceeds the code-lock threshold / 2^4. Each chang
 raises a ``LOCK`` event. Whenever a ``CHAN_UPDATE`` applies at a boundary, the loop's rates for that
 boundary are discarded, even if the update changes no rate.
 
+Loop arithmetic
+===============
+
+az_loop keeps the state of every channel in its own RAM and changes it only through operations that
+the dispatcher sends in command order, and through the dumps of the correlator. Every operation and
+every dump carries the channel's generation. The engine ignores an operation or a dump whose
+generation differs from that of the channel's last ``START``, or that names a stopped channel.
+
+.. list-table:: Operations
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Operation
+     - Sent at
+     - Effect
+   * - ``START``
+     - ``CHAN_START``
+     - Sets the generation and the loop enable of ``CHAN_START``, v = carrier rate x 2^16, a = 0,
+       and records the start carrier and code rates. It drops every staged, bound and active setting,
+       clears the C/N0 window, the previous prompt and the previous boundary, and sets the C/N0
+       output and both lock bits to 0 without an event.
+   * - ``STOP``
+     - ``CHAN_STOP``
+     - Stops the channel and sets its C/N0 output and lock bits to 0 without an event.
+   * - ``STAGE``
+     - ``CHAN_LOOP``
+     - Stores the settings as the staged set. Nothing else changes.
+   * - ``BIND``
+     - ``CHAN_UPDATE`` with the loop bit
+     - Makes the staged set the bound set with the update's tag t, and leaves nothing staged. A
+       ``BIND`` with nothing staged since the last ``BIND`` or ``START`` is ignored.
+
+The engine takes operations ahead of dumps that wait in its input queue. This never changes a
+result, because a dump that was queued before an operation carries an older tag or generation.
+
+Tag rule
+--------
+
+A bound set becomes the active set at the first dump of the channel whose tag d satisfies
+(d - t) mod 256 < 128, whether or not that dump is short. The dump is then processed with the new
+set, and the loop enable becomes the set's enable bit. Two updates that reach one boundary leave only
+the later tag in the dumps, and the rule still applies the set. At most one bound set waits per
+channel. A second ``BIND`` before any dump reaches the first tag replaces the waiting set, so the
+dumps that carry the first tag keep the previous settings.
+
+A dump is processed when the channel's loop is enabled, an active set exists and the dump is not
+short. Every other dump of the channel only records its boundary count and clears the previous
+prompt. This includes every dump that arrives before the channel's first set applies, so a loop
+enabled at ``CHAN_START`` waits, with its start rates, for the ``CHAN_UPDATE`` that binds its first
+settings. A processed dump produces exactly one rate write, which carries the channel's generation.
+
+CORDIC
+------
+
+One CORDIC computes every angle, magnitude and quotient. Its x and y are 34-bit two's complement
+and its z is in units of 2^-24 (of a cycle in circular mode). An iteration i (0 to 17) uses the
+values before the iteration, and ``>>>`` is an arithmetic shift that rounds toward minus infinity.
+
+Circular vectoring of a dump sum (I, Q) starts from x = 16 I, y = 16 Q. When x < 0, x and y are
+negated and z starts at +2^23 if Q >= 0 and -2^23 if Q < 0, otherwise z starts at 0. Then, for i = 0
+to 17::
+
+    y >= 0:  x += y >>> i,  y -= x >>> i,  z += A[i]
+    y <  0:  x -= y >>> i,  y += x >>> i,  z -= A[i]
+
+    A[i] = round(2^24 x atan(2^-i) / 2 pi)
+         = 2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860, 10430,
+           5215, 2608, 1304, 652, 326, 163, 81, 41, 20
+
+The final x is the magnitude (about 26.35 times |I + jQ|, no gain compensation) and the final z
+the angle. Linear vectoring (division y / x with x > 0) keeps x, starts at z = 0 and runs::
+
+    y >= 0:  y -= x >>> i,  z += 2^(24 - i)
+    y <  0:  y += x >>> i,  z -= 2^(24 - i)
+
+Discriminators
+--------------
+
+Errors are integers in units of 2^-16. Reducing a 16-bit value w modulo 2^16 means taking it as a
+16-bit two's complement number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Error
+     - Computation
+   * - theta
+     - Prompt angle: the z of circular vectoring on (I_P, Q_P), as (z + 128) >>> 8 reduced modulo
+       2^16, in [-32768, 32767]. It is 0 when I_P and Q_P are both 0.
+   * - e_p
+     - Pilot: theta. Costas: fold(theta), where fold(w) is w - 32768 for w >= 16384, w + 32768 for
+       w < -16384 and w otherwise, so e_p lies in [-16384, 16383].
+   * - e_f
+     - With FLL assist and a previous prompt: D = (theta - theta_prev) reduced modulo 2^16, and e_f is
+       D for a pilot and fold(D) for Costas. Otherwise e_f = 0.
+   * - e_c
+     - m_E = x_E >>> 1 and m_L = x_L >>> 1 from the circular magnitudes of early and late. When
+       m_E + m_L = 0, e_c = 0. Otherwise linear vectoring with x = m_E + m_L, y = m_E - m_L gives
+       z, and e_c = (z + 128) >>> 8, in [-65536, 65536].
+
+The difference of the two quantized angles stands for atan2(cross, dot), and fold stands for the
+halving into the Costas range. The previous prompt angle theta_prev is that of the channel's last
+processed dump. It exists only when the dump just before the current one was processed in the same
+run, so a short or skipped dump, a ``START`` and a settings change that disables the loop all clear
+it.
+
+Filter widths
+-------------
+
+The products and the filter follow `Loops`_ with these widths. v and a are 48-bit two's complement
+and wrap. The carrier rate is bits [47:16] of (v + K1 e_p + 2^15) taken as a signed 32-bit value,
+the aiding term multiplies the exact 33-bit difference of it and the start carrier rate by the
+unsigned 16-bit R, and the code rate wraps modulo 2^32. The K3 and F2 terms enter a only with the
+third-order bit, and a enters v in every dump, so a switch back to second order keeps the last a.
+
+C/N0 window
+-----------
+
+Each processed dump adds its prompt to the channel's window. The window length M is the C/N0 window
+of the active set (0 acts as 1). A settings change does not restart the window, and the window ends
+at the dump that brings its count to M or more.
+
+The prompt is scaled to 16 bits by a shift sh that is fixed for the whole window. With b(x) the
+bit length of |x| (0 for x = 0), B is the larger of b(I_P) and b(Q_P). At the window's first dump,
+sh = max(0, max(B, B_prev) - 12), where B_prev is the largest B of the previous window (0 after
+``START``). Then, for every dump of the window::
+
+    I_s = saturate(I_P >>> sh, -32768, 32767)
+    Q_s = saturate(Q_P >>> sh, -32768, 32767)
+    pilot:   S_I += I_s,     S_Q += Q_s
+    Costas:  S_I += |I_s|,   S_Q += Q_s, negated when I_s < 0
+    W += I_s^2 + Q_s^2
+    X += I_s^2 - Q_s^2
+
+S_I and S_Q are 24-bit signed, W is 39-bit unsigned and X 40-bit signed, and all restart at 0 after
+a window. At the window's last dump, with N the dump's length in samples (its boundary count minus
+the previous dump's, modulo 2^32)::
+
+    P   = S_I^2 + S_Q^2
+    num = P - W
+    den = M W - P
+
+    C/N0 = 0                   when num <= 0 or no previous boundary is known
+         = 65535               when den <= 0
+         = clamp(((D x 49321 + 2^15) >>> 16) + 19487, 0, 65535)
+           with D = LG(num) - LG(den) - LG(N)
+
+LG(x) = 1024 p + T[f] for x >= 1, where p = floor(log2 x) and f is the six bits of x below its
+leading one (zeros below bit 0). T[j] = round(1024 log2(1 + j / 64)) for j = 0 to 63::
+
+    T = 0, 23, 45, 68, 90, 111, 132, 153, 174, 194, 214, 234, 254, 273, 292, 311,
+        330, 348, 366, 384, 402, 419, 436, 454, 470, 487, 504, 520, 536, 552, 568, 584,
+        599, 614, 629, 644, 659, 674, 689, 703, 717, 731, 745, 759, 773, 787, 800, 813,
+        827, 840, 853, 866, 879, 891, 904, 916, 929, 941, 953, 965, 977, 989, 1001, 1012
+
+The output is in units of 1/256 dB-Hz. This is 10 log10((mu - 1) / (T_d (M - mu))) for the power
+ratio mu = P / W and the dump time T_d = N / 40.92 MHz. LG(N) with N = 0 is 0.
+
+Lock detectors
+--------------
+
+At the end of every window, with the thresholds of the active set::
+
+    phase lock = 256 X > phase-lock threshold x W
+    code lock  = 16 P  > code-lock threshold x W
+
+Both bits and the C/N0 output change together. When either lock bit changes, az_loop raises a
+``LOCK`` event with the new bits and the generation. Its words 2 and 3 hold the boundary count of
+the dump that ended the window. A ``LOCK`` event that finds the events queue full is counted as
+lost.
+
+Input queue and rates
+---------------------
+
+az_loop takes every dump of every channel into a 128-entry queue and keeps ``dump_ready_o`` high
+out of reset. A dump that finds the queue full is dropped and sets ``ERR_STATUS[13]``. The engine
+takes a new dump or operation every 4 core cycles, and a channel's next dump or operation starts
+at least 36 cycles after its previous one. A rate write reaches the correlator about 52 cycles
+after its dump leaves the queue, so it applies at the channel's next boundary after that.
+
 Bit synchronization
 *******************
 
