@@ -1086,6 +1086,105 @@ stronger cell in the same bin does not count, and the noise floor, the mean of a
 bin searched. The fixed-point arithmetic of the transforms is az_acqfft's and is documented with that
 unit. The model is bit-exact to it.
 
+Search arithmetic
+=================
+
+The search runs as a stream of 8,192-point frames through the forward transform, the conjugate
+multiply, the inverse transform and the accumulators, one point per core cycle. This section gives
+its fixed-point rules, so that a model fed with the snapshot, the code chips and the rules of
+`Transform arithmetic`_ reproduces every record bit for bit. Shifts written ``>>>`` are arithmetic,
+and round(v, k) means (v + 2^(k-1)) >>> k for k >= 1 and v for k = 0.
+
+Jobs, spectra and timing
+------------------------
+
+Eight jobs can wait in the queue besides the one that runs. A job leaves the queue when it starts,
+so ``ACQ`` gets ``QUEUE_FULL`` while eight jobs wait. ``STATUS[12]`` stays set until the record of
+the last job has been handed to the acquisition ring's queue. A job rejected at start reports the
+first sample count of the held snapshot, or 0 when none is held.
+
+The unit caches two code spectra, each tagged with the whole code definition and the chips per
+millisecond. A job whose tag matches a valid entry skips the spectrum pass and requests no chips.
+Otherwise the spectrum pass replaces the entry that the previous job did not use, or an invalid
+entry. Every code RAM write (``CODE_LOAD``, ``LEGENDRE_BUILD``) invalidates the Weil and memory
+entries, including one that is being built at that moment.
+
+The search of a job starts when it leaves the queue, or when its capture ends. Its frames then
+follow each other with no gap: the spectrum frame on a cache miss, and for every bin b (0 to bins - 1)
+the segments s = 0 to ``coh`` x ``noncoh`` - 1. Zero frames follow until the last segment has left the
+inverse transform. Segment s belongs to coherent group s / ``coh`` (integer division).
+
+Doppler wipe-off
+----------------
+
+Bin b has the Doppler f_b = first bin + b x bin step Hz, with the first bin signed and the step
+unsigned, in 32-bit two's complement. Its phase rate in cycles per snapshot sample x 2^32 is::
+
+    r_b = floor(f_b x 550293210 / 2^20) mod 2^32        (550293210 = round(2^52 / 8184000))
+
+Point n of segment s reads snapshot sample m = 8184 s + floor(1023 n / 1024) (I and Q, 4 bits each)
+with the phase ph = m x r_b mod 2^32 and the table index k = ph[31:26]. The table has 64 entries,
+cos_k = round(127 cos(2 pi k / 64)) and sin_k = round(127 sin(2 pi k / 64)), whose first quarter
+(sin_k for k = 0 to 16) is 0, 12, 25, 37, 49, 60, 71, 81, 90, 98, 106, 112, 117, 122, 125, 126, 127.
+The point entering the forward transform is::
+
+    w_re = 16 (I cos_k + Q sin_k)
+    w_im = 16 (Q cos_k - I sin_k)
+
+The phase steps of 1/64 cycle cost less than 0.01 dB of detection, where the 8-entry table of the
+tracking channels would cost 0.2 dB.
+
+Replica and spectrum
+--------------------
+
+The chips come from pseudo-channel 104 as chip 0, 1, 2 and on of the code, across its periods. Point
+n of the replica is +16384 for chip floor(n x chips per ms / 8192) equal to 0 and -16384 for 1, with
+a zero imaginary part. The forward transform of the replica gives the spectrum C with exponent e_C,
+which is cached in the transform's output order.
+
+Conjugate multiply
+------------------
+
+Point q of a segment's forward output X (exponent e_F) meets point q of C::
+
+    P_re = X_re C_re + X_im C_im
+    P_im = X_im C_re - X_re C_im
+    Z    = saturate(round(P, 16), -32768, 32767)       (each part)
+
+Z enters the inverse transform, which returns y in natural order with exponent e_I. The segment
+exponent is x = e_F + e_C + e_I - 15, so that y x 2^x approximates the circular correlation
+corr[n] = sum over m of w[m] x c[(m - n) mod 8192] / 16, where c is the replica divided by 16384.
+
+Coherent and non-coherent sums
+------------------------------
+
+Within a coherent group, the sum g (20-bit two's complement parts) and its exponent E start with the
+first segment as g = y and E = x. Each later segment aligns both to t = max(E, x)::
+
+    g = saturate(round(g, t - E) + round(y, t - x), -2^19, 2^19 - 1),   E = t
+
+After the last segment of the group, with k_c = ceil(log2 coh) (0 for ``coh`` = 1, 4 for 9 to 16)
+and s = 2 (E + k_c) - 24::
+
+    h = round(g, k_c)                                   (16-bit parts)
+    m = h_re^2 + h_im^2                                 (32-bit unsigned)
+    p = m x 2^s, saturated to 2^32 - 1                  for s >= 0
+    p = round(m, -s)                                    for s < 0
+
+A cell's value is the sum of p over the ``noncoh`` groups, saturated to 2^32 - 1. It is therefore
+the non-coherent sum of |corr|^2 / 2^24. Because |corr| stays below 2^23.5, the largest value at
+``coh`` x ``noncoh`` = 16 is below 2^31, so the saturations never act on a valid transform.
+
+Peaks and noise floor
+---------------------
+
+A cell (b, n) is a candidate unless a cell (b, (n + d) mod 8192) or (b, (n - d) mod 8192) with
+1 <= d <= 15 and d x chips per ms < 8192 has a larger value. The record gives the three candidates
+with the largest values, largest first. Among equal values the lower bin comes first, then the lower
+point. Note that below 547 chips per ms the suppression reaches only 15 points, less than one chip.
+
+The noise floor is floor(sum of the 8,192 values of the last bin / 8192).
+
 Loops
 *****
 
