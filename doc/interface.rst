@@ -1427,6 +1427,127 @@ a ``SECONDARY`` event, as the secondary index of the first correlated period. Wi
 index that phase implies for the period starting at the next boundary enters the channel's pending
 set.
 
+Bit-sync arithmetic
+===================
+
+az_bsync has 32 bit-sync slots and one secondary search. ``BITSYNC`` takes the lowest free slot. A
+slot follows the dumps of its channel and generation and ignores every other dump. It stays busy
+(``slots_full_o``, ``CHAN_STATUS[7]``) until its event has been accepted. The engine handles these
+command values, and the dispatcher rejects any other with ``BAD_ARGUMENT``:
+
+- periods per bit (ppb) from 2 to 20, and at least ``tint``,
+- minimum sums from 0 to 480 (0 acts as 1, and N below is the minimum with that rule),
+- maximum sums at least N.
+
+Sums
+----
+
+A slot skips every dump of its channel up to and including the first dump whose boundary count is
+above the command's sample count, because that dump was running when the command executed. The next
+dump is the first summed dump, and its sequence number goes into the event. Every later dump must
+carry the next sequence number (modulo 2^16). A dump that does not (a dump was lost in the
+correlator or in the input queue of az_bsync) ends the slot with status aborted. Note that the first
+dump of a run (sequence number 0) is skipped even when the command was executed before the run began.
+
+Sum x_i is the exact sum of ``tint`` consecutive 28-bit prompt I values (30 bits).
+
+Scaling
+-------
+
+The amplitude estimate is S, the sum of |x_i| over the first N sums (exact, below 2^38). Every sum is
+then scaled to y_i, in units of 1/256 of a normalized millisecond (a whole bit in a 3 ms sum is near
++/-768)::
+
+    y_i = saturate(round(256 x tint x N x x_i / S), -32767, +32767)
+
+The rounding is to nearest, with halves away from zero. S = 0 gives y_i = 0 for every sum. The
+trellis needs S before it can take sum 0, so the first N sums wait in a buffer of 512 sums per slot.
+
+Metric
+------
+
+The template value T of a sum is the sum of its milliseconds' bits (+1 or -1 each), so T is odd and
+lies between -``tint`` and +``tint``. A sum adds the branch cost::
+
+    c(T) = 256 T^2 - 2 T y_i
+
+to the metric of a hypothesis. This is 256 x ((y_i / 256 - T)^2 - (y_i / 256)^2), the squared error in
+1/256 units less a term that every hypothesis shares, so every comparison and every difference of
+two metrics equals that of the squared-error metric. Metrics start at 0 and are 36-bit two's
+complement, which cannot overflow within 65,535 sums.
+
+Trellis
+-------
+
+State (a, s) holds alignment a (0 to ppb - 1) and the sign s of the bit that holds the latest summed
+millisecond. Sum i covers milliseconds ``tint`` x i to ``tint`` x i + ``tint`` - 1. For alignment a,
+d = (a + 1 - ``tint`` x i) mod ppb is the offset in the sum of the first millisecond of a new bit. The
+sum holds a bit edge when d < ``tint``, except for sum 0 with d = 0, where millisecond 0 begins bit 0.
+
+- Without an edge, M'(a, s) = M(a, s) + c(s x ``tint``).
+- With an edge, M'(a, n) = min over o of M(a, o) + c(o x d + n x (``tint`` - d)), for new sign n and
+  old sign o. On a tie the old sign +1 is taken.
+
+Each state keeps the signs of the first 64 bits of its path (bit k of the word is bit k of the data,
+1 for -1, and 0 beyond the end of the path) and the number of bits in the path. A new state takes
+the word of the predecessor it chose and adds n as the next bit. Before sum 0, state (a, s) has metric
+0 and the single bit s.
+
+Decision
+--------
+
+After each sum n (counted from 1) with n >= N, the engine finds for each alignment
+A(a) = min(M(a, +1), M(a, -1)), the best alignment a* with the smallest A (the lowest a on a tie) and
+A2, the smallest A of the other alignments. The search is decided when A2 - A(a*) is greater than the
+margin of the command (ARG1 [15:0], in the same 1/256 units). The event then reports edge a* and the
+sign word of state (a*, +1), or of (a*, -1) when its metric is smaller. Otherwise, when n equals the
+maximum sums, the event reports status undecided.
+
+These tie rules make the trellis keep, among data sequences of equal metric, the one whose last
+differing bit is +1. An exhaustive search gives the same signs when it breaks ties that way.
+
+An undecided or aborted event carries edge 0 and sign word 0, and the first summed dump's sequence
+number (0 if no dump was summed).
+
+Slots and commands
+------------------
+
+``STOP`` aborts every slot of its channel, whatever its generation, and the search if it runs on the
+channel. A ``BITSYNC`` or ``SECONDARY_SEARCH`` for a channel that a slot of another generation still
+follows aborts that slot, because its run ended without a ``STOP``. Each aborted slot raises its own
+event.
+
+az_bsync accepts a dump in every cycle and keeps a 32-entry input queue for the dumps that a slot or
+the search follows. A dump that finds the queue full is lost, and ``input_lost_o`` pulses for it.
+Dumps that no slot follows are dropped without a count. The engine takes one queued dump per cycle. A
+trellis step of one slot takes 34 cycles, and steps of different slots overlap, up to one step
+per cycle. A command waits until the steps in progress have finished, which takes at most 40 cycles.
+
+Secondary search
+----------------
+
+The search follows one channel and generation with the same first-dump and sequence rules as a slot.
+For the k-th correlated dump (k from 0 to P - 1, P the periods of the command) the sign s_k is -1 when
+the prompt I is negative and +1 otherwise. With chip j of the slot (bit j of the code as loaded) taken
+as c(j) = +1 for 0 and -1 for 1, and m the slot's length, the correlation of phase p is::
+
+    corr(p) = sum over k of c((p + k) mod m) x s_k
+
+The phase found is the smallest p from 0 to m - 1 with the largest |corr(p)|, and the event reports
+it with |corr(p)| as magnitude (at most 4,095). The search adds each sign into the accumulator of
+k mod m and correlates once, after the last dump, so it takes any dump rate. That pass takes about
+m x (ceil(min(P, m) / 64) + 1) + 40 cycles, after a copy of the chips that takes about 4,200 cycles
+from the command.
+
+With apply set, the search writes secondary index (p + P + 1) mod m to the channel's pending set. That
+is the index of the period after the one that begins at the boundary that closed the last correlated
+dump, where the correlator applies the write when it arrives within one code period of that boundary.
+Words 2 and 3 of the ``SECONDARY`` event hold the boundary count of the last correlated dump (of the
+last dump taken for an aborted search, 0 if none).
+
+az_bsync keeps its own copy of the four secondary slots from the ``SECONDARY_LOAD`` writes that it
+snoops, so a slot must be loaded before it is searched.
+
 Time base
 *********
 
