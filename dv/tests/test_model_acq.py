@@ -93,9 +93,8 @@ def _correlation_product(rng, chips, order):
                            cn0_dbhz=55.0)
     data_re, data_im, _ = acq.fft_forward(*acq.wipe_segment(*acq.capture_exact(i, q, 0, 1), 0, 0))
     code_re, code_im, _ = acq.code_spectrum(chips, 1023)
-    shift = acq.ARITH.product_shift
-    re = acq._round_shift(data_re * code_re + data_im * code_im, shift)
-    im = acq._round_shift(data_im * code_re - data_re * code_im, shift)
+    re = acq._round_shift(data_re * code_re + data_im * code_im, acq.PRODUCT_SHIFT)
+    im = acq._round_shift(data_im * code_re - data_re * code_im, acq.PRODUCT_SHIFT)
     return re[order], im[order]
 
 
@@ -112,7 +111,7 @@ def test_transforms_against_numpy_55_db():
         "noise at 1/64 scale": (rng.integers(-512, 512, acq.POINTS),
                                 rng.integers(-512, 512, acq.POINTS)),
         "wiped snapshot segment": wiped,
-        "code replica": (acq.replica_points(chips, 1023) << acq.ARITH.replica_shift,
+        "code replica": (acq.replica_points(chips, 1023),
                          np.zeros(acq.POINTS, dtype=np.int64)),
         "correlation product": _correlation_product(rng, chips, order),
     }
@@ -183,6 +182,48 @@ def test_exact_search_finds_signal():
     print(f"peak {value} at point {point}, bin {bin_index}, noise floor {result.noise_floor}")
 
 
+def test_wipe_off_rate_and_table():
+    from fractions import Fraction
+    assert acq.DOPPLER_SCALE == round(Fraction(2**52, 8_184_000))
+    for hz in (-10_000, -9_500, -1, 0, 1, 250, 4_999, 10_000):
+        exact = Fraction(hz * 2**32, 8_184_000)
+        rate = acq.doppler_rate(hz)
+        signed = rate - 2**32 if rate >> 31 else rate
+        assert abs(signed - exact) < 1.0
+    assert acq.bin_hz(-10_000, 500, 1) == -9_500 and acq.bin_hz(2**31 - 100, 200, 1) == -(2**31) + 100
+    quarter = (0, 12, 25, 37, 49, 60, 71, 81, 90, 98, 106, 112, 117, 122, 125, 126, 127)
+    assert tuple(acq.WIPE_SIN[:17]) == quarter
+    assert tuple(acq.WIPE_COS[16:33]) == tuple(-v for v in quarter)
+    print("phase rates within one step of the exact Doppler, table as tabulated")
+
+
+# Cell values against |corr|^2 / 2^24 computed in floating point from the same wiped points
+def test_cell_scale_against_float_correlation():
+    rng = np.random.default_rng(77)
+    chips = codes.code_chips(codes.gps_ca(14))
+    replica = acq.replica_points(chips, 1023) / acq.REPLICA_AMPLITUDE
+    for coh, noncoh, cn0 in ((1, 1, 50.0), (3, 2, 42.0), (16, 1, 38.0)):
+        i, q = frontend.signal(rng, 40_920 * coh * noncoh, chips, doppler_hz=750.0,
+                               code_phase_chips=333.0, cn0_dbhz=cn0)
+        snap_i, snap_q = acq.capture_exact(i, q, 0, coh * noncoh)
+        result = acq.search_exact(snap_i, snap_q, chips, 1023, 750, 500, 1, coh, noncoh)
+        expected = np.zeros(acq.POINTS)
+        for group in range(noncoh):
+            total = np.zeros(acq.POINTS, dtype=np.complex128)
+            for k in range(coh):
+                w_re, w_im = acq.wipe_segment(snap_i, snap_q, group * coh + k, 750)
+                w = w_re + 1j * w_im
+                total += np.fft.ifft(np.fft.fft(w) * np.conj(np.fft.fft(replica))) / 16
+            expected += np.abs(total) ** 2 / 2**24
+        peak = int(np.argmax(expected))
+        error = abs(result.cells[0, peak] - expected[peak]) / expected[peak]
+        noise = abs(result.noise_floor - expected.mean()) / expected.mean()
+        print(f"coh {coh} noncoh {noncoh}: peak {result.cells[0, peak]} against "
+              f"{expected[peak]:.0f} ({100 * error:.2f}%), noise {result.noise_floor} against "
+              f"{expected.mean():.0f} ({100 * noise:.2f}%)")
+        assert result.peaks[0][1] == peak and error < 0.01 and noise < 0.02
+
+
 def test_exact_peak_rules():
     cells = np.zeros((2, acq.POINTS), dtype=np.int64)
     cells[0, 8190] = 50
@@ -193,6 +234,13 @@ def test_exact_peak_rules():
     assert peaks == [(60, 6, 0), (50, 300, 1), (50, 309, 1)]
     assert acq.peak_cells(np.zeros((1, acq.POINTS), dtype=np.int64), 1023) == [
         (0, 0, 0), (0, 1, 0), (0, 2, 0)]
+
+    # Below 547 chips per ms the suppression stops at 15 points
+    cells = np.zeros((1, acq.POINTS), dtype=np.int64)
+    cells[0, 1000] = 9
+    cells[0, 1015] = 7
+    cells[0, 1016] = 8
+    assert acq.peak_cells(cells, 511) == [(9, 1000, 0), (8, 1016, 0), (0, 0, 0)]
     print("wrap suppression and tie order hold")
 
 

@@ -94,11 +94,6 @@ class AcqArithmetic:
     word: int = 16
     exponent: int = 5
     twiddle_fraction: int = 14
-    wipe_shift: int = 6
-    replica_shift: int = 14
-    product_shift: int = 15
-    coherent_word: int = 20
-    record_shift: int = 34
 
 
 ARITH = AcqArithmetic()
@@ -275,82 +270,103 @@ def fft_inverse(re, im, arith=ARITH):
 
 # Search
 
+DOPPLER_SCALE = 550_293_210
+WIPE_GAIN = 16
+REPLICA_AMPLITUDE = 16_384
+PRODUCT_SHIFT = 16
+COHERENT_BITS = 20
+RECORD_SHIFT = 24
+SUPPRESS_MAX = 15
+
+
+def _table(function):
+    k = np.arange(64, dtype=np.float64)
+    return np.floor(127 * function(2 * np.pi * k / 64) + 0.5).astype(np.int64)
+
+
+WIPE_COS = _table(np.cos)
+WIPE_SIN = _table(np.sin)
+
+
+def bin_hz(first_bin_hz, step_hz, b):
+    hz = (first_bin_hz + b * step_hz) & M32
+    return hz - (1 << 32) if hz >> 31 else hz
+
+
 def doppler_rate(hz):
-    """Wipe-off phase step per snapshot sample, cycles x 2^32, rounded to nearest."""
-    return (2 * int(hz) * (1 << 32) + SNAPSHOT_HZ) // (2 * SNAPSHOT_HZ)
+    """Wipe-off phase step per snapshot sample, cycles x 2^32."""
+    return ((int(hz) * DOPPLER_SCALE) >> 20) & M32
 
 
-def wipe_segment(snap_i, snap_q, segment, hz, arith=ARITH):
+def wipe_segment(snap_i, snap_q, segment, hz):
     index = segment_index(segment)
-    phase = (index * doppler_rate(hz)) & M32
-    table = phase >> 29
-    cos = np.asarray(CARRIER_COS, dtype=np.int64)[table]
-    sin = np.asarray(CARRIER_SIN, dtype=np.int64)[table]
+    k = ((index * doppler_rate(hz)) & M32) >> 26
+    cos = WIPE_COS[k]
+    sin = WIPE_SIN[k]
     i = np.asarray(snap_i, dtype=np.int64)[index]
     q = np.asarray(snap_q, dtype=np.int64)[index]
-    return (i * cos + q * sin) << arith.wipe_shift, (q * cos - i * sin) << arith.wipe_shift
+    return WIPE_GAIN * (i * cos + q * sin), WIPE_GAIN * (q * cos - i * sin)
 
 
 def replica_points(chips, chips_per_ms):
     chips = np.asarray(chips, dtype=np.int64)
     n = np.arange(POINTS, dtype=np.int64)
-    return 1 - 2 * chips[(n * chips_per_ms // POINTS) % len(chips)]
+    return REPLICA_AMPLITUDE * (1 - 2 * chips[(n * chips_per_ms // POINTS) % len(chips)])
 
 
 def code_spectrum(chips, chips_per_ms, arith=ARITH):
-    points = replica_points(chips, chips_per_ms) << arith.replica_shift
+    points = replica_points(chips, chips_per_ms)
     return fft_forward(points, np.zeros_like(points), arith)
 
 
 def correlate_segment(snap_i, snap_q, segment, hz, spectrum, arith=ARITH):
-    """Circular correlation of one segment in natural point order, with its exponent."""
+    """Circular correlation of one segment in natural point order, with its exponent x."""
     code_re, code_im, code_exp = spectrum
-    data_re, data_im, data_exp = fft_forward(*wipe_segment(snap_i, snap_q, segment, hz, arith),
-                                             arith)
+    data_re, data_im, data_exp = fft_forward(*wipe_segment(snap_i, snap_q, segment, hz), arith)
     product_re = data_re * code_re + data_im * code_im
     product_im = data_im * code_re - data_re * code_im
-    product_re = _saturate(_round_shift(product_re, arith.product_shift), arith.word)
-    product_im = _saturate(_round_shift(product_im, arith.product_shift), arith.word)
-    out_re, out_im, out_exp = fft_inverse(product_re, product_im, arith)
-    exponent = data_exp + code_exp + arith.product_shift + out_exp
-    return out_re, out_im, exponent - arith.wipe_shift - arith.replica_shift
+    z_re = _saturate(_round_shift(product_re, PRODUCT_SHIFT), 16)
+    z_im = _saturate(_round_shift(product_im, PRODUCT_SHIFT), 16)
+    out_re, out_im, out_exp = fft_inverse(z_re, z_im, arith)
+    return out_re, out_im, data_exp + code_exp + out_exp - 15
 
 
-def _align(re, im, exponent, target, arith):
-    shift = target - exponent
-    return (_saturate(_round_shift(re, shift), arith.coherent_word),
-            _saturate(_round_shift(im, shift), arith.coherent_word))
+def coherent_power(g_re, g_im, exponent, coh):
+    """Power of a coherent group in units of 2^24, unsigned 32-bit."""
+    k_c = (coh - 1).bit_length()
+    shift = 2 * (exponent + k_c) - RECORD_SHIFT
+    h_re = _round_shift(g_re, k_c)
+    h_im = _round_shift(g_im, k_c)
+    m = h_re * h_re + h_im * h_im
+    if shift >= 0:
+        return np.minimum(m << shift, M32)
+    return _round_shift(m, -shift)
 
 
 def search_bin(snap_i, snap_q, hz, spectrum, coh, noncoh, arith=ARITH):
-    """Non-coherent cell values of one bin in record units (unsigned 32-bit, saturated)."""
+    """Cell values of one bin (unsigned 32-bit, saturated)."""
     cells = np.zeros(POINTS, dtype=np.int64)
     for group in range(noncoh):
-        acc_re = acc_im = None
-        acc_exp = 0
-        for k in range(coh):
-            re, im, exponent = correlate_segment(snap_i, snap_q, group * coh + k, hz, spectrum,
-                                                 arith)
-            if acc_re is None:
-                acc_re, acc_im = _align(re, im, exponent, exponent, arith)
-                acc_exp = exponent
-                continue
-            target = max(acc_exp, exponent)
-            acc_re, acc_im = _align(acc_re, acc_im, acc_exp, target, arith)
-            add_re, add_im = _align(re, im, exponent, target, arith)
-            acc_re = _saturate(acc_re + add_re, arith.coherent_word)
-            acc_im = _saturate(acc_im + add_im, arith.coherent_word)
-            acc_exp = target
-        power = acc_re * acc_re + acc_im * acc_im
-        cells = np.minimum(cells + _round_shift(power, arith.record_shift - 2 * acc_exp), M32)
+        g_re, g_im, g_exp = correlate_segment(snap_i, snap_q, group * coh, hz, spectrum, arith)
+        for k in range(1, coh):
+            y_re, y_im, x = correlate_segment(snap_i, snap_q, group * coh + k, hz, spectrum,
+                                              arith)
+            t = max(g_exp, x)
+            g_re = _saturate(_round_shift(g_re, t - g_exp) + _round_shift(y_re, t - x),
+                             COHERENT_BITS)
+            g_im = _saturate(_round_shift(g_im, t - g_exp) + _round_shift(y_im, t - x),
+                             COHERENT_BITS)
+            g_exp = t
+        cells = np.minimum(cells + coherent_power(g_re, g_im, g_exp, coh), M32)
     return cells
 
 
 def peak_cells(cells, chips_per_ms, count=3):
-    """Three strongest cells as (value, point, bin). A cell counts only if no cell of its bin
-    within one chip, circularly, is larger; equal values rank by bin, then point."""
+    """Three strongest cells as (value, point, bin). A cell counts unless a cell of its bin at
+    1 to 15 points, less than one chip away circularly, is larger. Equal values rank by bin,
+    then point."""
     cells = np.asarray(cells, dtype=np.int64)
-    reach = -(-POINTS // chips_per_ms) - 1
+    reach = min(SUPPRESS_MAX, -(-POINTS // chips_per_ms) - 1)
     keep = np.ones_like(cells, dtype=bool)
     for shift in range(1, reach + 1):
         keep &= cells >= np.roll(cells, shift, axis=1)
@@ -374,7 +390,7 @@ def search_exact(snap_i, snap_q, chips, chips_per_ms, first_bin_hz, step_hz, bin
     if coh * noncoh > 16 or len(snap_i) < SEGMENT_SAMPLES * coh * noncoh:
         raise ValueError("the snapshot is shorter than coh x noncoh milliseconds")
     spectrum = code_spectrum(chips, chips_per_ms, arith)
-    cells = np.stack([search_bin(snap_i, snap_q, first_bin_hz + step_hz * b, spectrum, coh,
+    cells = np.stack([search_bin(snap_i, snap_q, bin_hz(first_bin_hz, step_hz, b), spectrum, coh,
                                  noncoh, arith) for b in range(bins)])
     noise = int(cells[-1].sum()) >> LOG2_POINTS
     return ExactResult(peak_cells(cells, chips_per_ms), noise, cells)
