@@ -71,7 +71,7 @@ def simulate_pll(cn0_dbhz, bw_hz, dumps, seed, order=2, doppler_hz=300.0, ramp_h
     fs = loop.FS
     n = 40_920
     t_dump = n / fs
-    sigma = 1.0
+    sigma = 2000.0
     amplitude = np.sqrt(2 * 10 ** (cn0_dbhz / 10) * t_dump) * sigma
     words = loop.loop_coefficients(bw_hz, 1.0, 1, spacing=7, order=order)
     settings = loop.LoopSettings(words, third_order=order == 3, cn0_window=20)
@@ -91,10 +91,12 @@ def simulate_pll(cn0_dbhz, bw_hz, dumps, seed, order=2, doppler_hz=300.0, ramp_h
         data = rng.choice([1, -1])
         value = data * amplitude * gain * np.exp(2j * np.pi * mid)
         value += rng.normal(0, sigma) + 1j * rng.normal(0, sigma)
+        value = complex(round(value.real), round(value.imag))
         errors.append((mid + 0.5) % 1.0 - 0.5)
         signal_phase += freq * t_dump
         nco_phase += nco_rate * t_dump
-        new = state.step(dump_of(value, amplitude / 2, amplitude / 2, n))
+        half = complex(round(amplitude / 2), 0)
+        new = state.step(dump_of(value, half, half, n))
         applied = [applied[1], new[0]]
     return np.array(errors)
 
@@ -109,8 +111,6 @@ def test_pll_jitter_at_35_dbhz():
     assert abs(measured / expected - 1) < 0.2
 
 
-# With 1 ms dumps, K3 x e_p is far below one rate unit and the arithmetic shift floors it to
-# 0 or -1, so the third-order state drifts. This case fails until the state keeps fraction bits.
 def test_third_order_follows_a_ramp():
     errors = simulate_pll(45.0, 18.0, 4000, seed=3, order=3, ramp_hz_s=50.0)
     steady = (errors[2000:] + 0.25) % 0.5 - 0.25
@@ -123,10 +123,35 @@ def test_cn0_and_lock():
     words = loop.loop_coefficients(15.0, 1.0, 1)
     state = loop.LoopChannel(loop.LoopSettings(words, cn0_window=20, phase_lock=0x80,
                                                code_lock=16 * 3), 0, 1 << 28)
-    amplitude = np.sqrt(2 * 10 ** 4.0 * 1e-3)
-    for _ in range(400):
-        value = amplitude + rng.normal() + 1j * rng.normal()
-        state.step(dump_of(value, 1, 1, 40_920))
-    print(f"C/N0 estimate {state.cn0:.1f} dB-Hz at 40 dB-Hz, lock {state.phase_locked}")
-    assert abs(state.cn0 - 40.0) < 2.0 and state.phase_locked and state.code_locked
+    sigma = 2000.0
+    amplitude = np.sqrt(2 * 10 ** 4.0 * 1e-3) * sigma
+    estimates = []
+    for k in range(2000):
+        value = amplitude + rng.normal(0, sigma) + 1j * rng.normal(0, sigma)
+        prompt = complex(round(value.real), round(value.imag))
+        state.step(dump_of(prompt, 1000, 1000, 40_920))
+        if k % 20 == 19 and k > 200:
+            estimates.append(state.cn0)
+    mean = float(np.mean(estimates))
+    print(f"C/N0 estimate {mean:.2f} dB-Hz at 40 dB-Hz over {len(estimates)} windows, "
+          f"lock {state.phase_locked}")
+    assert abs(mean - 40.0) < 1.0 and state.phase_locked and state.code_locked
     assert state.events and state.events[0] == (True, True)
+
+
+def test_fixed_point_blocks():
+    rng = np.random.default_rng(5)
+    for _ in range(2000):
+        i, q = (int(v) for v in rng.integers(-(1 << 27), 1 << 27, 2))
+        angle = loop.prompt_angle(i, q)
+        exact = np.arctan2(q, i) / (2 * np.pi) * 65536
+        assert abs((angle - exact + 32768) % 65536 - 32768) <= 2, (i, q, angle, exact)
+        magnitude = loop.cordic_vector(i, q)[0]
+        assert abs(magnitude / (16 * np.hypot(i, q)) - 1.6468) < 1e-3
+    for y, x in ((1, 3), (-5, 7), (0, 9), (9, 9), (-9, 9)):
+        y, x = y << 24, x << 24
+        assert abs(loop.cordic_divide(y, x) / 2**24 - y / x) < 2e-5
+    for x in (1, 2, 3, 64, 65, 1000, 123456789):
+        assert -0.023 < loop.log_code(x) / 1024 - np.log2(x) <= 1e-3
+    assert loop.log_code(0) == 0 and loop.fold(16384) == -16384 and loop.fold(-16385) == 16383
+    print("CORDIC angles within 2 units of 2^-16 cycle, magnitude gain 1.6468, LG within log2(65/64)")

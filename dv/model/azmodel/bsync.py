@@ -189,6 +189,7 @@ def signs_word(bits):
 # Fixed point of the engine
 SCALE_BITS = 8
 MARGIN_BITS = 8
+SCALED_MAX = 32767
 
 
 def _round_div(numerator, denominator):
@@ -259,8 +260,9 @@ class BitSyncJob:
     def _scale(self, x):
         if self.total == 0:
             return 0
-        return _round_div(x * (self.tint * len(self.sums[:self.estimate_sums]) << SCALE_BITS),
-                          self.total)
+        scaled = _round_div(x * (self.tint * len(self.sums[:self.estimate_sums]) << SCALE_BITS),
+                            self.total)
+        return max(-SCALED_MAX, min(SCALED_MAX, scaled))
 
     def margin_units(self):
         return self.margin << (2 * SCALE_BITS - MARGIN_BITS)
@@ -293,7 +295,7 @@ def scale_array(sums, tint, estimate_sums):
     total = np.abs(sums[:, :estimate_sums]).sum(axis=1, keepdims=True)
     numerator = sums * (tint * estimate_sums << SCALE_BITS)
     safe = np.maximum(total, 1)
-    magnitude = (2 * np.abs(numerator) + safe) // (2 * safe)
+    magnitude = np.minimum((2 * np.abs(numerator) + safe) // (2 * safe), SCALED_MAX)
     return np.where(total == 0, 0, np.sign(numerator) * magnitude)
 
 

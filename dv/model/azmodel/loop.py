@@ -132,70 +132,208 @@ class LoopSettings:
     aiding: int = 0
 
 
+# Fixed point of the engine
+CORDIC_ITERATIONS = 18
+CORDIC_ANGLES = (2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860, 10430, 5215,
+                 2608, 1304, 652, 326, 163, 81, 41, 20)
+CORDIC_W = 34
+FILTER_W = 48
+LOG_TABLE = (0, 23, 45, 68, 90, 111, 132, 153, 174, 194, 214, 234, 254, 273, 292, 311,
+             330, 348, 366, 384, 402, 419, 436, 454, 470, 487, 504, 520, 536, 552, 568, 584,
+             599, 614, 629, 644, 659, 674, 689, 703, 717, 731, 745, 759, 773, 787, 800, 813,
+             827, 840, 853, 866, 879, 891, 904, 916, 929, 941, 953, 965, 977, 989, 1001, 1012)
+CN0_SCALE = 49321
+CN0_OFFSET = 19487
+PROMPT_BITS = 12
+
+
+def _wrap(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def _saturate(value, low, high):
+    return max(low, min(high, value))
+
+
+def cordic_vector(i, q):
+    """Circular vectoring of (I, Q): magnitude x (gain about 26.35) and angle z in 2^-24 cycles."""
+    x, y = 16 * int(i), 16 * int(q)
+    z = 0
+    if x < 0:
+        x, y = -x, -y
+        z = (1 << 23) if q >= 0 else -(1 << 23)
+    for k in range(CORDIC_ITERATIONS):
+        if y >= 0:
+            x, y, z = x + (y >> k), y - (x >> k), z + CORDIC_ANGLES[k]
+        else:
+            x, y, z = x - (y >> k), y + (x >> k), z - CORDIC_ANGLES[k]
+        x, y = _wrap(x, CORDIC_W), _wrap(y, CORDIC_W)
+    return x, z
+
+
+def cordic_divide(y, x):
+    """Linear vectoring of y / x for x > 0, quotient in 2^-24."""
+    z = 0
+    for k in range(CORDIC_ITERATIONS):
+        if y >= 0:
+            y, z = y - (x >> k), z + (1 << (24 - k))
+        else:
+            y, z = y + (x >> k), z - (1 << (24 - k))
+        y = _wrap(y, CORDIC_W)
+    return z
+
+
+def prompt_angle(i, q):
+    if i == 0 and q == 0:
+        return 0
+    return _wrap((cordic_vector(i, q)[1] + 128) >> 8, 16)
+
+
+def fold(w):
+    if w >= 16384:
+        return w - 32768
+    if w < -16384:
+        return w + 32768
+    return w
+
+
+def code_error(early, late):
+    m_e = cordic_vector(int(early.real), int(early.imag))[0] >> 1
+    m_l = cordic_vector(int(late.real), int(late.imag))[0] >> 1
+    if m_e + m_l == 0:
+        return 0
+    return (cordic_divide(m_e - m_l, m_e + m_l) + 128) >> 8
+
+
+def log_code(x):
+    """LG(x): 1024 floor(log2 x) plus the table entry of the six bits below the leading one."""
+    if x < 1:
+        return 0
+    p = x.bit_length() - 1
+    f = ((x << 6) >> p) & 63
+    return 1024 * p + LOG_TABLE[f]
+
+
+def cn0_code(num, den, samples, known):
+    if num <= 0 or not known:
+        return 0
+    if den <= 0:
+        return 0xFFFF
+    d = log_code(num) - log_code(den) - log_code(samples)
+    return _saturate(((d * CN0_SCALE + (1 << 15)) >> 16) + CN0_OFFSET, 0, 0xFFFF)
+
+
 @dataclass
 class LoopChannel:
+    """One channel of the engine from its START, with an active settings set."""
+
     settings: LoopSettings
     carrier_rate: int
     code_rate: int
     fs: float = FS
-    v: int = 0
-    a: int = 0
-    previous: complex = None
-    window: list = field(default_factory=list)
-    cn0: float = 0.0
+    enabled: bool = True
     phase_locked: bool = False
     code_locked: bool = False
+    cn0_word: int = 0
     events: list = field(default_factory=list)
 
     def __post_init__(self):
-        self.v = _signed(self.carrier_rate) << STATE_FRACTION
         self.carrier_start = _signed(self.carrier_rate)
-        self.code_start = self.code_rate
+        self.code_start = self.code_rate & M32
+        self.v = _wrap(self.carrier_start << STATE_FRACTION, FILTER_W)
+        self.a = 0
+        self.theta_prev = None
+        self.boundary = None
+        self.b_prev = 0
+        self._clear_window()
+
+    @property
+    def cn0(self):
+        return self.cn0_word / 256
+
+    def _clear_window(self):
+        self.count = 0
+        self.shift = 0
+        self.b_max = 0
+        self.s_i = self.s_q = self.w = self.x = 0
+
+    # A settings change keeps the filter, the window and the previous prompt
+    def apply_settings(self, settings, enabled=True):
+        self.settings = settings
+        self.enabled = enabled
+        if not enabled:
+            self.theta_prev = None
 
     def step(self, dump):
-        if dump.short:
+        """Process one dump of the channel; return the rate write or None."""
+        boundary = getattr(dump, "boundary_count", None)
+        if boundary is None:
+            boundary = (self.boundary or 0) + dump.samples
+        previous, self.boundary = self.boundary, boundary
+        if dump.short or not self.enabled or self.settings.coefficients is None:
+            self.theta_prev = None
             return None
         s = self.settings
         k1, k2, k3, f1, f2, d1 = s.coefficients
         prompt = dump.tap("prompt")
-        e_p = to_units(pll_error(prompt.real, prompt.imag, s.pilot))
-        e_f = 0
-        if s.fll and self.previous is not None:
-            e_f = to_units(fll_error(self.previous, prompt, s.pilot))
-        e_c = to_units(dll_error(dump.tap("early"), dump.tap("late")))
-        self.previous = prompt
+        i_p, q_p = int(prompt.real), int(prompt.imag)
 
-        # Update the filter states
+        # Discriminators
+        theta = prompt_angle(i_p, q_p)
+        e_p = theta if s.pilot else fold(theta)
+        e_f = 0
+        if s.fll and self.theta_prev is not None:
+            d = _wrap(theta - self.theta_prev, 16)
+            e_f = d if s.pilot else fold(d)
+        self.theta_prev = theta
+        e_c = code_error(dump.tap("early"), dump.tap("late"))
+
+        # Filter
         if s.third_order:
-            self.a += apply_coefficient(k3, e_p) + (apply_coefficient(f2, e_f) if s.fll else 0)
-        self.v += self.a + apply_coefficient(k2, e_p) + (apply_coefficient(f1, e_f) if s.fll else 0)
-        carrier = _round_state(self.v + apply_coefficient(k1, e_p))
-        aid = _round_state((carrier - self.carrier_start) * s.aiding, AIDING_SHIFT)
-        code = (self.code_start + aid + _round_state(apply_coefficient(d1, e_c))) & M32
-        carrier &= M32
-        self._monitor(prompt, dump.samples / self.fs)
-        self.carrier_rate, self.code_rate = carrier, code
-        return carrier, code
+            self.a = _wrap(self.a + apply_coefficient(k3, e_p)
+                           + (apply_coefficient(f2, e_f) if s.fll else 0), FILTER_W)
+        self.v = _wrap(self.v + self.a + apply_coefficient(k2, e_p)
+                       + (apply_coefficient(f1, e_f) if s.fll else 0), FILTER_W)
+        carrier = _wrap((self.v + apply_coefficient(k1, e_p) + (1 << 15)) >> 16, 32)
+        aid = ((carrier - self.carrier_start) * (s.aiding & 0xFFFF) + (1 << 19)) >> 20
+        code = (self.code_start + aid + ((apply_coefficient(d1, e_c) + (1 << 15)) >> 16)) & M32
+        self._monitor(i_p, q_p, previous, boundary, dump)
+        self.carrier_rate, self.code_rate = carrier & M32, code
+        return self.carrier_rate, self.code_rate
 
     # Estimate C/N0 and lock over each window
-    def _monitor(self, prompt, dump_s):
-        self.window.append(prompt)
-        if len(self.window) < self.settings.cn0_window:
+    def _monitor(self, i_p, q_p, previous, boundary, dump):
+        s = self.settings
+        b = max(abs(i_p).bit_length(), abs(q_p).bit_length())
+        if self.count == 0:
+            self.shift = max(0, max(b, self.b_prev) - PROMPT_BITS)
+        self.b_max = max(self.b_max, b)
+        i_s = _saturate(i_p >> self.shift, -32768, 32767)
+        q_s = _saturate(q_p >> self.shift, -32768, 32767)
+        if s.pilot:
+            self.s_i += i_s
+            self.s_q += q_s
+        else:
+            self.s_i += abs(i_s)
+            self.s_q += -q_s if i_s < 0 else q_s
+        self.w += i_s * i_s + q_s * q_s
+        self.x += i_s * i_s - q_s * q_s
+        self.count += 1
+        m = s.cn0_window or 1
+        if self.count < m:
             return
-        n = len(self.window)
-        total = sum(self.window)
-        wide = sum(abs(p) ** 2 for p in self.window)
-        narrow = abs(total) ** 2
-        ratio = narrow / wide if wide else 0.0
-        if n > 1 and 1.0 < ratio < n:
-            self.cn0 = 10 * math.log10((ratio - 1) / (dump_s * (n - ratio)))
-        cos2 = sum(p.real ** 2 - p.imag ** 2 for p in self.window) / wide if wide else 0.0
-        phase = cos2 > self.settings.phase_lock / 256
-        code = ratio > self.settings.code_lock / 16
+        power = self.s_i ** 2 + self.s_q ** 2
+        samples = (boundary - previous) & M32 if previous is not None else 0
+        self.cn0_word = cn0_code(power - self.w, m * self.w - power, samples,
+                                 previous is not None)
+        phase = 256 * self.x > s.phase_lock * self.w
+        code = 16 * power > s.code_lock * self.w
         if (phase, code) != (self.phase_locked, self.code_locked):
             self.events.append((phase, code))
         self.phase_locked, self.code_locked = phase, code
-        self.window = []
+        self.b_prev = self.b_max
+        self._clear_window()
 
 
 def _signed(value):
