@@ -1287,7 +1287,7 @@ to 17::
          = 2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860, 10430,
            5215, 2608, 1304, 652, 326, 163, 81, 41, 20
 
-The final x is the magnitude (about 26.35 times |I + jQ|, no gain compensation) and the final z
+The final x is the magnitude (about 26.35 times the magnitude of I + jQ, with no gain compensation) and the final z
 the angle. Linear vectoring (division y / x with x > 0) keeps x, starts at z = 0 and runs::
 
     y >= 0:  y -= x >>> i,  z += 2^(24 - i)
@@ -1342,7 +1342,7 @@ of the active set (0 acts as 1). A settings change does not restart the window, 
 at the dump that brings its count to M or more.
 
 The prompt is scaled to 16 bits by a shift sh that is fixed for the whole window. With b(x) the
-bit length of |x| (0 for x = 0), B is the larger of b(I_P) and b(Q_P). At the window's first dump,
+bit length of the magnitude of x (0 for x = 0), B is the larger of b(I_P) and b(Q_P). At the window's first dump,
 sh = max(0, max(B, B_prev) - 12), where B_prev is the largest B of the previous window (0 after
 ``START``). Then, for every dump of the window::
 
@@ -1396,7 +1396,7 @@ Input queue and rates
 az_loop takes every dump of every channel into a 128-entry queue and keeps ``dump_ready_o`` high
 out of reset. A dump that finds the queue full is dropped and sets ``ERR_STATUS[13]``. The engine
 takes a new dump or operation every 4 core cycles, and a channel's next dump or operation starts
-at least 36 cycles after its previous one. A rate write reaches the correlator about 52 cycles
+at least 20 cycles after its previous one. A rate write reaches the correlator about 52 cycles
 after its dump leaves the queue, so it applies at the channel's next boundary after that.
 
 Bit synchronization

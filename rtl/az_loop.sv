@@ -1,0 +1,777 @@
+// Time-shared loop engine
+
+`include "az_assert.svh"
+
+module az_loop
+  import az_pkg::*;
+  import az_loop_pkg::*;
+(
+    input logic core_clk_i,
+    input logic core_rst_ni,
+
+    input  logic      cmd_valid_i,
+    input  loop_cmd_t cmd_i,
+    output logic      cmd_ready_o,
+
+    input  logic  dump_valid_i,
+    // The loops use the early, prompt and late sums and the record's identity
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dump_t dump_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic  dump_ready_o,
+
+    output logic        rate_valid_o,
+    output rate_write_t rate_o,
+    input  logic        rate_ready_i,
+
+    output logic [NUM_CHANNELS-1:0]       phase_lock_o,
+    output logic [NUM_CHANNELS-1:0]       code_lock_o,
+    output logic [NUM_CHANNELS-1:0][15:0] cn0_o,
+    output logic                          input_lost_o,
+
+    output logic   ev_valid_o,
+    output event_t ev_o,
+    input  logic   ev_ready_i
+);
+
+  // Cycles after issue at which each step happens
+  localparam int unsigned AT_SETTINGS = 1;
+  localparam int unsigned AT_PROMPT = 1;
+  localparam int unsigned AT_MONITOR = 2;
+  localparam int unsigned AT_LOCK = 16;
+  localparam int unsigned AT_CONTROL_WRITE = 18;
+  localparam int unsigned AT_FILTER_READ = 18;
+  localparam int unsigned AT_FILTER = 21;
+  localparam int unsigned AT_SETTINGS_AGAIN = 22;
+  localparam int unsigned AT_DIVIDE = 24;
+  localparam int unsigned AT_FILTER_WRITE = 32;
+  localparam int unsigned AT_CODE_ERROR = AT_DIVIDE + CORDIC_LATENCY;
+  localparam int unsigned AT_RATE = 51;
+  localparam int unsigned HAZARD_SLOTS = (AT_CONTROL_WRITE + SLOT) / SLOT - 1;
+  localparam int unsigned SETTINGS_DEPTH = SETTINGS_BANKS * NUM_CHANNELS;
+  localparam int unsigned SETTINGS_ADDR_W = $clog2(SETTINGS_DEPTH);
+  localparam int unsigned CHANNEL_ADDR_W = $clog2(NUM_CHANNELS);
+  localparam int unsigned CREDIT_W = $clog2(RATE_DEPTH + 1);
+  localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned RATE_LEVEL_W = $clog2(RATE_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    OP_PROMPT = 2'd0,
+    OP_EARLY  = 2'd1,
+    OP_LATE   = 2'd2,
+    OP_DIVIDE = 2'd3
+  } cordic_op_e;
+
+  function automatic logic [SETTINGS_ADDR_W-1:0] settings_address(logic [1:0] bank,
+                                                                  logic [CHANNEL_W-1:0] channel);
+    logic [SETTINGS_ADDR_W-1:0] base;
+    case (bank)
+      2'd1: base = SETTINGS_ADDR_W'(NUM_CHANNELS);
+      2'd2: base = SETTINGS_ADDR_W'(2 * NUM_CHANNELS);
+      default: base = '0;
+    endcase
+    return base + SETTINGS_ADDR_W'(channel);
+  endfunction
+
+  function automatic logic signed [CORDIC_W-1:0] cordic_input(logic signed [ACC_W-1:0] value);
+    return CORDIC_W'(value) <<< 4;
+  endfunction
+
+  logic                                       running_q;
+  logic           [           SLOT-1:0]       phase_q;
+
+  // Input queue
+  loop_entry_t                                queue_in;
+  loop_entry_t                                queue_out;
+  logic                                       queue_in_ready;
+  logic                                       queue_out_valid;
+  logic                                       queue_take;
+  logic           [  QUEUE_LEVEL_W-1:0]       queue_level;
+  logic                                       lost_q;
+
+  // Issue
+  logic                                       slot_start;
+  logic           [   HAZARD_SLOTS-1:0]       recent_valid_q;
+  logic           [      CHANNEL_W-1:0]       recent_channel_q     [              HAZARD_SLOTS];
+  logic                                       cmd_blocked;
+  logic                                       dump_blocked;
+  logic                                       cmd_take;
+  logic                                       issue;
+  loop_token_t                                issue_token;
+  logic           [       CREDIT_W-1:0]       credits_q;
+  logic                                       credit_return;
+  logic                                       rate_pop;
+
+  // Pipeline
+  logic                                       token_valid_q        [                 1:AT_RATE];
+  loop_token_t                                token_q              [                 1:AT_RATE];
+  loop_entry_t                                entry_q              [                       1:3];
+  logic                                       cmd_loop_enable_q;
+  loop_settings_t                             cmd_settings_q;
+  logic           [          TAG_W-1:0]       tag_q;
+  logic           [        PHASE_W-1:0]       start_carrier_q      [          1:AT_FILTER_READ];
+  logic           [        PHASE_W-1:0]       start_code_q         [          1:AT_FILTER_READ];
+  logic           [        COUNT_W-1:0]       count_q              [                 1:AT_LOCK];
+  logic           [   NUM_CHANNELS-1:0]       active_q;
+  loop_control_t                              control_read;
+  loop_control_t                              control_next;
+  loop_control_t                              control_q;
+  loop_control_t                              control_write_q      [AT_LOCK+1:AT_CONTROL_WRITE];
+  logic                                       promote;
+  logic                                       promote_q;
+  logic           [               31:0]       length_q;
+  logic                                       length_valid_q;
+  logic           [                1:0]       staged_bank;
+  logic                                       prompt_zero_q        [               1:AT_FILTER];
+  logic                                       enable_now;
+  logic                                       channel_active;
+  logic           [          TAG_W-1:0]       tag_distance;
+  logic                                       process_now;
+
+  // Memories
+  logic                                       control_enable;
+  logic                                       control_write;
+  logic           [ CHANNEL_ADDR_W-1:0]       control_address;
+  logic                                       settings_enable;
+  logic                                       settings_write;
+  logic           [SETTINGS_ADDR_W-1:0]       settings_address_now;
+  loop_settings_t                             settings_read;
+  loop_settings_t                             settings_wdata;
+  logic                                       filter_enable;
+  logic                                       filter_write;
+  logic           [ CHANNEL_ADDR_W-1:0]       filter_address;
+  loop_filter_t                               filter_wdata;
+  loop_filter_t                               filter_read;
+  loop_filter_t                               filter_state_q       [AT_FILTER_READ+2:AT_FILTER];
+
+  // CORDIC
+  logic                                       cordic_valid;
+  logic                                       cordic_linear;
+  logic signed    [       CORDIC_W-1:0]       cordic_x;
+  logic signed    [       CORDIC_W-1:0]       cordic_y;
+  cordic_op_e                                 cordic_op;
+  logic                                       cordic_out_valid;
+  logic           [                1:0]       cordic_out_tag;
+  logic signed    [       CORDIC_W-1:0]       cordic_out_x;
+  logic signed    [        ANGLE_W-1:0]       cordic_out_z;
+  logic signed    [       CORDIC_W-1:0]       early_magnitude_q;
+  logic signed    [       CORDIC_W-1:0]       divide_x_q;
+  logic signed    [       CORDIC_W-1:0]       divide_y_q;
+  logic                                       divide_zero_q        [   AT_DIVIDE:AT_CODE_ERROR];
+  logic signed    [       CORDIC_W-1:0]       late_half;
+  logic signed    [       CORDIC_W-1:0]       early_half;
+
+  // Monitor
+  logic                                       monitor_valid;
+  logic                                       monitor_last;
+  loop_control_t                              monitor_control;
+  loop_control_t                              monitor_in;
+  loop_lock_t                                 monitor_lock;
+  logic           [   NUM_CHANNELS-1:0]       phase_lock_q;
+  logic           [   NUM_CHANNELS-1:0]       code_lock_q;
+  logic           [   NUM_CHANNELS-1:0][15:0] cn0_q;
+  logic                                       ev_valid_q;
+  logic                                       unused_event_ready;
+  logic                                       unused_levels;
+  event_t                                     ev_q;
+
+  // Filter
+  loop_filter_t                               filter_out;
+  logic           [        PHASE_W-1:0]       rate_carrier;
+  logic           [        PHASE_W-1:0]       rate_code;
+  rate_write_t                                rate_in;
+  logic                                       rate_in_ready;
+  logic           [   RATE_LEVEL_W-1:0]       rate_level;
+
+  // Accept dumps from the first cycle after reset
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign dump_ready_o            = running_q;
+
+  // Queue every dump and count the ones that find it full
+  assign queue_in.channel        = dump_i.channel;
+  assign queue_in.gen            = dump_i.gen;
+  assign queue_in.tag            = dump_i.tag;
+  assign queue_in.short_dump     = dump_i.flags.short_dump;
+  assign queue_in.boundary_count = dump_i.boundary_count;
+  assign queue_in.early          = dump_i.sums[TAP_EARLY];
+  assign queue_in.prompt         = dump_i.sums[TAP_PROMPT];
+  assign queue_in.late           = dump_i.sums[TAP_LATE];
+
+  az_fifo_ram #(
+      .WIDTH($bits(loop_entry_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_ni),
+      .in_valid_i (dump_valid_i && running_q),
+      .in_ready_o (queue_in_ready),
+      .in_data_i  (queue_in),
+      .out_valid_o(queue_out_valid),
+      .out_ready_i(queue_take),
+      .out_data_o (queue_out),
+      .level_o    (queue_level)
+  );
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      lost_q <= 1'b0;
+    end else begin
+      lost_q <= dump_valid_i && running_q && !queue_in_ready;
+    end
+  end
+
+  assign input_lost_o = lost_q;
+
+  // Count slot phases
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      phase_q <= SLOT'(1);
+    end else begin
+      phase_q <= {phase_q[SLOT-2:0], phase_q[SLOT-1]};
+    end
+  end
+
+  assign slot_start = phase_q[0];
+
+  // Hold a job whose channel is still in flight
+  always_comb begin
+    cmd_blocked  = 1'b0;
+    dump_blocked = 1'b0;
+    for (int unsigned s = 0; s < HAZARD_SLOTS; s++) begin
+      if (recent_valid_q[s] && recent_channel_q[s] == cmd_i.channel) begin
+        cmd_blocked = 1'b1;
+      end
+      if (recent_valid_q[s] && recent_channel_q[s] == queue_out.channel) begin
+        dump_blocked = 1'b1;
+      end
+    end
+  end
+
+  // Take operations ahead of queued dumps
+  assign cmd_take = slot_start && running_q && cmd_valid_i && !cmd_blocked;
+  assign queue_take = slot_start && !cmd_take && queue_out_valid && !dump_blocked &&
+      credits_q != '0;
+  assign issue = cmd_take || queue_take;
+  assign cmd_ready_o = cmd_take;
+
+  always_comb begin
+    issue_token = '0;
+    if (cmd_take) begin
+      issue_token.channel = cmd_i.channel;
+      issue_token.gen = cmd_i.gen;
+      case (cmd_i.op)
+        LOOP_OP_START: issue_token.kind = JOB_START;
+        LOOP_OP_STOP: issue_token.kind = JOB_STOP;
+        LOOP_OP_STAGE: issue_token.kind = JOB_STAGE;
+        default: issue_token.kind = JOB_BIND;
+      endcase
+    end else if (queue_take) begin
+      issue_token.channel = queue_out.channel;
+      issue_token.gen = queue_out.gen;
+      issue_token.kind = JOB_DUMP;
+    end
+  end
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      recent_valid_q <= '0;
+    end else if (slot_start) begin
+      recent_valid_q <= {recent_valid_q[HAZARD_SLOTS-2:0], issue};
+    end
+  end
+
+  always_ff @(posedge core_clk_i) begin
+    if (slot_start) begin
+      recent_channel_q[0] <= issue_token.channel;
+      for (int unsigned s = 1; s < HAZARD_SLOTS; s++) begin
+        recent_channel_q[s] <= recent_channel_q[s-1];
+      end
+    end
+  end
+
+  // Reserve a rate FIFO entry for every dump in flight
+  assign rate_pop = rate_valid_o && rate_ready_i;
+  assign credit_return = token_valid_q[AT_RATE] && token_q[AT_RATE].kind == JOB_DUMP &&
+      !token_q[AT_RATE].process;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      credits_q <= CREDIT_W'(RATE_DEPTH);
+    end else begin
+      credits_q <= credits_q - CREDIT_W'(queue_take) + CREDIT_W'(rate_pop) +
+          CREDIT_W'(credit_return);
+    end
+  end
+
+  // Carry the job down the pipeline
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      token_valid_q[1] <= 1'b0;
+    end else begin
+      token_valid_q[1] <= issue;
+    end
+  end
+
+  always_ff @(posedge core_clk_i) begin
+    token_q[1] <= issue_token;
+    entry_q[1] <= queue_out;
+    cmd_loop_enable_q <= cmd_i.loop_enable;
+    cmd_settings_q <= cmd_i.settings;
+    tag_q <= cmd_take ? cmd_i.tag : queue_out.tag;
+    start_carrier_q[1] <= cmd_i.carrier_rate;
+    start_code_q[1] <= cmd_i.code_rate;
+    count_q[1] <= queue_out.boundary_count;
+    prompt_zero_q[1] <= queue_out.prompt.i == '0 && queue_out.prompt.q == '0;
+  end
+
+  for (genvar s = 2; s <= AT_RATE; s++) begin : gen_token
+    always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+      if (!core_rst_ni) begin
+        token_valid_q[s] <= 1'b0;
+      end else begin
+        token_valid_q[s] <= token_valid_q[s-1];
+      end
+    end
+
+    if (s != AT_SETTINGS + 1 && s != AT_MONITOR + 1) begin : gen_plain
+      always_ff @(posedge core_clk_i) begin
+        token_q[s] <= token_q[s-1];
+      end
+    end
+  end
+
+  for (genvar s = 2; s <= 3; s++) begin : gen_entry
+    always_ff @(posedge core_clk_i) begin
+      entry_q[s] <= entry_q[s-1];
+    end
+  end
+
+  for (genvar s = 2; s <= AT_FILTER_READ; s++) begin : gen_start_rates
+    always_ff @(posedge core_clk_i) begin
+      start_carrier_q[s] <= start_carrier_q[s-1];
+      start_code_q[s]    <= start_code_q[s-1];
+    end
+  end
+
+  for (genvar s = 2; s <= AT_LOCK; s++) begin : gen_count
+    always_ff @(posedge core_clk_i) begin
+      count_q[s] <= count_q[s-1];
+    end
+  end
+
+  for (genvar s = 2; s <= AT_FILTER; s++) begin : gen_prompt_zero
+    always_ff @(posedge core_clk_i) begin
+      prompt_zero_q[s] <= prompt_zero_q[s-1];
+    end
+  end
+
+  // Read the channel's control record at issue
+  assign control_write   = token_valid_q[AT_CONTROL_WRITE] && token_q[AT_CONTROL_WRITE].match;
+  assign control_enable  = issue || control_write;
+  assign control_address = control_write ? token_q[AT_CONTROL_WRITE].channel : issue_token.channel;
+
+  az_ram_1p #(
+      .WIDTH($bits(loop_control_t)),
+      .DEPTH(NUM_CHANNELS)
+  ) u_control (
+      .clk_i  (core_clk_i),
+      .en_i   (control_enable),
+      .we_i   (control_write),
+      .addr_i (control_address),
+      .wdata_i(control_write_q[AT_CONTROL_WRITE]),
+      .rdata_o(control_read)
+  );
+
+  // Apply the operation or the tag rule to the control record
+  assign channel_active = token_q[1].channel < CHANNEL_W'(NUM_CHANNELS) &&
+      active_q[token_q[1].channel];
+  assign staged_bank = 2'd3 - control_read.active_bank - control_read.bound_bank;
+  assign tag_distance = tag_q - control_read.bound_tag;
+  assign promote = control_read.bound_valid && !tag_distance[TAG_W-1];
+
+  always_comb begin
+    control_next = control_read;
+    case (token_q[1].kind)
+      JOB_START: begin
+        control_next = '0;
+        control_next.gen = token_q[1].gen;
+        control_next.loop_enable = cmd_loop_enable_q;
+        control_next.bound_bank = 2'd1;
+      end
+      JOB_STAGE: begin
+        control_next.staged_valid = 1'b1;
+      end
+      JOB_BIND: begin
+        if (control_read.staged_valid) begin
+          control_next.bound_bank = staged_bank;
+          control_next.bound_valid = 1'b1;
+          control_next.bound_tag = tag_q;
+          control_next.staged_valid = 1'b0;
+        end
+      end
+      JOB_DUMP: begin
+        if (promote) begin
+          control_next.active_bank  = control_read.bound_bank;
+          control_next.bound_bank   = control_read.active_bank;
+          control_next.bound_valid  = 1'b0;
+          control_next.has_settings = 1'b1;
+        end
+        control_next.previous_valid = 1'b1;
+        control_next.previous_count = entry_q[1].boundary_count[31:0];
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge core_clk_i) begin
+    token_q[2].kind <= token_q[1].kind;
+    token_q[2].channel <= token_q[1].channel;
+    token_q[2].gen <= token_q[1].gen;
+    token_q[2].match       <= token_q[1].kind == JOB_START || (channel_active &&
+        control_read.gen == token_q[1].gen);
+    token_q[2].process <= 1'b0;
+    token_q[2].pilot <= 1'b0;
+    token_q[2].fll <= 1'b0;
+    token_q[2].third_order <= 1'b0;
+    token_q[2].bank <= control_next.active_bank;
+    control_q <= control_next;
+    promote_q <= token_q[1].kind == JOB_DUMP && promote;
+    length_q <= entry_q[1].boundary_count[31:0] - control_read.previous_count;
+    length_valid_q <= control_read.previous_valid;
+  end
+
+  // Stage settings or read the active set
+  always_comb begin
+    settings_enable = 1'b0;
+    settings_write = 1'b0;
+    settings_address_now = settings_address(control_next.active_bank, token_q[1].channel);
+    settings_wdata = cmd_settings_q;
+    if (token_valid_q[AT_SETTINGS]) begin
+      if (token_q[1].kind == JOB_STAGE) begin
+        settings_enable = channel_active && control_read.gen == token_q[1].gen;
+        settings_write = 1'b1;
+        settings_address_now = settings_address(staged_bank, token_q[1].channel);
+      end else if (token_q[1].kind == JOB_DUMP) begin
+        settings_enable = 1'b1;
+      end
+    end
+    if (token_valid_q[AT_SETTINGS_AGAIN] && token_q[AT_SETTINGS_AGAIN].process) begin
+      settings_enable = 1'b1;
+      settings_write = 1'b0;
+      settings_address_now =
+          settings_address(token_q[AT_SETTINGS_AGAIN].bank, token_q[AT_SETTINGS_AGAIN].channel);
+    end
+  end
+
+  az_ram_1p #(
+      .WIDTH($bits(loop_settings_t)),
+      .DEPTH(SETTINGS_DEPTH)
+  ) u_settings (
+      .clk_i  (core_clk_i),
+      .en_i   (settings_enable),
+      .we_i   (settings_write),
+      .addr_i (settings_address_now),
+      .wdata_i(settings_wdata),
+      .rdata_o(settings_read)
+  );
+
+  // Decide whether the dump runs the loop
+  assign enable_now = promote_q ? settings_read.enable : control_q.loop_enable;
+  assign process_now = token_q[AT_MONITOR].kind == JOB_DUMP && token_q[AT_MONITOR].match &&
+      enable_now && control_q.has_settings && !entry_q[2].short_dump;
+
+  always_ff @(posedge core_clk_i) begin
+    token_q[3].kind        <= token_q[2].kind;
+    token_q[3].channel     <= token_q[2].channel;
+    token_q[3].gen         <= token_q[2].gen;
+    token_q[3].match       <= token_q[2].match;
+    token_q[3].process     <= process_now;
+    token_q[3].pilot       <= settings_read.pilot;
+    token_q[3].fll         <= settings_read.fll;
+    token_q[3].third_order <= settings_read.third_order;
+    token_q[3].bank        <= token_q[2].bank;
+  end
+
+  always_comb begin
+    monitor_in = control_q;
+    monitor_in.loop_enable = enable_now;
+  end
+
+  az_loop_monitor u_monitor (
+      .clk_i               (core_clk_i),
+      .rst_ni              (core_rst_ni),
+      .in_valid_i          (token_valid_q[AT_MONITOR]),
+      .in_process_i        (process_now),
+      .in_control_i        (monitor_in),
+      .in_pilot_i          (settings_read.pilot),
+      .in_window_i         (settings_read.cn0_window),
+      .in_phase_threshold_i(settings_read.phase_lock_threshold),
+      .in_code_threshold_i (settings_read.code_lock_threshold),
+      .in_i_i              (entry_q[2].prompt.i),
+      .in_q_i              (entry_q[2].prompt.q),
+      .in_length_i         (length_q),
+      .in_length_valid_i   (length_valid_q),
+      .out_valid_o         (monitor_valid),
+      .out_last_o          (monitor_last),
+      .out_control_o       (monitor_control),
+      .out_lock_o          (monitor_lock)
+  );
+
+  // Publish lock and C/N0 at the end of a window
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      phase_lock_q <= '0;
+      code_lock_q  <= '0;
+      cn0_q        <= '0;
+      ev_valid_q   <= 1'b0;
+    end else begin
+      ev_valid_q <= 1'b0;
+      if (token_valid_q[AT_LOCK] && token_q[AT_LOCK].match) begin
+        if (token_q[AT_LOCK].kind == JOB_START || token_q[AT_LOCK].kind == JOB_STOP) begin
+          phase_lock_q[token_q[AT_LOCK].channel] <= 1'b0;
+          code_lock_q[token_q[AT_LOCK].channel]  <= 1'b0;
+          cn0_q[token_q[AT_LOCK].channel]        <= '0;
+        end else if (monitor_last) begin
+          phase_lock_q[token_q[AT_LOCK].channel] <= monitor_lock.phase_lock;
+          code_lock_q[token_q[AT_LOCK].channel] <= monitor_lock.code_lock;
+          cn0_q[token_q[AT_LOCK].channel] <= monitor_lock.cn0;
+          ev_valid_q <= monitor_lock.phase_lock != phase_lock_q[token_q[AT_LOCK].channel] ||
+              monitor_lock.code_lock != code_lock_q[token_q[AT_LOCK].channel];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk_i) begin
+    ev_q.event_type <= EV_LOCK;
+    ev_q.channel <= token_q[AT_LOCK].channel;
+    ev_q.word1 <= {
+      24'd0, token_q[AT_LOCK].gen, 2'b00, monitor_lock.code_lock, monitor_lock.phase_lock
+    };
+    ev_q.words23 <= count_q[AT_LOCK];
+  end
+
+  // Lock events never wait, and the event merge counts a refused one as lost
+  assign unused_event_ready = ev_ready_i;
+  assign unused_levels      = ^{queue_level, monitor_valid};
+
+  assign ev_valid_o         = ev_valid_q;
+  assign ev_o               = ev_q;
+  assign phase_lock_o       = phase_lock_q;
+  assign code_lock_o        = code_lock_q;
+  assign cn0_o              = cn0_q;
+
+  // Write the control record back
+  always_ff @(posedge core_clk_i) begin
+    control_write_q[AT_LOCK+1] <= monitor_control;
+    for (int unsigned s = AT_LOCK + 2; s <= AT_CONTROL_WRITE; s++) begin
+      control_write_q[s] <= control_write_q[s-1];
+    end
+  end
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      active_q <= '0;
+    end else if (control_write) begin
+      if (token_q[AT_CONTROL_WRITE].kind == JOB_START) begin
+        active_q[token_q[AT_CONTROL_WRITE].channel] <= 1'b1;
+      end else if (token_q[AT_CONTROL_WRITE].kind == JOB_STOP) begin
+        active_q[token_q[AT_CONTROL_WRITE].channel] <= 1'b0;
+      end
+    end
+  end
+
+  // Read the filter state, or set it up at START
+  always_comb begin
+    filter_enable = 1'b0;
+    filter_write = 1'b0;
+    filter_address = token_q[AT_FILTER_READ].channel;
+    filter_wdata = '0;
+    filter_wdata.v = STATE_W'($signed(start_carrier_q[AT_FILTER_READ])) <<< 16;
+    filter_wdata.carrier_start = start_carrier_q[AT_FILTER_READ];
+    filter_wdata.code_start = start_code_q[AT_FILTER_READ];
+    if (token_valid_q[AT_FILTER_READ] && token_q[AT_FILTER_READ].match) begin
+      if (token_q[AT_FILTER_READ].kind == JOB_START) begin
+        filter_enable = 1'b1;
+        filter_write  = 1'b1;
+      end else if (token_q[AT_FILTER_READ].kind == JOB_DUMP) begin
+        filter_enable = 1'b1;
+      end
+    end
+    if (token_valid_q[AT_FILTER_WRITE] && token_q[AT_FILTER_WRITE].match &&
+        token_q[AT_FILTER_WRITE].kind == JOB_DUMP) begin
+      filter_enable  = 1'b1;
+      filter_write   = 1'b1;
+      filter_address = token_q[AT_FILTER_WRITE].channel;
+      filter_wdata   = filter_out;
+    end
+  end
+
+  az_ram_1p #(
+      .WIDTH($bits(loop_filter_t)),
+      .DEPTH(NUM_CHANNELS)
+  ) u_filter_state (
+      .clk_i  (core_clk_i),
+      .en_i   (filter_enable),
+      .we_i   (filter_write),
+      .addr_i (filter_address),
+      .wdata_i(filter_wdata),
+      .rdata_o(filter_read)
+  );
+
+  always_ff @(posedge core_clk_i) begin
+    filter_state_q[AT_FILTER_READ+2] <= filter_read;
+    for (int unsigned s = AT_FILTER_READ + 3; s <= AT_FILTER; s++) begin
+      filter_state_q[s] <= filter_state_q[s-1];
+    end
+  end
+
+  // Feed the CORDIC: prompt, early and late, then the code error division
+  assign early_half = early_magnitude_q >>> 1;
+  assign late_half  = cordic_out_x >>> 1;
+
+  always_comb begin
+    cordic_valid  = 1'b0;
+    cordic_linear = 1'b0;
+    cordic_op     = OP_PROMPT;
+    cordic_x      = cordic_input(entry_q[AT_PROMPT].prompt.i);
+    cordic_y      = cordic_input(entry_q[AT_PROMPT].prompt.q);
+    if (phase_q[1]) begin
+      cordic_valid = token_valid_q[AT_PROMPT] && token_q[AT_PROMPT].kind == JOB_DUMP;
+    end else if (phase_q[2]) begin
+      cordic_valid = token_valid_q[AT_PROMPT+1] && token_q[AT_PROMPT+1].kind == JOB_DUMP;
+      cordic_op    = OP_EARLY;
+      cordic_x     = cordic_input(entry_q[AT_PROMPT+1].early.i);
+      cordic_y     = cordic_input(entry_q[AT_PROMPT+1].early.q);
+    end else if (phase_q[3]) begin
+      cordic_valid = token_valid_q[AT_PROMPT+2] && token_q[AT_PROMPT+2].kind == JOB_DUMP;
+      cordic_op    = OP_LATE;
+      cordic_x     = cordic_input(entry_q[AT_PROMPT+2].late.i);
+      cordic_y     = cordic_input(entry_q[AT_PROMPT+2].late.q);
+    end else begin
+      cordic_valid  = token_valid_q[AT_DIVIDE] && token_q[AT_DIVIDE].kind == JOB_DUMP &&
+          !divide_zero_q[AT_DIVIDE];
+      cordic_linear = 1'b1;
+      cordic_op = OP_DIVIDE;
+      cordic_x = divide_x_q;
+      cordic_y = divide_y_q;
+    end
+  end
+
+  az_cordic #(
+      .TAG_WIDTH(2)
+  ) u_cordic (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_ni),
+      .in_valid_i (cordic_valid),
+      .in_linear_i(cordic_linear),
+      .in_x_i     (cordic_x),
+      .in_y_i     (cordic_y),
+      .in_tag_i   (cordic_op),
+      .out_valid_o(cordic_out_valid),
+      .out_tag_o  (cordic_out_tag),
+      .out_x_o    (cordic_out_x),
+      .out_z_o    (cordic_out_z)
+  );
+
+  // Form the code error's dividend and divisor from the two magnitudes
+  always_ff @(posedge core_clk_i) begin
+    if (cordic_out_tag == OP_EARLY) begin
+      early_magnitude_q <= cordic_out_x;
+    end
+    divide_x_q <= early_half + late_half;
+    divide_y_q <= early_half - late_half;
+    divide_zero_q[AT_DIVIDE] <= early_half + late_half == '0;
+  end
+
+  for (genvar s = AT_DIVIDE + 1; s <= AT_CODE_ERROR; s++) begin : gen_divide_zero
+    always_ff @(posedge core_clk_i) begin
+      divide_zero_q[s] <= divide_zero_q[s-1];
+    end
+  end
+
+  az_loop_filter u_filter (
+      .clk_i         (core_clk_i),
+      .process_i     (token_q[AT_FILTER].process),
+      .pilot_i       (token_q[AT_FILTER].pilot),
+      .fll_i         (token_q[AT_FILTER].fll),
+      .third_order_i (token_q[AT_FILTER].third_order),
+      .prompt_zero_i (prompt_zero_q[AT_FILTER]),
+      .angle_i       (cordic_out_z),
+      .state_i       (filter_state_q[AT_FILTER]),
+      .settings_i    (settings_read),
+      .quotient_i    (cordic_out_z),
+      .divide_zero_i (divide_zero_q[AT_CODE_ERROR]),
+      .state_o       (filter_out),
+      .carrier_rate_o(rate_carrier),
+      .code_rate_o   (rate_code)
+  );
+
+  // Queue the rate writes
+  assign rate_in.channel      = token_q[AT_RATE].channel;
+  assign rate_in.gen          = token_q[AT_RATE].gen;
+  assign rate_in.carrier_rate = rate_carrier;
+  assign rate_in.code_rate    = rate_code;
+
+  az_fifo #(
+      .WIDTH($bits(rate_write_t)),
+      .DEPTH(RATE_DEPTH)
+  ) u_rates (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_ni),
+      .in_valid_i (token_valid_q[AT_RATE] && token_q[AT_RATE].process),
+      .in_ready_o (rate_in_ready),
+      .in_data_i  (rate_in),
+      .out_valid_o(rate_valid_o),
+      .out_ready_i(rate_ready_i),
+      .out_data_o (rate_o),
+      .level_o    (rate_level)
+  );
+
+  // Handshakes and invariants
+  `AZ_ASSERT(cmd_held, core_clk_i, core_rst_ni,
+             cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(cmd_i))
+
+  `AZ_ASSERT(rate_held, core_clk_i, core_rst_ni,
+             rate_valid_o && !rate_ready_i |=> rate_valid_o && $stable(rate_o))
+
+  `AZ_ASSERT(rate_has_room, core_clk_i, core_rst_ni,
+             token_valid_q[AT_RATE] && token_q[AT_RATE].process |-> rate_in_ready)
+
+  `AZ_ASSERT(credits_cover_rates, core_clk_i, core_rst_ni,
+             32'(credits_q) + 32'(rate_level) <= RATE_DEPTH)
+
+  `AZ_ASSERT(control_port_free, core_clk_i, core_rst_ni, !(issue && control_write))
+
+  `AZ_ASSERT(
+      settings_port_free, core_clk_i, core_rst_ni,
+      !(token_valid_q[AT_SETTINGS] && token_valid_q[AT_SETTINGS_AGAIN] && token_q[AT_SETTINGS_AGAIN].process))
+
+  `AZ_ASSERT(
+      cordic_prompt_aligned, core_clk_i, core_rst_ni,
+      token_valid_q[AT_FILTER] && token_q[AT_FILTER].kind == JOB_DUMP |-> cordic_out_valid && cordic_out_tag == OP_PROMPT)
+
+  `AZ_ASSERT(
+      cordic_quotient_aligned, core_clk_i, core_rst_ni,
+      token_valid_q[AT_CODE_ERROR] && token_q[AT_CODE_ERROR].kind == JOB_DUMP && !divide_zero_q[AT_CODE_ERROR] |-> cordic_out_valid && cordic_out_tag == OP_DIVIDE)
+
+  `AZ_ASSERT(one_job_per_channel, core_clk_i, core_rst_ni,
+             issue |-> !(cmd_take ? cmd_blocked : dump_blocked))
+
+  `AZ_ASSERT(dump_accepted_out_of_reset, core_clk_i, core_rst_ni, running_q |-> dump_ready_o)
+
+  `AZ_COVER(dump_lost, core_clk_i, core_rst_ni, input_lost_o)
+
+  `AZ_COVER(hazard_wait, core_clk_i, core_rst_ni, slot_start && queue_out_valid && dump_blocked)
+
+  `AZ_COVER(lock_event, core_clk_i, core_rst_ni, ev_valid_o)
+
+endmodule

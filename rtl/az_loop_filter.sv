@@ -1,0 +1,344 @@
+// Carrier and code loop filters
+
+module az_loop_filter
+  import az_pkg::*;
+  import az_loop_pkg::*;
+(
+    input logic clk_i,
+
+    input logic                       process_i,
+    input logic                       pilot_i,
+    input logic                       fll_i,
+    input logic                       third_order_i,
+    input logic                       prompt_zero_i,
+    input logic signed  [ANGLE_W-1:0] angle_i,
+    input loop_filter_t               state_i,
+
+    // The monitor takes the window, thresholds and flags
+    /* verilator lint_off UNUSEDSIGNAL */
+    input loop_settings_t settings_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic signed [ANGLE_W-1:0] quotient_i,
+    input logic                      divide_zero_i,
+
+    output loop_filter_t               state_o,
+    output logic         [PHASE_W-1:0] carrier_rate_o,
+    output logic         [PHASE_W-1:0] code_rate_o
+);
+
+  localparam int unsigned FIRST = 21;
+  localparam int unsigned STATE_OUT = 32;
+  localparam int unsigned AIDED = 36;
+  localparam int unsigned CODE_ERROR = 44;
+  localparam int unsigned RATE_OUT = 51;
+  localparam int unsigned TERMS = 5;
+  localparam int unsigned PRODUCT_W = MANTISSA_W + ERROR_W;
+  localparam int unsigned CODE_PRODUCT_W = MANTISSA_W + CODE_ERROR_W;
+  localparam int unsigned AID_W = PHASE_W + 1 + 17;
+
+  typedef enum int unsigned {
+    TERM_K1 = 0,
+    TERM_K2 = 1,
+    TERM_K3 = 2,
+    TERM_F1 = 3,
+    TERM_F2 = 4
+  } term_e;
+
+  // Move an angle outside a quarter cycle by half a cycle
+  function automatic logic signed [ERROR_W-1:0] fold(logic signed [ERROR_W-1:0] value);
+    return {value[ERROR_W-2], value[ERROR_W-2:0]};
+  endfunction
+
+  // Coefficient words use bits [28:0]
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic signed [MANTISSA_W-1:0] mantissa(logic [31:0] word);
+    return $signed(word[MANTISSA_W-1:0]);
+  endfunction
+
+  function automatic logic [COEFF_SHIFT_W-1:0] shift_of(logic [31:0] word);
+    return word[MANTISSA_W+:COEFF_SHIFT_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic signed [PRODUCT_W:0] half_of(logic [COEFF_SHIFT_W-1:0] shift);
+    return (shift == '0) ? '0 : (PRODUCT_W + 1)'(1) <<< (shift - 1'b1);
+  endfunction
+
+  logic                              process_q         [   FIRST+1:RATE_OUT];
+  logic                              pilot_q;
+  logic                              fll_q;
+  logic                              third_order_q     [         FIRST+1:27];
+  loop_filter_t                      state_q           [FIRST+1:STATE_OUT-1];
+  logic signed  [       ERROR_W-1:0] theta_q;
+  logic signed  [       ERROR_W-1:0] phase_error_q;
+  logic signed  [       ERROR_W-1:0] frequency_error_q;
+  logic signed  [     PRODUCT_W-1:0] product           [              TERMS];
+  logic         [ COEFF_SHIFT_W-1:0] shift_q           [              24:26] [TERMS];
+  logic signed  [       PRODUCT_W:0] rounded_q         [              TERMS];
+  logic signed  [       STATE_W-1:0] term_q            [              TERMS];
+  logic signed  [       STATE_W-1:0] a_step_q;
+  logic signed  [       STATE_W-1:0] v_step_q          [              28:30];
+  logic signed  [       STATE_W-1:0] carrier_term_q    [              28:31];
+  logic signed  [       STATE_W-1:0] a_new_q           [              29:31];
+  logic signed  [       STATE_W-1:0] v_partial_q;
+  logic signed  [       STATE_W-1:0] v_new_q;
+  // The rate drops the 16 fraction bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed  [       STATE_W-1:0] carrier_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  loop_filter_t                      state_out_q;
+  logic         [       PHASE_W-1:0] carrier_q         [ STATE_OUT:RATE_OUT];
+  logic         [       PHASE_W-1:0] code_start_q      [    STATE_OUT:AIDED];
+  logic         [       PHASE_W-1:0] carrier_start_q;
+  logic         [              31:0] code_word_q       [              24:47];
+  logic         [              15:0] aiding_q          [              24:33];
+  logic signed  [         PHASE_W:0] carrier_change_q;
+  logic signed  [         AID_W-1:0] aid_product;
+  logic         [       PHASE_W-1:0] aid_q;
+  logic         [       PHASE_W-1:0] code_base_q       [ AIDED+1:RATE_OUT-1];
+  logic signed  [  CODE_ERROR_W-1:0] code_error_q;
+  logic signed  [CODE_PRODUCT_W-1:0] code_product;
+  logic signed  [  CODE_PRODUCT_W:0] code_rounded_q;
+  logic signed  [  CODE_PRODUCT_W:0] code_shifted_q;
+  logic         [       PHASE_W-1:0] code_step_q;
+  logic         [       PHASE_W-1:0] code_rate_q;
+  logic         [ COEFF_SHIFT_W-1:0] code_shift_q;
+  logic signed  [       ERROR_W-1:0] theta_carry_q     [              23:31];
+
+  // Quantize the prompt angle
+  always_ff @(posedge clk_i) begin
+    process_q[FIRST+1]     <= process_i;
+    pilot_q                <= pilot_i;
+    fll_q                  <= fll_i;
+    third_order_q[FIRST+1] <= third_order_i;
+    state_q[FIRST+1]       <= state_i;
+    theta_q                <= prompt_zero_i ? '0 : ERROR_W'((angle_i + ANGLE_W'(128)) >>> 8);
+  end
+
+  for (genvar s = FIRST + 2; s <= RATE_OUT; s++) begin : gen_process
+    always_ff @(posedge clk_i) begin
+      process_q[s] <= process_q[s-1];
+    end
+  end
+
+  for (genvar s = FIRST + 2; s <= 27; s++) begin : gen_order
+    always_ff @(posedge clk_i) begin
+      third_order_q[s] <= third_order_q[s-1];
+    end
+  end
+
+  for (genvar s = FIRST + 2; s <= STATE_OUT - 1; s++) begin : gen_state
+    always_ff @(posedge clk_i) begin
+      state_q[s] <= state_q[s-1];
+    end
+  end
+
+  // Form the phase and frequency errors
+  always_ff @(posedge clk_i) begin
+    phase_error_q <= pilot_q ? theta_q : fold(theta_q);
+    if (fll_q && state_q[FIRST+1].theta_valid) begin
+      frequency_error_q <= pilot_q ? theta_q - state_q[FIRST+1].theta :
+          fold(theta_q - state_q[FIRST+1].theta);
+    end else begin
+      frequency_error_q <= '0;
+    end
+  end
+
+  // Multiply the errors by the coefficients
+  for (genvar t = 0; t < TERMS; t++) begin : gen_term
+    logic [31:0] word;
+    logic signed [ERROR_W-1:0] error;
+
+    always_comb begin
+      case (t)
+        TERM_K1: word = settings_i.k1;
+        TERM_K2: word = settings_i.k2;
+        TERM_K3: word = settings_i.k3;
+        TERM_F1: word = settings_i.f1;
+        default: word = settings_i.f2;
+      endcase
+    end
+
+    assign error = (t >= TERM_F1) ? frequency_error_q : phase_error_q;
+
+    az_loop_mul #(
+        .A_W  (MANTISSA_W),
+        .B_W  (ERROR_W),
+        .LOW_W(8)
+    ) u_product (
+        .clk_i(clk_i),
+        .a_i  (mantissa(word)),
+        .b_i  (error),
+        .p_o  (product[t])
+    );
+
+    always_ff @(posedge clk_i) begin
+      shift_q[24][t] <= shift_of(word);
+      shift_q[25][t] <= shift_q[24][t];
+      shift_q[26][t] <= shift_q[25][t];
+    end
+
+    // Round to nearest, then shift
+    always_ff @(posedge clk_i) begin
+      rounded_q[t] <= (PRODUCT_W + 1)'(product[t]) + half_of(shift_q[25][t]);
+    end
+
+    always_ff @(posedge clk_i) begin
+      term_q[t] <= STATE_W'(rounded_q[t] >>> shift_q[26][t]);
+    end
+  end
+
+  // Keep the code coefficient and the aiding ratio for later
+  always_ff @(posedge clk_i) begin
+    code_word_q[24] <= settings_i.d1;
+    aiding_q[24]    <= settings_i.aiding_ratio;
+  end
+
+  for (genvar s = 25; s <= 47; s++) begin : gen_code_word
+    always_ff @(posedge clk_i) begin
+      code_word_q[s] <= code_word_q[s-1];
+    end
+  end
+
+  for (genvar s = 25; s <= 33; s++) begin : gen_aiding
+    always_ff @(posedge clk_i) begin
+      aiding_q[s] <= aiding_q[s-1];
+    end
+  end
+
+  // Update the third-order state, then the second-order state
+  always_ff @(posedge clk_i) begin
+    a_step_q <= third_order_q[27] ? term_q[TERM_K3] + term_q[TERM_F2] : '0;
+    v_step_q[28] <= term_q[TERM_K2] + term_q[TERM_F1];
+    carrier_term_q[28] <= term_q[TERM_K1] + STATE_W'(1 << 15);
+  end
+
+  always_ff @(posedge clk_i) begin
+    a_new_q[29] <= state_q[28].a + a_step_q;
+    v_step_q[29] <= v_step_q[28];
+    carrier_term_q[29] <= carrier_term_q[28];
+  end
+
+  always_ff @(posedge clk_i) begin
+    v_partial_q <= state_q[29].v + a_new_q[29];
+    a_new_q[30] <= a_new_q[29];
+    v_step_q[30] <= v_step_q[29];
+    carrier_term_q[30] <= carrier_term_q[29];
+  end
+
+  always_ff @(posedge clk_i) begin
+    v_new_q <= v_partial_q + v_step_q[30];
+    a_new_q[31] <= a_new_q[30];
+    carrier_term_q[31] <= carrier_term_q[30];
+  end
+
+  assign carrier_full = v_new_q + carrier_term_q[31];
+
+  // Hand back the new state and carrier rate
+  always_ff @(posedge clk_i) begin
+    state_out_q <= state_q[31];
+    if (process_q[31]) begin
+      state_out_q.v <= v_new_q;
+      state_out_q.a <= a_new_q[31];
+      state_out_q.theta <= theta_carry_q[31];
+      state_out_q.theta_valid <= 1'b1;
+    end else begin
+      state_out_q.theta_valid <= 1'b0;
+    end
+    carrier_q[STATE_OUT] <= carrier_full[STATE_W-1:16];
+    code_start_q[STATE_OUT] <= state_q[31].code_start;
+    carrier_start_q <= state_q[31].carrier_start;
+  end
+
+  assign state_o = state_out_q;
+
+  always_ff @(posedge clk_i) begin
+    theta_carry_q[23] <= theta_q;
+    for (int unsigned s = 24; s <= 31; s++) begin
+      theta_carry_q[s] <= theta_carry_q[s-1];
+    end
+  end
+
+  for (genvar s = STATE_OUT + 1; s <= RATE_OUT; s++) begin : gen_carrier
+    always_ff @(posedge clk_i) begin
+      carrier_q[s] <= carrier_q[s-1];
+    end
+  end
+
+  for (genvar s = STATE_OUT + 1; s <= AIDED; s++) begin : gen_code_start
+    always_ff @(posedge clk_i) begin
+      code_start_q[s] <= code_start_q[s-1];
+    end
+  end
+
+  // Aid the code loop with the carrier rate change
+  always_ff @(posedge clk_i) begin
+    carrier_change_q <= $signed({carrier_q[STATE_OUT][PHASE_W-1], carrier_q[STATE_OUT]}) -
+        $signed({carrier_start_q[PHASE_W-1], carrier_start_q});
+  end
+
+  az_loop_mul #(
+      .A_W  (PHASE_W + 1),
+      .B_W  (17),
+      .LOW_W(8)
+  ) u_aid (
+      .clk_i(clk_i),
+      .a_i  (carrier_change_q),
+      .b_i  ($signed({1'b0, aiding_q[33]})),
+      .p_o  (aid_product)
+  );
+
+  always_ff @(posedge clk_i) begin
+    aid_q <= PHASE_W'((aid_product + AID_W'(1 << 19)) >>> 20);
+  end
+
+  always_ff @(posedge clk_i) begin
+    code_base_q[AIDED+1] <= code_start_q[AIDED] + aid_q;
+  end
+
+  for (genvar s = AIDED + 2; s <= RATE_OUT - 1; s++) begin : gen_code_base
+    always_ff @(posedge clk_i) begin
+      code_base_q[s] <= code_base_q[s-1];
+    end
+  end
+
+  // Round the code error term and add it to the aided rate
+  always_ff @(posedge clk_i) begin
+    code_error_q <= divide_zero_i ? '0 : CODE_ERROR_W'((quotient_i + ANGLE_W'(128)) >>> 8);
+  end
+
+  az_loop_mul #(
+      .A_W  (MANTISSA_W),
+      .B_W  (CODE_ERROR_W),
+      .LOW_W(9)
+  ) u_code (
+      .clk_i(clk_i),
+      .a_i  (mantissa(code_word_q[CODE_ERROR+1])),
+      .b_i  (code_error_q),
+      .p_o  (code_product)
+  );
+
+  always_ff @(posedge clk_i) begin
+    code_rounded_q <= (CODE_PRODUCT_W + 1)'(code_product) + (CODE_PRODUCT_W + 1)'(half_of(
+        shift_of(code_word_q[47])
+    ));
+    code_shift_q <= shift_of(code_word_q[47]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    code_shifted_q <= code_rounded_q >>> code_shift_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    code_step_q <= PHASE_W'((code_shifted_q + (CODE_PRODUCT_W + 1)'(1 << 15)) >>> 16);
+  end
+
+  always_ff @(posedge clk_i) begin
+    code_rate_q <= code_base_q[RATE_OUT-1] + code_step_q;
+  end
+
+  assign carrier_rate_o = carrier_q[RATE_OUT];
+  assign code_rate_o    = code_rate_q;
+
+endmodule
