@@ -1287,8 +1287,9 @@ to 17::
          = 2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860, 10430,
            5215, 2608, 1304, 652, 326, 163, 81, 41, 20
 
-The final x is the magnitude (about 26.35 times the magnitude of I + jQ, with no gain compensation) and the final z
-the angle. Linear vectoring (division y / x with x > 0) keeps x, starts at z = 0 and runs::
+The final x is the magnitude (about 26.35 times the magnitude of I + jQ, with no gain
+compensation) and the final z the angle. Linear vectoring (division y / x with x > 0) keeps x,
+starts at z = 0 and runs::
 
     y >= 0:  y -= x >>> i,  z += 2^(24 - i)
     y <  0:  y += x >>> i,  z -= 2^(24 - i)
@@ -1342,9 +1343,9 @@ of the active set (0 acts as 1). A settings change does not restart the window, 
 at the dump that brings its count to M or more.
 
 The prompt is scaled to 16 bits by a shift sh that is fixed for the whole window. With b(x) the
-bit length of the magnitude of x (0 for x = 0), B is the larger of b(I_P) and b(Q_P). At the window's first dump,
-sh = max(0, max(B, B_prev) - 12), where B_prev is the largest B of the previous window (0 after
-``START``). Then, for every dump of the window::
+bit length of the magnitude of x (0 for x = 0), B is the larger of b(I_P) and b(Q_P). At the
+window's first dump, sh = max(0, max(B, B_prev) - 12), where B_prev is the largest B of the
+previous window (0 after ``START``). Then, for every dump of the window::
 
     I_s = saturate(I_P >>> sh, -32768, 32767)
     Q_s = saturate(Q_P >>> sh, -32768, 32767)
