@@ -308,7 +308,7 @@ package az_pkg;
   localparam int unsigned DECIMATION = 5;
 
   // Complex word of the transforms
-  localparam int unsigned ACQ_WORD_W = 16;
+  localparam int unsigned ACQ_WORD_W = 18;
   localparam int unsigned ACQ_EXP_W = 5;
 
   typedef struct packed {
