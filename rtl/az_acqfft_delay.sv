@@ -1,0 +1,103 @@
+// Transform delay line
+
+`include "az_assert.svh"
+
+module az_acqfft_delay #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 8,
+    localparam int INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic               core_clk_i,
+    input  logic               core_rst_ni,
+    input  logic               step_i,
+    input  logic [INDEX_W-1:0] index_i,
+    input  logic [  WIDTH-1:0] data_i,
+    output logic [  WIDTH-1:0] data_o
+);
+
+  if (DEPTH < 8) begin : gen_registers
+
+    logic [WIDTH-1:0] chain_q[DEPTH];
+
+    // Shift one place per step
+    always_ff @(posedge core_clk_i) begin
+      if (step_i) begin
+        chain_q[0] <= data_i;
+        for (int i = 1; i < DEPTH; i++) begin
+          chain_q[i] <= chain_q[i-1];
+        end
+      end
+    end
+
+    assign data_o = chain_q[DEPTH-1];
+
+    // The ring index is not needed by a register chain
+    logic unused_index;
+    assign unused_index = ^index_i;
+
+  end else begin : gen_ram
+
+    // The single-port RAM holds pairs of points. An even step writes the pair gathered over the
+    // previous two steps, and an odd step reads the pair that is due two steps later, so that
+    // both the write data and the read data are registered next to the macro.
+    localparam int unsigned WORDS = DEPTH / 2;
+    localparam int WORD_ADDR_W = $clog2(WORDS);
+
+    logic                   odd;
+    logic [WORD_ADDR_W-1:0] pair;
+    logic [WORD_ADDR_W-1:0] address;
+    logic [      WIDTH-1:0] even_q;
+    logic [    2*WIDTH-1:0] write_q;
+    logic [    2*WIDTH-1:0] read_data;
+    logic [    2*WIDTH-1:0] pair_q;
+    logic [      WIDTH-1:0] upper_q;
+
+    assign odd = index_i[0];
+    assign pair = index_i[INDEX_W-1:1];
+
+    // Write the previous pair on even steps, read two pairs ahead on odd steps
+    assign address = odd ? WORD_ADDR_W'(pair + 2) : WORD_ADDR_W'(pair - 1);
+
+    az_ram_1p #(
+        .WIDTH(2 * WIDTH),
+        .DEPTH(WORDS)
+    ) u_ram (
+        .clk_i  (core_clk_i),
+        .en_i   (step_i),
+        .we_i   (!odd),
+        .addr_i (address),
+        .wdata_i(write_q),
+        .rdata_o(read_data)
+    );
+
+    // Gather the pair to write
+    always_ff @(posedge core_clk_i) begin
+      if (step_i) begin
+        if (odd) begin
+          write_q <= {data_i, even_q};
+        end else begin
+          even_q <= data_i;
+        end
+      end
+    end
+
+    // Capture the pair read on the odd step before
+    always_ff @(posedge core_clk_i) begin
+      if (step_i && !odd) begin
+        pair_q  <= read_data;
+        upper_q <= pair_q[2*WIDTH-1:WIDTH];
+      end
+    end
+
+    assign data_o = odd ? upper_q : pair_q[WIDTH-1:0];
+
+  end
+
+  // Check the shape
+  if ((DEPTH & (DEPTH - 1)) != 0) begin : gen_depth_check
+    $error("az_acqfft_delay: DEPTH must be a power of two");
+  end
+
+  `AZ_ASSERT(step_known, core_clk_i, core_rst_ni, !$isunknown(step_i))
+
+endmodule
