@@ -1,0 +1,197 @@
+# Bit synchronizer directed tests
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
+
+CLOCK_PS = 1880
+ACC_W = 28
+SLOTS = 32
+MS_SAMPLES = 40_920
+EV_BITSYNC = 0x31
+EV_SECONDARY = 0x32
+OP_START, OP_SEARCH, OP_STOP = 0, 1, 2
+DECIDED, UNDECIDED, ABORTED = 1, 2, 3
+FOUND = 1
+
+# Packed layouts from az_pkg, most significant field first
+CMD = (("op", 2), ("channel", 7), ("gen", 4), ("sample_count", 64), ("tint3", 1), ("ppb_m1", 6),
+       ("margin", 16), ("min_sums", 16), ("max_sums", 16), ("apply", 1), ("periods", 12),
+       ("sec_slot", 2), ("sec_length_m1", 11))
+DUMP = (("channel", 7), ("gen", 4), ("seq", 16), ("tag", 8), ("periods", 8), ("flags", 3),
+        ("boundary_count", 64), ("sums", 5 * 2 * ACC_W))
+EVENT = (("event_type", 8), ("channel", 7), ("word1", 32), ("words23", 64))
+PHASE = (("channel", 7), ("gen", 4), ("sec_index", 11))
+
+
+def pack(layout, **values):
+    word = 0
+    for name, width in layout:
+        word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
+    return word
+
+
+def unpack(layout, word):
+    values = {}
+    for name, width in reversed(layout):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+def prompt_sums(prompt_i, rng):
+    """Five taps with the prompt I in tap 2; tap 0 sits in the low bits."""
+    word = 0
+    for tap in reversed(range(5)):
+        i = prompt_i if tap == 2 else rng.randrange(-4000, 4000)
+        q = rng.randrange(-4000, 4000)
+        word = (word << 2 * ACC_W) | ((i & ((1 << ACC_W) - 1)) << ACC_W) | (q & ((1 << ACC_W) - 1))
+    return word
+
+
+def bitsync_event(event):
+    w = event["word1"]
+    return dict(channel=event["channel"], status=w & 3, edge=(w >> 2) & 0x3F, first_seq=w >> 16,
+                signs=event["words23"])
+
+
+def secondary_event(event):
+    w = event["word1"]
+    return dict(channel=event["channel"], phase=w & 0x7FF, applied=(w >> 11) & 1,
+                status=(w >> 12) & 3, magnitude=w >> 16, count=event["words23"])
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.events = []
+        self.phases = []
+        self.lost = 0
+        self.refused = 0
+        self.boundary = {}
+        self.seq = {}
+        self.ev_ready = 0.8
+
+    async def start(self):
+        dut = self.dut
+        dut.core_rst_ni.value = 0
+        for name in ("cmd_valid_i", "cmd_i", "dump_valid_i", "dump_i", "sec_wr_valid_i",
+                     "sec_wr_slot_i", "sec_wr_word_i", "sec_wr_data_i", "sec_phase_ready_i",
+                     "ev_ready_i"):
+            getattr(dut, name).value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_PS, unit="ps").start())
+        await ClockCycles(dut.core_clk_i, 3)
+        await FallingEdge(dut.core_clk_i)
+        dut.core_rst_ni.value = 1
+        cocotb.start_soon(self.monitor())
+        await ClockCycles(dut.core_clk_i, 2)
+        await FallingEdge(dut.core_clk_i)
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.core_clk_i)
+            if int(dut.ev_valid_o.value) and int(dut.ev_ready_i.value):
+                self.events.append(unpack(EVENT, int(dut.ev_o.value)))
+            if int(dut.sec_phase_valid_o.value) and int(dut.sec_phase_ready_i.value):
+                self.phases.append(unpack(PHASE, int(dut.sec_phase_o.value)))
+            self.lost += int(dut.input_lost_o.value)
+            dut.ev_ready_i.value = int(self.rng.random() < self.ev_ready)
+            dut.sec_phase_ready_i.value = int(self.rng.random() < 0.5)
+
+    async def command(self, **fields):
+        dut = self.dut
+        dut.cmd_i.value = pack(CMD, **fields)
+        dut.cmd_valid_i.value = 1
+        while True:
+            ready = int(dut.cmd_ready_o.value)
+            await FallingEdge(dut.core_clk_i)
+            if ready:
+                break
+        dut.cmd_valid_i.value = 0
+
+    async def start_bitsync(self, channel, gen, tint=3, ppb=20, margin=0, min_sums=1,
+                            max_sums=1000):
+        now = self.boundary.get(channel, 5000 + 100 * channel) + MS_SAMPLES // 2
+        await self.command(op=OP_START, channel=channel, gen=gen, sample_count=now,
+                           tint3=int(tint == 3), ppb_m1=ppb - 1, margin=margin, min_sums=min_sums,
+                           max_sums=max_sums)
+        return now
+
+    def next_dump(self, channel, gen, prompt_i, seq=None):
+        boundary = self.boundary.get(channel, 5000 + 100 * channel) + MS_SAMPLES
+        seq = self.seq.get(channel, 0) if seq is None else seq
+        self.boundary[channel] = boundary
+        self.seq[channel] = (seq + 1) & 0xFFFF
+        return pack(DUMP, channel=channel, gen=gen, seq=seq, periods=1, boundary_count=boundary,
+                    sums=prompt_sums(prompt_i, self.rng)), seq
+
+    async def dump(self, channel, gen, prompt_i, seq=None, gap=0):
+        dut = self.dut
+        word, seq = self.next_dump(channel, gen, prompt_i, seq)
+        dut.dump_i.value = word
+        dut.dump_valid_i.value = 1
+        while True:
+            ready = int(dut.dump_ready_o.value)
+            await FallingEdge(dut.core_clk_i)
+            if ready:
+                break
+            self.refused += 1
+        dut.dump_valid_i.value = 0
+        await self.idle(gap)
+        return seq
+
+    # Drive inputs only just after a falling edge, so that the next rising edge samples them
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await FallingEdge(self.dut.core_clk_i)
+
+    async def wait_for(self, predicate, cycles):
+        for _ in range(cycles // 8):
+            if predicate():
+                return True
+            await self.idle(8)
+        return predicate()
+
+    def bitsync_events(self, channel=None):
+        return [bitsync_event(e) for e in self.events
+                if e["event_type"] == EV_BITSYNC and (channel is None or e["channel"] == channel)]
+
+    def secondary_events(self):
+        return [secondary_event(e) for e in self.events if e["event_type"] == EV_SECONDARY]
+
+
+WORKED = [3, 3, 1] + [-3] * 6 + [1, 3, 3, 3]
+
+
+def worked_prompts(amplitude):
+    """1 ms prompts whose 3 ms sums are the reference method's worked sequence."""
+    signs = [1] * 8 + [-1] * 20 + [1] * 11
+    prompts = [amplitude * s for s in signs]
+    sums = [sum(prompts[3 * i:3 * i + 3]) // amplitude for i in range(len(prompts) // 3)]
+    assert sums == WORKED
+    return prompts
+
+
+@cocotb.test()
+async def worked_sequence(dut):
+    """The worked sequence gives edge 7 (and 27) and bits +1, -1, +1."""
+    bench = Bench(dut, 1)
+    await bench.start()
+    await bench.start_bitsync(5, 3, tint=3, margin=256, min_sums=13, max_sums=13)
+    await bench.dump(5, 3, 777, gap=3)
+    first = bench.seq[5]
+    for value in worked_prompts(12_000):
+        await bench.dump(5, 3, value, gap=5)
+    assert await bench.wait_for(lambda: bench.bitsync_events(5), 3000), "no BITSYNC event"
+    event = bench.bitsync_events(5)[0]
+    dut._log.info("worked sequence: %s", event)
+    assert event["status"] == DECIDED, event
+    assert event["edge"] == 7, f"edge {event['edge']}, expected 7 (and 27)"
+    assert event["signs"] == 0b010, f"signs {event['signs']:b}, expected +1, -1, +1"
+    assert event["first_seq"] == first
+    assert bench.lost == 0
