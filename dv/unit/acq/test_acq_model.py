@@ -8,7 +8,8 @@ from pathlib import Path
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
+from cocotb.triggers import ClockCycles, Event, FallingEdge, First, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
@@ -130,7 +131,7 @@ class Bench:
     def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
-        self.cycle = 0
+        self.wake = Event()
         self.model = acq.AcqEngine()
         self.jobs = deque()
         self.sent = deque()
@@ -199,6 +200,10 @@ class Bench:
         await FallingEdge(dut.core_clk_i)
         dut.core_rst_ni.value = 1
 
+    @property
+    def cycle(self):
+        return int(get_sim_time("ps")) // CLOCK_PS
+
     def error(self, message):
         if len(self.errors) < 20:
             cocotb.log.error("cycle %d: %s", self.cycle, message)
@@ -208,9 +213,11 @@ class Bench:
 
     def submit(self, job):
         self.jobs.append(job)
+        self.wake.set()
 
     def pulse_code_ram_written(self):
         self.written_pulse = True
+        self.wake.set()
 
     def chips_for(self, cfg_word):
         fields = unpack(CODE_FIELDS, cfg_word)
@@ -226,12 +233,37 @@ class Bench:
         dut = self.dut
         while True:
             await FallingEdge(dut.core_clk_i)
-            self.cycle += 1
             if not int(dut.core_rst_ni.value):
                 continue
             self.drive()
             await ReadOnly()
             self.observe()
+            if not self.quiet():
+                continue
+
+            # Drive every valid and ready low for one cycle before sleeping
+            await FallingEdge(dut.core_clk_i)
+            self.drive()
+            await ReadOnly()
+            self.observe()
+            if self.quiet():
+                await self.sleep()
+
+    def quiet(self):
+        dut = self.dut
+        return not (self.jobs or self.job_valid or self.snap_queue or self.code_rsp
+                    or self.written_pulse or self.held_capture is not None
+                    or self.held_code_req is not None or self.held_result is not None
+                    or int(dut.capture_valid_o.value) or int(dut.code_req_valid_o.value)
+                    or int(dut.result_valid_o.value))
+
+    # Skip the cycles in which no port can move, to keep the long searches fast
+    async def sleep(self):
+        dut = self.dut
+        self.wake.clear()
+        await First(RisingEdge(dut.capture_valid_o), RisingEdge(dut.code_req_valid_o),
+                    RisingEdge(dut.result_valid_o), RisingEdge(dut.core_rst_ni),
+                    self.wake.wait(), ClockCycles(dut.core_clk_i, 4096))
 
     def drive(self):
         dut = self.dut
