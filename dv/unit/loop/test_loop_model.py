@@ -1,0 +1,551 @@
+# Loop engine closed against correlator sums from a signal model
+
+import math
+import random
+import sys
+from pathlib import Path
+from types import SimpleNamespace
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from azmodel import loop  # noqa: E402
+
+CLOCK_PS = 1880
+ACC_W = 28
+ACC_MAX = (1 << (ACC_W - 1)) - 1
+FS = loop.FS
+SAMPLES_PER_MS = 40_920
+CHIP_RATE = 1.023e6
+CARRIER_HZ = 1575.42e6
+SIGMA = 2000.0
+EV_LOCK = 0x30
+OP_START = 0
+OP_STOP = 1
+OP_STAGE = 2
+OP_BIND = 3
+TAP_NAMES = ("very_early", "early", "prompt", "late", "very_late")
+
+# Packed struct layouts of az_pkg, most significant field first
+SETTINGS_FIELDS = (("enable", 1), ("third_order", 1), ("pilot", 1), ("fll", 1),
+                   ("cn0_window", 8), ("k1", 32), ("k2", 32), ("k3", 32), ("f1", 32), ("f2", 32),
+                   ("d1", 32), ("phase_lock_threshold", 8), ("code_lock_threshold", 8),
+                   ("aiding_ratio", 16))
+SETTINGS_W = sum(w for _, w in SETTINGS_FIELDS)
+CMD_FIELDS = (("op", 2), ("channel", 7), ("gen", 4), ("tag", 8), ("loop_enable", 1),
+              ("carrier_rate", 32), ("code_rate", 32), ("settings", SETTINGS_W))
+SUM_FIELDS = (("i", ACC_W), ("q", ACC_W))
+DUMP_FIELDS = (("channel", 7), ("gen", 4), ("seq", 16), ("tag", 8), ("periods", 8),
+               ("short", 1), ("long", 1), ("lost_before", 1), ("boundary_count", 64),
+               ("sums", 5 * 2 * ACC_W))
+RATE_FIELDS = (("channel", 7), ("gen", 4), ("carrier_rate", 32), ("code_rate", 32))
+EVENT_FIELDS = (("event_type", 8), ("channel", 7), ("word1", 32), ("words23", 64))
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+# Tap 0 (very early) sits in the low bits of the packed sums array
+def pack_sums(taps):
+    word = 0
+    for value in reversed(taps):
+        word = (word << (2 * ACC_W)) | pack(SUM_FIELDS, dict(i=value.real, q=value.imag))
+    return word
+
+
+def signed32(value):
+    value &= 0xFFFF_FFFF
+    return value - (1 << 32) if value >> 31 else value
+
+
+def clip(value):
+    return max(-ACC_MAX - 1, min(ACC_MAX, int(round(value))))
+
+
+class Scenario:
+    """The true signal of one channel and the loop settings it runs with."""
+
+    def __init__(self, name, cn0_dbhz=35.0, doppler_hz=300.0, nco_error_hz=5.0, ramp_hz_s=0.0,
+                 code_offset_chips_s=0.0, pll_bw=15.0, dll_bw=1.0, order=2, fll_bw=0.0,
+                 pilot=False, spacing=7, cn0_window=20, phase_lock=0x80, code_lock=3 * 16,
+                 outage=None, seed=1):
+        self.name = name
+        self.cn0_dbhz = cn0_dbhz
+        self.doppler_hz = doppler_hz
+        self.nco_error_hz = nco_error_hz
+        self.ramp_hz_s = ramp_hz_s
+        self.code_offset_chips_s = code_offset_chips_s
+        self.pll_bw = pll_bw
+        self.dll_bw = dll_bw
+        self.order = order
+        self.fll_bw = fll_bw
+        self.pilot = pilot
+        self.spacing = spacing
+        self.cn0_window = cn0_window
+        self.phase_lock = phase_lock
+        self.code_lock = code_lock
+        self.outage = outage
+        self.seed = seed
+
+
+class Track:
+    """One channel: signal state, applied NCO rates, the model's loop and what the engine wrote."""
+
+    def __init__(self, channel, gen, scenario):
+        s = scenario
+        self.channel = channel
+        self.gen = gen
+        self.scenario = s
+        self.rng = np.random.default_rng(s.seed)
+        self.t_dump = SAMPLES_PER_MS / FS
+        self.amplitude = math.sqrt(2 * 10 ** (s.cn0_dbhz / 10) * self.t_dump) * SIGMA
+        self.carrier_rate = round((s.doppler_hz + s.nco_error_hz) / FS * 2**32) & 0xFFFF_FFFF
+        code_hz = CHIP_RATE * (1 + s.doppler_hz / CARRIER_HZ)
+        self.code_rate = round(code_hz / FS * 2**32)
+        self.aiding = loop.aiding_ratio(CHIP_RATE / CARRIER_HZ)
+        self.coefficients = loop.loop_coefficients(s.pll_bw, s.dll_bw, 1, spacing=s.spacing,
+                                                   order=s.order, fll_bw=s.fll_bw)
+        self.settings = loop.LoopSettings(self.coefficients, third_order=s.order == 3,
+                                          pilot=s.pilot, fll=bool(s.fll_bw),
+                                          cn0_window=s.cn0_window, phase_lock=s.phase_lock,
+                                          code_lock=s.code_lock, aiding=self.aiding)
+        self.model = loop.LoopChannel(self.settings, self.carrier_rate, self.code_rate)
+        self.initial = (self.carrier_rate, self.code_rate)
+        self.signal_phase = 0.25 * self.rng.random()
+        self.nco_phase = 0.0
+        self.code_error = 0.05
+        self.bit_offset = int(self.rng.integers(0, 20))
+        self.data = 1.0
+        self.dumps = 0
+        self.seq = 0
+        self.boundary = 5000 + 977 * channel
+        self.tag = 1
+        self.phase_errors = []
+        self.code_errors = []
+        self.expected_writes = []
+        self.writes = []
+        self.expected_events = []
+        self.cn0_true = []
+        self.lock_history = []
+        self.cn0_history = []
+        self.outputs = []
+
+    def settings_word(self):
+        s = self.settings
+        k1, k2, k3, f1, f2, d1 = s.coefficients
+        return pack(SETTINGS_FIELDS, dict(enable=1, third_order=int(s.third_order),
+                                          pilot=int(s.pilot), fll=int(s.fll),
+                                          cn0_window=s.cn0_window, k1=k1, k2=k2, k3=k3, f1=f1,
+                                          f2=f2, d1=d1, phase_lock_threshold=s.phase_lock,
+                                          code_lock_threshold=s.code_lock,
+                                          aiding_ratio=s.aiding))
+
+    def commands(self):
+        start = dict(op=OP_START, channel=self.channel, gen=self.gen, loop_enable=1,
+                     carrier_rate=self.carrier_rate, code_rate=self.code_rate)
+        stage = dict(op=OP_STAGE, channel=self.channel, gen=self.gen,
+                     settings=self.settings_word())
+        bind = dict(op=OP_BIND, channel=self.channel, gen=self.gen, tag=self.tag)
+        return [pack(CMD_FIELDS, c) for c in (start, stage, bind)]
+
+    def signal_present(self):
+        outage = self.scenario.outage
+        return outage is None or not outage[0] <= self.dumps < outage[1]
+
+    def next_dump(self):
+        """Correlator sums of the next 1 ms dump under the rates that apply to it."""
+        s = self.scenario
+        carrier_rate, code_rate = self.rates_for(self.dumps)
+        t = self.dumps * self.t_dump
+        freq = s.doppler_hz + s.ramp_hz_s * (t + self.t_dump / 2)
+        nco_hz = signed32(carrier_rate) / 2**32 * FS
+        drift = (freq - nco_hz) * self.t_dump
+        mid = self.signal_phase - self.nco_phase + drift / 2
+        code_hz = CHIP_RATE * (1 + freq / CARRIER_HZ) + s.code_offset_chips_s
+        code_drift = (code_hz - code_rate / 2**32 * FS) * self.t_dump
+        tau = self.code_error + code_drift / 2
+        self.phase_errors.append((mid + 0.5) % 1.0 - 0.5)
+        self.code_errors.append(tau)
+        self.cn0_true.append(s.cn0_dbhz if self.signal_present() else None)
+
+        # Five taps around the prompt, an early tap reading a later chip
+        if s.pilot:
+            data = 1.0
+        elif (self.dumps + self.bit_offset) % 20 == 0:
+            data = self.data = float(self.rng.choice([1, -1]))
+        else:
+            data = self.data
+        amplitude = self.amplitude if self.signal_present() else 0.0
+        rotation = data * amplitude * np.sinc(drift) * np.exp(2j * np.pi * mid)
+        spacing = (s.spacing + 1) / 16
+        taps = []
+        for k in (2, 1, 0, -1, -2):
+            shape = max(0.0, 1.0 - abs(tau - k * spacing))
+            noise = self.rng.normal(0, SIGMA) + 1j * self.rng.normal(0, SIGMA)
+            value = rotation * shape + noise
+            taps.append(complex(clip(value.real), clip(value.imag)))
+        self.signal_phase += (s.doppler_hz + s.ramp_hz_s * (t + self.t_dump / 2)) * self.t_dump
+        self.nco_phase += nco_hz * self.t_dump
+        self.code_error += code_drift
+        self.boundary += SAMPLES_PER_MS
+        seq = self.seq
+        self.seq = (self.seq + 1) & 0xFFFF
+        self.dumps += 1
+        word = pack(DUMP_FIELDS, dict(channel=self.channel, gen=self.gen, seq=seq, tag=self.tag,
+                                      periods=1, boundary_count=self.boundary,
+                                      sums=pack_sums(taps)))
+        named = dict(zip(TAP_NAMES, taps))
+        view = SimpleNamespace(short=False, samples=SAMPLES_PER_MS, tag=self.tag,
+                               boundary_count=self.boundary, tap=lambda name: named[name])
+
+        # The model's loop sees the same dump
+        before = (self.model.phase_locked, self.model.code_locked)
+        rates = self.model.step(view)
+        self.expected_writes.append(rates)
+        after = (self.model.phase_locked, self.model.code_locked)
+        if after != before:
+            self.expected_events.append(after)
+        self.lock_history.append(after)
+        self.cn0_history.append(self.model.cn0_word)
+        return word
+
+    def take_write(self, write):
+        self.writes.append((write["carrier_rate"], write["code_rate"]))
+
+    def rates_for(self, k):
+        """The write for dump k lands in the pending set before the boundary that ends dump
+        k + 1, so it applies from dump k + 2."""
+        return self.writes[k - 2] if k >= 2 else self.initial
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.tracks = {}
+        self.events = []
+        self.stray_writes = []
+        self.lost = 0
+        self.not_ready = 0
+
+    async def start(self):
+        # Give the reset a falling edge before the first clock, whatever the start state
+        dut = self.dut
+        dut.core_clk_i.value = 0
+        dut.core_rst_ni.value = 1
+        await Timer(1, unit="ns")
+        dut.core_rst_ni.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_PS, unit="ps").start())
+        await self.reset()
+        cocotb.start_soon(self._monitor())
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        dut.core_rst_ni.value = 0
+        dut.cmd_valid_i.value = 0
+        dut.cmd_i.value = 0
+        dut.dump_valid_i.value = 0
+        dut.dump_i.value = 0
+        dut.rate_ready_i.value = 0
+        dut.ev_ready_i.value = 0
+        await ClockCycles(dut.core_clk_i, cycles)
+        await FallingEdge(dut.core_clk_i)
+        dut.core_rst_ni.value = 1
+
+    # Read ready just before the rising edge, so a combinational ready counts too
+    async def accepted(self, ready):
+        await Timer(CLOCK_PS // 2 - 100, unit="ps")
+        taken = int(ready.value)
+        await FallingEdge(self.dut.core_clk_i)
+        return taken
+
+    # Sample the outputs and drive the ready inputs at every falling edge
+    async def _monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.core_clk_i)
+            self.cycle += 1
+            if int(dut.rate_valid_o.value) and int(dut.rate_ready_i.value):
+                write = unpack(RATE_FIELDS, int(dut.rate_o.value))
+                track = self.tracks.get(write["channel"])
+                if track is None or write["gen"] != track.gen:
+                    self.stray_writes.append(write)
+                else:
+                    track.take_write(write)
+                    track.outputs.append(self.channel_outputs(track.channel))
+            if int(dut.ev_valid_o.value) and int(dut.ev_ready_i.value):
+                self.events.append(unpack(EVENT_FIELDS, int(dut.ev_o.value)))
+            if int(dut.input_lost_o.value):
+                self.lost += 1
+            dut.rate_ready_i.value = int(self.rng.random() < 0.75)
+            dut.ev_ready_i.value = int(self.rng.random() < 0.75)
+
+    def channel_outputs(self, channel):
+        dut = self.dut
+        return (int(dut.phase_lock_o.value) >> channel & 1,
+                int(dut.code_lock_o.value) >> channel & 1,
+                (int(dut.cn0_o.value) >> (16 * channel)) & 0xFFFF)
+
+    async def command(self, word):
+        dut = self.dut
+        dut.cmd_i.value = word
+        dut.cmd_valid_i.value = 1
+        while not await self.accepted(dut.cmd_ready_o):
+            pass
+        dut.cmd_valid_i.value = 0
+
+    async def dump(self, word):
+        dut = self.dut
+        dut.dump_i.value = word
+        dut.dump_valid_i.value = 1
+        while not await self.accepted(dut.dump_ready_o):
+            self.not_ready += 1
+        dut.dump_valid_i.value = 0
+
+    async def add(self, channel, gen, scenario):
+        track = Track(channel, gen, scenario)
+        self.tracks[channel] = track
+        for word in track.commands():
+            await self.command(word)
+        return track
+
+    async def run(self, dumps, gap=64, progress=1000):
+        """Feed every track's dumps, one every gap cycles, and wait for each rate write."""
+        tracks = list(self.tracks.values())
+        for index in range(dumps):
+            for track in tracks:
+                await self._wait_write(track, track.dumps - 2)
+                await self.dump(track.next_dump())
+                await ClockCycles(self.dut.core_clk_i, max(0, gap - 1))
+            if progress and index % progress == progress - 1:
+                cocotb.log.info("%d ms of tracking on %d channels", index + 1, len(tracks))
+        for track in tracks:
+            await self._wait_write(track, track.dumps - 1)
+
+    async def _wait_write(self, track, k, limit=2000):
+        if k < 0:
+            return
+        for _ in range(limit):
+            if len(track.writes) > k:
+                return
+            await FallingEdge(self.dut.core_clk_i)
+        raise AssertionError(f"channel {track.channel}: no rate write for dump {k}, "
+                             f"{len(track.writes)} writes, stray {self.stray_writes[:2]}")
+
+    def check_exact(self, track):
+        """Every rate write, the lock bits and the C/N0 output equal the model's."""
+        for k, (got, expected) in enumerate(zip(track.writes, track.expected_writes)):
+            assert got == tuple(v & 0xFFFF_FFFF for v in expected), \
+                f"{track.scenario.name}: dump {k} wrote {got}, model {expected}"
+        assert len(track.writes) == len(track.expected_writes), \
+            f"{track.scenario.name}: {len(track.writes)} writes for {track.dumps} dumps"
+        name = track.scenario.name
+        for k, (got, phase, code, cn0) in enumerate(zip(track.outputs, *zip(*track.lock_history),
+                                                        track.cn0_history)):
+            assert got == (int(phase), int(code), cn0), \
+                f"{name}: after dump {k} lock and C/N0 {got}, model {(phase, code, cn0)}"
+        events = [((e["word1"] & 1) == 1, (e["word1"] >> 1 & 1) == 1) for e in self.events
+                  if e["event_type"] == EV_LOCK and e["channel"] == track.channel]
+        assert events == track.expected_events, \
+            f"{track.scenario.name}: LOCK events {events}, model {track.expected_events}"
+        for e in self.events:
+            if e["event_type"] == EV_LOCK and e["channel"] == track.channel:
+                assert (e["word1"] >> 4) & 0xF == track.gen
+
+
+def jitter(track, skip):
+    errors = np.array(track.phase_errors[skip:])
+    if not track.scenario.pilot:
+        errors = (errors + 0.25) % 0.5 - 0.25
+    return float(np.std(errors)), float(np.mean(errors))
+
+
+@cocotb.test()
+async def pll_jitter_and_bit_exact(dut):
+    """PLL jitter at 35 dB-Hz, 15 Hz, 1 ms dumps within 20% of the thermal-noise formula."""
+    bench = Bench(dut, 35)
+    await bench.start()
+    for index in range(4):
+        await bench.add(10 + 13 * index, 3, Scenario(f"35 dB-Hz seed {index}", seed=350 + index))
+    await bench.run(4000)
+    expected = loop.thermal_jitter_cycles(35.0, 15.0, 1e-3)
+    measured = [jitter(t, 1000)[0] for t in bench.tracks.values()]
+    pooled = math.sqrt(sum(m * m for m in measured) / len(measured))
+    for track, value in zip(bench.tracks.values(), measured):
+        dut._log.info("%s: jitter %.2f deg", track.scenario.name, value * 360)
+    dut._log.info("PLL jitter %.2f deg measured, %.2f deg from the thermal-noise formula",
+                  pooled * 360, expected * 360)
+    for track in bench.tracks.values():
+        bench.check_exact(track)
+    assert not bench.stray_writes, f"writes for unknown channels: {bench.stray_writes[:3]}"
+    assert bench.lost == 0
+    assert abs(pooled / expected - 1) < 0.2
+
+
+@cocotb.test()
+async def pull_in_ramp_and_code(dut):
+    """FLL-assisted pull-in, a third-order loop on a ramp and the DLL on a code-rate offset."""
+    bench = Bench(dut, 36)
+    await bench.start()
+    pull = await bench.add(3, 1, Scenario("FLL pull-in from 40 Hz", cn0_dbhz=45.0,
+                                          nco_error_hz=40.0, fll_bw=10.0, seed=11))
+    ramp = await bench.add(29, 2, Scenario("third order on 50 Hz/s", cn0_dbhz=45.0,
+                                           pll_bw=18.0, order=3, ramp_hz_s=50.0, seed=12))
+    code = await bench.add(77, 5, Scenario("DLL on 0.5 chip/s", cn0_dbhz=45.0,
+                                           code_offset_chips_s=0.5, dll_bw=2.0, seed=13))
+    await bench.run(3000)
+    for track in (pull, ramp, code):
+        bench.check_exact(track)
+
+    # Pull-in: phase lock within 1 s, held to the end
+    locked = [k for k, (phase, _) in enumerate(pull.lock_history) if phase]
+    dut._log.info("%s: phase lock at dump %s", pull.scenario.name, locked[:1])
+    assert locked and locked[0] < 1000 and all(p for p, _ in pull.lock_history[locked[0]:])
+    std, mean = jitter(ramp, 1500)
+    dut._log.info("%s: error mean %.2f deg, std %.2f deg", ramp.scenario.name, mean * 360,
+                  std * 360)
+    assert abs(mean) < 0.02 and std < 0.05
+    # A first-order DLL holds a code-rate offset with a constant error
+    tail = np.array(code.code_errors[1500:])
+    halves = [float(np.mean(h)) for h in np.array_split(tail, 2)]
+    dut._log.info("%s: code error mean %.4f chip then %.4f chip, std %.4f chip",
+                  code.scenario.name, halves[0], halves[1], float(np.std(tail)))
+    assert abs(np.mean(tail)) < 0.1 and np.std(tail) < 0.05
+    assert abs(halves[1] - halves[0]) < 0.01
+
+
+@cocotb.test()
+async def cn0_and_lock_events(dut):
+    """C/N0 estimates against the true value, and lock loss and regain across an outage."""
+    bench = Bench(dut, 37)
+    await bench.start()
+    levels = (30.0, 35.0, 40.0, 50.0)
+    tracks = [await bench.add(40 + index, 4, Scenario(f"C/N0 {level:.0f} dB-Hz", cn0_dbhz=level,
+                                                      pilot=True, seed=20 + index))
+              for index, level in enumerate(levels)]
+    outage = await bench.add(90, 6, Scenario("outage", cn0_dbhz=45.0, outage=(800, 1100),
+                                             pilot=True, seed=30))
+    await bench.run(2000)
+    for track, level in zip(tracks, levels):
+        bench.check_exact(track)
+        windows = np.array(track.cn0_history[400::track.scenario.cn0_window]) / 256
+        dut._log.info("%s: mean estimate %.2f dB-Hz over %d windows, std %.2f dB",
+                      track.scenario.name, windows.mean(), len(windows), windows.std())
+        assert abs(windows.mean() - level) < 1.0
+
+    # Both locks held before the outage, lost in it and regained after it
+    bench.check_exact(outage)
+    history = outage.lock_history
+    dut._log.info("outage from dump 800 to 1100: LOCK events %s", outage.expected_events)
+    assert history[799] == (True, True), f"not locked before the outage: {history[799]}"
+    assert (False, False) in history[800:1100], "locks not lost in the outage"
+    assert all(h == (True, True) for h in history[1300:]), "locks not regained"
+
+
+@cocotb.test()
+async def tags_generations_and_stop(dut):
+    """Settings apply from the first dump with the bound tag, and old or stopped runs write nothing."""
+    bench = Bench(dut, 38)
+    await bench.start()
+    track = Track(60, 2, Scenario("tagged", cn0_dbhz=45.0, seed=40))
+    bench.tracks[60] = track
+    start, stage, bind = track.commands()
+    await bench.command(start)
+    await bench.command(stage)
+    await bench.command(bind)
+
+    # Dumps before the bound tag, short dumps and an old generation leave the loop alone
+    def raw_dump(tag, gen=2, short=0, seq=0):
+        track.boundary += SAMPLES_PER_MS
+        taps = [complex(9000, 100)] * 5
+        return pack(DUMP_FIELDS, dict(channel=60, gen=gen, seq=seq, tag=tag, periods=1 - short,
+                                      short=short, boundary_count=track.boundary,
+                                      sums=pack_sums(taps)))
+
+    await bench.dump(raw_dump(0, short=1))
+    for seq in range(1, 4):
+        await bench.dump(raw_dump(0, seq=seq))
+        await ClockCycles(dut.core_clk_i, 64)
+    await bench.dump(raw_dump(1, gen=1, seq=9))
+    await ClockCycles(dut.core_clk_i, 400)
+    assert not track.writes, f"rates written before the bound tag: {track.writes}"
+    assert not bench.stray_writes, f"rates written for an old generation: {bench.stray_writes}"
+
+    # The bound tag starts the loop, and the writes follow the model
+    track.seq = 4
+    for _ in range(300):
+        await bench._wait_write(track, track.dumps - 2)
+        await bench.dump(track.next_dump())
+        await ClockCycles(dut.core_clk_i, 63)
+    await bench._wait_write(track, track.dumps - 1)
+    bench.check_exact(track)
+    dut._log.info("tag 1 bound: %d rate writes equal the model's", len(track.writes))
+
+    # A stop ends the run, and a restart without loop enable writes nothing
+    await bench.command(pack(CMD_FIELDS, dict(op=OP_STOP, channel=60, gen=2)))
+    written = len(track.writes)
+    for seq in range(400, 404):
+        await bench.dump(raw_dump(1, seq=seq))
+        await ClockCycles(dut.core_clk_i, 64)
+    await bench.command(pack(CMD_FIELDS, dict(op=OP_START, channel=60, gen=3, loop_enable=0,
+                                              carrier_rate=track.carrier_rate,
+                                              code_rate=track.code_rate)))
+    for seq in range(4):
+        await bench.dump(raw_dump(0, gen=3, seq=seq))
+        await ClockCycles(dut.core_clk_i, 64)
+    await ClockCycles(dut.core_clk_i, 400)
+    assert len(track.writes) == written and not bench.stray_writes, \
+        f"writes after the stop: {track.writes[written:]} {bench.stray_writes}"
+    assert bench.lost == 0
+    dut._log.info("no rate write after the stop or for a run without loop enable")
+
+
+@cocotb.test()
+async def burst_and_reset(dut):
+    """An aligned burst of 104 dumps is queued or counted lost, and a reset in mid-traffic recovers."""
+    bench = Bench(dut, 39)
+    await bench.start()
+    tracks = [await bench.add(c, 1, Scenario(f"burst {c}", cn0_dbhz=45.0, seed=50 + c))
+              for c in range(0, 104, 13)]
+
+    # Every channel's dump at once, back to back: ready stays high and nothing stalls
+    for track in tracks:
+        await bench.dump(track.next_dump())
+    burst = len(tracks)
+    await ClockCycles(dut.core_clk_i, 64 * burst)
+    written = sum(len(t.writes) for t in tracks)
+    dut._log.info("burst of %d dumps: %d written, %d counted lost, %d cycles not ready", burst,
+                  written, bench.lost, bench.not_ready)
+    assert written + bench.lost == burst
+    assert bench.not_ready == 0, "dump_ready_o dropped during the burst"
+
+    # Reset with dumps in flight, then start again in the first cycle after it
+    cocotb.start_soon(bench.dump(tracks[0].next_dump()))
+    await ClockCycles(dut.core_clk_i, 3)
+    await bench.reset()
+    dut.dump_valid_i.value = 0
+    bench.tracks.clear()
+    bench.lost = 0
+    fresh = await bench.add(17, 9, Scenario("after reset", cn0_dbhz=45.0, seed=60))
+    await bench.run(200, progress=0)
+    bench.check_exact(fresh)
+    assert not bench.stray_writes
+    dut._log.info("after the reset: %d rate writes equal the model's", len(fresh.writes))
