@@ -449,7 +449,10 @@ next push gets SLVERR. An unknown opcode is rejected with ``BAD_OPCODE``. When a
 faults, the first in this order is reported: ``BAD_OPCODE``, ``BAD_CHANNEL``, ``UNIT_ABSENT``,
 ``BAD_ARGUMENT``, ``NO_CODE``, ``CHANNEL_BUSY`` or ``CHANNEL_IDLE``, ``SLOT_IN_USE``, ``QUEUE_FULL``,
 ``LOAD_ERROR``. A channel counts as active (``CHANNEL_BUSY``) from its accepted ``CHAN_START``, even
-before sample ``S``, until ``CHAN_STOP`` or a late start.
+before sample ``S``, until ``CHAN_STOP`` or a late start. An argument check that needs the staged
+code or the running channel is made right after the check of that code (``NO_CODE``) or channel
+(``CHANNEL_IDLE``). For example, an ``ACQ`` whose chip rate is not a multiple of the code length is
+rejected with ``NO_CODE`` while no code is staged and with ``BAD_ARGUMENT`` once one is.
 
 Long work (acquisition jobs, bit sync, secondary searches) is queued in its unit, and a full queue
 rejects the command with ``QUEUE_FULL``. Code loads, secondary loads and Legendre builds hold the
@@ -794,6 +797,9 @@ which carries them to az_loop in order with the dumps. The coefficient format is
      - phase-lock threshold, code-lock threshold, carrier-aiding ratio R (chips per carrier cycle x
        2^20)
 
+Rejections: ``BAD_CHANNEL``, ``UNIT_ABSENT``, ``BAD_ARGUMENT`` (a C/N0 window of 0),
+``CHANNEL_IDLE``.
+
 CODE_LOAD
 =========
 
@@ -816,10 +822,21 @@ invalidated.
      - [31:0]
      - ``src`` low and high word (8-byte aligned)
    * - ARG3
-     - [18:0]
+     - [19:0]
      - chips n (1 to 524,288, with s + ceil(n / 4096) at most 128)
 
-Rejections: ``BAD_ARGUMENT``, ``UNIT_ABSENT``, ``SLOT_IN_USE``, ``LOAD_ERROR``.
+The dispatcher reads ceil(n / 64) words and passes them to the code RAM in order, and it raises
+``CMD_DONE`` once the code RAM reports the last of them written. A read error ends the command with
+``LOAD_ERROR`` after every word has been written, so the slots then hold partial data.
+
+A slot is in use while it holds part of the code of an active channel, or, while ``STATUS[12]`` is
+set, part of the code staged for pseudo-channel 104. A Weil code uses ceil(p / 4096) slots from its
+first slot and a memory code ceil(L / 4096). ``CODE_LOAD`` and ``LEGENDRE_BUILD`` are rejected with
+``SLOT_IN_USE`` when a slot they write is in use. The block keeps no record of which slots have been
+loaded or built, so a channel or job on slots that were never written reads whatever they hold.
+
+Rejections: ``UNIT_ABSENT``, ``BAD_ARGUMENT`` (``src`` not 8-byte aligned, n out of range or past
+the last slot), ``SLOT_IN_USE``, ``LOAD_ERROR``.
 
 SECONDARY_LOAD
 ==============
@@ -833,9 +850,10 @@ LEGENDRE_BUILD
 
 Builds the Legendre sequence of prime p into code RAM slots from s. Bit k (0 to p - 1) is 1 when k is
 a nonzero quadratic residue modulo p and 0 otherwise, so bit 0 is 0. ARG0 [6:0] s, ARG1 [13:0] p (a
-prime from 7 to 16,383). The dispatcher waits until the table is written, and cached Weil and memory
-spectra are invalidated. The command does not check that p is prime. Rejections: ``BAD_ARGUMENT``,
-``UNIT_ABSENT``, ``SLOT_IN_USE``.
+prime from 7 to 16,383). The table takes ceil(p / 4096) slots, and s plus that count must be at most
+128. The dispatcher waits until the table is written, raises ``CMD_DONE``, and cached Weil and memory
+spectra are invalidated. The command does not check that p is prime. Rejections: ``UNIT_ABSENT``,
+``BAD_ARGUMENT``, ``SLOT_IN_USE`` (`CODE_LOAD`_).
 
 ACQ
 ===
@@ -883,8 +901,29 @@ Queues an acquisition job (8 entries) for the code staged for pseudo-channel 104
      - [31:0]
      - sample count at which a capture starts (0 means at the next sample)
 
-Rejections: ``BAD_ARGUMENT`` (including ``coh`` x ``noncoh`` above 16), ``UNIT_ABSENT``,
-``QUEUE_FULL``, ``NO_CODE``.
+The job takes the code staged for pseudo-channel 104 when the command executes, and the command
+number names it. The checks, in this order, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cause
+     - Condition
+   * - ``UNIT_ABSENT``
+     - The build has no acquisition engine, or the band is 1 in a one-band build
+   * - ``BAD_ARGUMENT``
+     - ``noncoh`` is 0 or above 16, ``coh`` x ``noncoh`` is above 16, bins is 0 or above 64, or
+       chips per millisecond is 0
+   * - ``NO_CODE``
+     - No code is staged for pseudo-channel 104
+   * - ``BAD_ARGUMENT``
+     - Chips per millisecond is not a multiple of the staged code length L
+   * - ``QUEUE_FULL``
+     - The job queue holds 8 jobs
+
+A Weil or memory code cannot be staged in a build without az_weil (`CHAN_CODE`_), so such a job
+needs no check of its own.
 
 BITSYNC
 =======
@@ -892,15 +931,20 @@ BITSYNC
 Starts bit synchronization on channel c in one of 32 bit-sync slots. ARG0 [6:0] c, ARG0 [8] sum length
 (0 for 1 ms, 1 for 3 ms), ARG0 [15:10] periods per bit minus one (default 19), ARG1 [15:0] margin in
 normalized squared-error units x 256, ARG2 [15:0] minimum sums, ARG2 [31:16] maximum sums. The
-channel must run with 1 ms dumps of one 1 ms code period each. Rejections: ``BAD_CHANNEL``,
-``BAD_ARGUMENT``, ``CHANNEL_IDLE``, ``QUEUE_FULL`` (all slots busy).
+channel must run with 1 ms dumps of one 1 ms code period each. The sums start with the first dump
+that starts after the sample count at which the dispatcher executes the command. Rejections:
+``BAD_CHANNEL``, ``UNIT_ABSENT``, ``BAD_ARGUMENT`` (more than 20 periods per bit, 3 ms sums with
+fewer than 3 periods per bit, a minimum of 0 sums, or a maximum below the minimum),
+``CHANNEL_IDLE``, ``QUEUE_FULL`` (all slots busy).
 
 SECONDARY_SEARCH
 ================
 
 Searches channel c's secondary-code phase. ARG0 [6:0] c, ARG0 [8] apply the phase found at the next
-code-period boundary, ARG1 [11:0] periods to correlate (1 to 4,095). One search runs at a time, and
-another is rejected with ``QUEUE_FULL``.
+code-period boundary, ARG1 [11:0] periods to correlate (1 to 4,095). The search uses the secondary
+slot and length that the channel started with. One search runs at a time, and another is rejected
+with ``QUEUE_FULL``. Rejections: ``BAD_CHANNEL``, ``UNIT_ABSENT``, ``BAD_ARGUMENT`` (0 periods),
+``CHANNEL_IDLE``, ``BAD_ARGUMENT`` (the channel runs without a secondary code), ``QUEUE_FULL``.
 
 EPOCH
 =====

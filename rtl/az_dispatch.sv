@@ -6,10 +6,10 @@ module az_dispatch
   import az_pkg::*;
 #(
     parameter int unsigned NUM_BANDS = 2,
-    parameter bit HAS_WEIL = 1'b1,
-    parameter bit HAS_LOOP = 1'b1,
-    parameter bit HAS_WEIL_BUILT = 1'b0,
-    parameter bit HAS_LOOP_BUILT = 1'b0
+    parameter bit HAS_WEIL = 1'b0,
+    parameter bit HAS_LOOP = 1'b0,
+    parameter bit HAS_ACQ = 1'b0,
+    parameter bit HAS_BSYNC = 1'b0
 ) (
     input logic core_clk_i,
     input logic core_rst_ni,
@@ -23,7 +23,6 @@ module az_dispatch
 
     input logic         [     COUNT_W-1:0] sample_count_i,
     input chan_status_t [NUM_CHANNELS-1:0] chan_status_i,
-    input logic                            acq_busy_i,
 
     output logic        codeng_cmd_valid_o,
     output codeng_cmd_t codeng_cmd_o,
@@ -50,39 +49,77 @@ module az_dispatch
     output logic [          15:0] rd_cmd_words_o,
     input  logic                  rd_cmd_ready_i,
     input  logic                  rd_data_valid_i,
+    output logic                  rd_data_ready_o,
     input  logic [AXI_DATA_W-1:0] rd_data_i,
     input  logic                  rd_data_last_i,
     input  logic                  rd_data_error_i,
+
+    output logic     acq_job_valid_o,
+    output acq_job_t acq_job_o,
+    input  logic     acq_job_ready_i,
+    input  logic     acq_queue_full_i,
+    input  logic     acq_busy_i,
+
+    output logic      weil_cmd_valid_o,
+    output weil_cmd_t weil_cmd_o,
+    input  logic      weil_cmd_ready_i,
+    input  logic      weil_done_i,
+    input  logic      weil_done_error_i,
+
+    output logic        load_valid_o,
+    output logic [63:0] load_data_o,
+    output logic        load_last_o,
+    output logic        load_error_o,
+    input  logic        load_ready_i,
+
+    output logic      loop_cmd_valid_o,
+    output loop_cmd_t loop_cmd_o,
+    input  logic      loop_cmd_ready_i,
+
+    output logic       bsync_cmd_valid_o,
+    output bsync_cmd_t bsync_cmd_o,
+    input  logic       bsync_cmd_ready_i,
+    input  logic       bsync_slots_full_i,
+    input  logic       bsync_search_busy_i,
 
     output logic   ev_valid_o,
     output event_t ev_o,
     input  logic   ev_ready_i
 );
 
-  localparam bit WEIL_PRESENT = HAS_WEIL && HAS_WEIL_BUILT;
-  localparam bit LOOP_PRESENT = HAS_LOOP && HAS_LOOP_BUILT;
   localparam int unsigned CODE_CHANNELS = NUM_CHANNELS + 1;
   localparam int unsigned CODE_ADDR_W = $clog2(CODE_CHANNELS);
-  localparam int unsigned CHANNEL_ENTRIES = 2 ** CHANNEL_W;
   localparam int unsigned CODE_CFG_W = $bits(code_cfg_t);
   localparam int unsigned SEC_LENGTH_W = SEC_INDEX_W + 1;
   localparam int unsigned SEC_WORD_W = 5;
+  localparam int unsigned SLOT_END_W = CODE_SLOT_W + 1;
+  localparam int unsigned SLOT_CHIPS_LOG2 = 12;
+  localparam int unsigned SLOT_ROUND = (1 << SLOT_CHIPS_LOG2) - 1;
+  localparam int unsigned LOAD_CHIPS_W = 20;
+  localparam int unsigned REMAINDER_W = ACQ_CPM_W + 1;
+  localparam int unsigned STEP_W = $clog2(ACQ_CPM_W + 2);
   // The settle time covers the correlator's update of chan_status after it takes a command
   localparam int unsigned SETTLE_CYCLES = 4;
-  localparam int unsigned PPS_STOP_BIT = 8;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     S_IDLE,
     S_LOOKUP,
+    S_SCAN,
     S_CHECK,
     S_DECIDE,
     S_SETUP,
     S_SETUP_WAIT,
+    S_LOOP,
     S_CORR,
+    S_BSYNC,
     S_TEARDOWN,
     S_TEARDOWN_WAIT,
     S_READ_CMD,
     S_READ_DATA,
+    S_WEIL_CMD,
+    S_LOAD_DATA,
+    S_WEIL_WAIT,
+    S_ACQ,
     S_EVENT,
     S_SETTLE
   } state_e;
@@ -90,33 +127,30 @@ module az_dispatch
   state_e state_q;
   state_e state_d;
   cmd_entry_t entry_q;
+  opcode_e opcode;
   logic [31:0] arg0;
-  logic [6:0] channel;
-  logic code_channel_in_range;
+  logic [31:0] arg1;
+  logic [31:0] arg2;
+  logic [31:0] arg3;
+  logic [CHANNEL_W-1:0] channel;
   logic [CODE_ADDR_W-1:0] code_address;
 
+  assign opcode = entry_q.opcode;
   assign arg0 = entry_q.args[0];
-  assign channel = arg0[6:0];
-  assign code_channel_in_range = 32'(channel) < CODE_CHANNELS;
-  assign code_address = code_channel_in_range ? channel : '0;
+  assign arg1 = entry_q.args[1];
+  assign arg2 = entry_q.args[2];
+  assign arg3 = entry_q.args[3];
+  assign channel = arg0[CHANNEL_W-1:0];
 
-  // Per-channel records
-  logic [GEN_W-1:0] gen_q[NUM_CHANNELS];
-  logic [TAG_W-1:0] tag_q[NUM_CHANNELS];
-  logic sec_enable_q[NUM_CHANNELS];
-  logic [1:0] sec_slot_q[NUM_CHANNELS];
-  logic [CODE_CHANNELS-1:0] staged_q;
-  logic [SEC_LENGTH_W-1:0] sec_length_q[SEC_SLOTS];
-
-  // Values looked up for the command in hand
-  logic [GEN_W-1:0] look_gen_q;
-  logic [TAG_W-1:0] look_tag_q;
-  logic look_active_q;
-  logic look_staged_q;
-  logic look_sec_enable_q;
-  logic [1:0] look_sec_slot_q;
-  logic slot_in_use_q;
-  logic slot_in_use;
+  // An acquisition job reads the code staged for pseudo-channel 104
+  always_comb begin
+    code_address = '0;
+    if (opcode == OP_ACQ) begin
+      code_address = CODE_ADDR_W'(ACQ_CHANNEL);
+    end else if (32'(channel) < CODE_CHANNELS) begin
+      code_address = channel;
+    end
+  end
 
   // Decisions and work registers
   reject_cause_e cause_d;
@@ -128,24 +162,19 @@ module az_dispatch
   logic [CHIP_W-1:0] first_chip;
   logic [GEN_W-1:0] next_gen;
   logic [TAG_W-1:0] next_tag;
-  codeng_cmd_t codeng_cmd_q;
-  chan_cmd_t chan_cmd_q;
+  logic accepted;
   logic [SETTLE_CYCLES-1:0] settle_q;
-  logic [SEC_WORD_W:0] load_word_q;
-  logic ev_valid_q;
-  event_t ev_q;
-  logic raise_event;
-  logic raise_reject;
-  event_t event_d;
+  logic [SEC_LENGTH_W-1:0] sec_length_q[SEC_SLOTS];
+
+  assign accepted = state_q == S_DECIDE && cause_q == REJ_NONE;
 
   // Code staging RAM
   logic code_ram_enable;
   logic code_ram_write;
   logic [CODE_CFG_W-1:0] code_ram_rdata_raw;
 
-  assign code_ram_enable = (state_q == S_LOOKUP)
-      || (state_q == S_DECIDE && cause_q == REJ_NONE && entry_q.opcode == OP_CHAN_CODE);
-  assign code_ram_write = state_q == S_DECIDE;
+  assign code_ram_enable = (state_q == S_LOOKUP) || (accepted && opcode == OP_CHAN_CODE);
+  assign code_ram_write  = state_q == S_DECIDE;
 
   az_ram_1p #(
       .WIDTH(CODE_CFG_W),
@@ -161,95 +190,123 @@ module az_dispatch
 
   assign code_ram_rdata = code_cfg_t'(code_ram_rdata_raw);
 
-  // Find an active channel on a secondary slot
-  always_comb begin
-    slot_in_use = 1'b0;
-    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      if (sec_enable_q[c] && sec_slot_q[c] == arg0[1:0] && chan_status_i[c].active
-          && chan_status_i[c].gen == gen_q[c]) begin
-        slot_in_use = 1'b1;
-      end
-    end
-  end
+  // Work out the code RAM slots that a load or table build writes
+  logic [LOAD_CHIPS_W-1:0] write_bits;
+  logic [  SLOT_END_W-1:0] write_first_q;
+  logic [  SLOT_END_W-1:0] write_end_q;
 
-  // Pad the per-channel records with zeros, so that no channel number can read past the last one
-  logic [GEN_W-1:0] gen_padded[CHANNEL_ENTRIES];
-  logic [TAG_W-1:0] tag_padded[CHANNEL_ENTRIES];
-  logic [CHANNEL_ENTRIES-1:0] active_padded;
-  logic [CHANNEL_ENTRIES-1:0] staged_padded;
-  logic [CHANNEL_ENTRIES-1:0] sec_enable_padded;
-  logic [1:0] sec_slot_padded[CHANNEL_ENTRIES];
+  assign write_bits = (opcode == OP_CODE_LOAD) ? arg3[LOAD_CHIPS_W-1:0]
+      : LOAD_CHIPS_W'(arg1[PRIME_W-1:0]);
 
-  always_comb begin
-    active_padded = '0;
-    staged_padded = '0;
-    sec_enable_padded = '0;
-    staged_padded[CODE_CHANNELS-1:0] = staged_q;
-    for (int unsigned c = 0; c < CHANNEL_ENTRIES; c++) begin
-      gen_padded[c] = '0;
-      tag_padded[c] = '0;
-      sec_slot_padded[c] = '0;
-      if (c < NUM_CHANNELS) begin
-        gen_padded[c] = gen_q[c];
-        tag_padded[c] = tag_q[c];
-        active_padded[c] = chan_status_i[c].active;
-        sec_enable_padded[c] = sec_enable_q[c];
-        sec_slot_padded[c] = sec_slot_q[c];
-      end
-    end
-  end
-
-  // Look up the channel's records
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
-      look_gen_q <= '0;
-      look_tag_q <= '0;
-      look_active_q <= 1'b0;
-      look_staged_q <= 1'b0;
-      look_sec_enable_q <= 1'b0;
-      look_sec_slot_q <= '0;
-      slot_in_use_q <= 1'b0;
+      write_first_q <= '0;
+      write_end_q   <= '0;
     end else if (state_q == S_LOOKUP) begin
-      look_gen_q <= gen_padded[channel];
-      look_tag_q <= tag_padded[channel];
-      look_active_q <= active_padded[channel];
-      look_staged_q <= staged_padded[channel];
-      look_sec_enable_q <= sec_enable_padded[channel];
-      look_sec_slot_q <= sec_slot_padded[channel];
-      slot_in_use_q <= slot_in_use;
+      write_first_q <= SLOT_END_W'(arg0[CODE_SLOT_W-1:0]);
+      write_end_q <= SLOT_END_W'(arg0[CODE_SLOT_W-1:0])
+          + SLOT_END_W'((21'(write_bits) + 21'(SLOT_ROUND)) >> SLOT_CHIPS_LOG2);
+    end
+  end
+
+  // Keep the channel records
+  logic [GEN_W-1:0] look_gen;
+  logic [TAG_W-1:0] look_tag;
+  logic look_active;
+  logic look_staged;
+  logic look_sec_enable;
+  logic [1:0] look_sec_slot;
+  logic sec_in_use;
+  logic code_in_use;
+
+  az_dispatch_records u_records (
+      .core_clk_i   (core_clk_i),
+      .core_rst_ni  (core_rst_ni),
+      .chan_status_i(chan_status_i),
+      .acq_busy_i   (acq_busy_i),
+      .channel_i    ((opcode == OP_ACQ) ? CHANNEL_W'(ACQ_CHANNEL) : channel),
+      .lookup_i     (state_q == S_LOOKUP),
+      .scan_i       (state_q == S_SCAN),
+      .sec_slot_i   (arg0[1:0]),
+      .write_first_i(write_first_q),
+      .write_end_i  (write_end_q),
+      .gen_o        (look_gen),
+      .tag_o        (look_tag),
+      .active_o     (look_active),
+      .staged_o     (look_staged),
+      .sec_enable_o (look_sec_enable),
+      .sec_slot_o   (look_sec_slot),
+      .sec_in_use_o (sec_in_use),
+      .code_in_use_o(code_in_use),
+      .stage_i      (accepted && opcode == OP_CHAN_CODE),
+      .stage_cfg_i  (staged_cfg),
+      .start_i      (accepted && opcode == OP_CHAN_START),
+      .start_gen_i  (next_gen),
+      .start_cfg_i  (code_q),
+      .update_i     (accepted && opcode == OP_CHAN_UPDATE),
+      .update_tag_i (next_tag)
+  );
+
+  // Reduce chips per millisecond modulo the code length, one quotient bit per cycle
+  logic [REMAINDER_W-1:0] remainder_q;
+  logic [REMAINDER_W-1:0] remainder_shifted;
+  logic dividend_bit;
+  logic [STEP_W-1:0] step_q;
+  logic [CHIP_W-1:0] divisor_q;
+  logic dividing;
+
+  assign dividing = state_q == S_SCAN && opcode == OP_ACQ && step_q != '0;
+  assign dividend_bit = |(arg3[ACQ_CPM_W-1:0] & (ACQ_CPM_W'(1) << (step_q - 1'b1)));
+  assign remainder_shifted = {remainder_q[REMAINDER_W-2:0], dividend_bit};
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      remainder_q <= '0;
+      step_q <= '0;
+      divisor_q <= '0;
+    end else if (state_q == S_LOOKUP) begin
+      remainder_q <= '0;
+      step_q <= STEP_W'(ACQ_CPM_W + 1);
+    end else if (dividing) begin
+      step_q <= step_q - 1'b1;
+      if (step_q == STEP_W'(ACQ_CPM_W + 1)) begin
+        divisor_q <= code_ram_rdata.length;
+      end else begin
+        remainder_q <= (CHIP_W'(remainder_shifted) >= divisor_q)
+            ? REMAINDER_W'(CHIP_W'(remainder_shifted) - divisor_q) : remainder_shifted;
+      end
     end
   end
 
   // Check the command
-  logic [31:0] arg1;
-  logic [31:0] arg2;
-  logic [31:0] arg3;
-  logic [COUNT_W-1:0] epoch_period;
   logic [SEC_LENGTH_W-1:0] start_sec_length;
   logic [SEC_LENGTH_W-1:0] update_sec_length;
 
-  assign arg1 = entry_q.args[1];
-  assign arg2 = entry_q.args[2];
-  assign arg3 = entry_q.args[3];
-  assign epoch_period = {arg1, arg0};
-  assign start_sec_length = sec_length_q[code_ram_rdata.sec_slot];
-  assign update_sec_length = sec_length_q[look_sec_slot_q];
+  assign start_sec_length  = sec_length_q[code_ram_rdata.sec_slot];
+  assign update_sec_length = sec_length_q[look_sec_slot];
 
   az_dispatch_check #(
-      .NUM_BANDS   (NUM_BANDS),
-      .WEIL_PRESENT(WEIL_PRESENT),
-      .LOOP_PRESENT(LOOP_PRESENT)
+      .NUM_BANDS(NUM_BANDS),
+      .HAS_WEIL (HAS_WEIL),
+      .HAS_LOOP (HAS_LOOP),
+      .HAS_ACQ  (HAS_ACQ),
+      .HAS_BSYNC(HAS_BSYNC)
   ) u_check (
       .entry_i            (entry_q),
-      .staged_i           (look_staged_q),
-      .active_i           (look_active_q),
-      .sec_enable_i       (look_sec_enable_q),
+      .staged_i           (look_staged),
+      .active_i           (look_active),
+      .sec_enable_i       (look_sec_enable),
       .update_sec_length_i(update_sec_length),
       .code_length_i      (code_ram_rdata.length),
       .code_sec_enable_i  (code_ram_rdata.sec_enable),
       .start_sec_length_i (start_sec_length),
-      .slot_in_use_i      (slot_in_use_q),
+      .sec_in_use_i       (sec_in_use),
+      .code_in_use_i      (code_in_use),
+      .remainder_zero_i   (remainder_q == '0),
       .acq_busy_i         (acq_busy_i),
+      .acq_queue_full_i   (acq_queue_full_i),
+      .bsync_slots_full_i (bsync_slots_full_i),
+      .bsync_search_busy_i(bsync_search_busy_i),
       .sample_count_i     (sample_count_i),
       .cause_o            (cause_d),
       .staged_cfg_o       (staged_cfg)
@@ -258,10 +315,20 @@ module az_dispatch
   // Reduce the first window chip modulo the code length
   assign first_chip = (first_sum_q >= (CHIP_W + 1)'(code_q.length))
       ? CHIP_W'(first_sum_q - (CHIP_W + 1)'(code_q.length)) : CHIP_W'(first_sum_q);
-  assign next_gen = look_gen_q + 1'b1;
-  assign next_tag = look_tag_q + 1'b1;
+  assign next_gen = look_gen + 1'b1;
+  assign next_tag = look_tag + 1'b1;
 
   // Sequence the command
+  logic done_seen_q;
+  logic done_error_q;
+  logic stop_loop;
+  logic stop_bsync;
+  logic update_loop;
+
+  assign stop_loop   = HAS_LOOP;
+  assign stop_bsync  = HAS_BSYNC;
+  assign update_loop = HAS_LOOP && arg0[13];
+
   always_comb begin
     state_d = state_q;
     case (state_q)
@@ -270,16 +337,26 @@ module az_dispatch
           state_d = S_LOOKUP;
         end
       end
-      S_LOOKUP: state_d = S_CHECK;
+      S_LOOKUP: state_d = S_SCAN;
+      S_SCAN: begin
+        if (!dividing) begin
+          state_d = S_CHECK;
+        end
+      end
       S_CHECK:  state_d = S_DECIDE;
       S_DECIDE: begin
         if (cause_q != REJ_NONE) begin
           state_d = S_EVENT;
         end else begin
-          case (entry_q.opcode)
+          case (opcode)
             OP_CHAN_START: state_d = S_SETUP;
-            OP_CHAN_STOP, OP_CHAN_UPDATE: state_d = S_CORR;
+            OP_CHAN_STOP: state_d = S_CORR;
+            OP_CHAN_UPDATE: state_d = update_loop ? S_LOOP : S_CORR;
+            OP_CHAN_LOOP: state_d = S_LOOP;
             OP_SECONDARY_LOAD: state_d = S_READ_CMD;
+            OP_CODE_LOAD, OP_LEGENDRE_BUILD: state_d = S_WEIL_CMD;
+            OP_ACQ: state_d = S_ACQ;
+            OP_BITSYNC, OP_SECONDARY_SEARCH: state_d = S_BSYNC;
             default: state_d = S_IDLE;
           endcase
         end
@@ -291,12 +368,32 @@ module az_dispatch
       end
       S_SETUP_WAIT: begin
         if (codeng_cmd_done_i) begin
-          state_d = S_CORR;
+          state_d = HAS_LOOP ? S_LOOP : S_CORR;
+        end
+      end
+      S_LOOP: begin
+        if (loop_cmd_ready_i) begin
+          case (opcode)
+            OP_CHAN_LOOP: state_d = S_IDLE;
+            OP_CHAN_STOP: state_d = stop_bsync ? S_BSYNC : S_TEARDOWN;
+            default: state_d = S_CORR;
+          endcase
         end
       end
       S_CORR: begin
         if (chan_cmd_ready_i) begin
-          state_d = (chan_cmd_q.op == CHAN_OP_STOP) ? S_TEARDOWN : S_SETTLE;
+          if (opcode != OP_CHAN_STOP) begin
+            state_d = S_SETTLE;
+          end else if (stop_loop) begin
+            state_d = S_LOOP;
+          end else begin
+            state_d = stop_bsync ? S_BSYNC : S_TEARDOWN;
+          end
+        end
+      end
+      S_BSYNC: begin
+        if (bsync_cmd_ready_i) begin
+          state_d = (opcode == OP_CHAN_STOP) ? S_TEARDOWN : S_IDLE;
         end
       end
       S_TEARDOWN: begin
@@ -309,14 +406,34 @@ module az_dispatch
           state_d = S_SETTLE;
         end
       end
+      S_WEIL_CMD: begin
+        if (weil_cmd_ready_i) begin
+          state_d = (opcode == OP_CODE_LOAD) ? S_READ_CMD : S_WEIL_WAIT;
+        end
+      end
       S_READ_CMD: begin
         if (rd_cmd_ready_i) begin
-          state_d = S_READ_DATA;
+          state_d = (opcode == OP_CODE_LOAD) ? S_LOAD_DATA : S_READ_DATA;
         end
       end
       S_READ_DATA: begin
         if (rd_data_valid_i && rd_data_last_i) begin
           state_d = S_EVENT;
+        end
+      end
+      S_LOAD_DATA: begin
+        if (rd_data_valid_i && load_ready_i && rd_data_last_i) begin
+          state_d = S_WEIL_WAIT;
+        end
+      end
+      S_WEIL_WAIT: begin
+        if (done_seen_q) begin
+          state_d = S_EVENT;
+        end
+      end
+      S_ACQ: begin
+        if (acq_job_ready_i) begin
+          state_d = S_IDLE;
         end
       end
       S_EVENT: begin
@@ -345,7 +462,21 @@ module az_dispatch
 
   assign cmd_ready_o = state_q == S_IDLE;
   assign busy_o = state_q != S_IDLE;
-  assign opcode_o = busy_o ? 8'(entry_q.opcode) : 8'h00;
+  assign opcode_o = busy_o ? 8'(opcode) : 8'h00;
+
+  // Catch the code RAM's completion from the command on, since it can come before the last word
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      done_seen_q  <= 1'b0;
+      done_error_q <= 1'b0;
+    end else if (state_q == S_DECIDE) begin
+      done_seen_q  <= 1'b0;
+      done_error_q <= 1'b0;
+    end else if (weil_done_i) begin
+      done_seen_q  <= 1'b1;
+      done_error_q <= weil_done_error_i;
+    end
+  end
 
   // Take the entry and the check results
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
@@ -367,47 +498,6 @@ module az_dispatch
     end
   end
 
-  // Update the channel records of an accepted command
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-        gen_q[c] <= '0;
-        tag_q[c] <= '0;
-        sec_enable_q[c] <= 1'b0;
-        sec_slot_q[c] <= '0;
-      end
-      staged_q <= '0;
-    end else if (state_q == S_DECIDE && cause_q == REJ_NONE) begin
-      case (entry_q.opcode)
-        OP_CHAN_CODE: begin
-          for (int unsigned c = 0; c < CODE_CHANNELS; c++) begin
-            if (32'(channel) == c) begin
-              staged_q[c] <= 1'b1;
-            end
-          end
-        end
-        OP_CHAN_START: begin
-          for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-            if (32'(channel) == c) begin
-              gen_q[c] <= next_gen;
-              tag_q[c] <= '0;
-              sec_enable_q[c] <= code_q.sec_enable;
-              sec_slot_q[c] <= code_q.sec_slot;
-            end
-          end
-        end
-        OP_CHAN_UPDATE: begin
-          for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-            if (32'(channel) == c) begin
-              tag_q[c] <= next_tag;
-            end
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
   // Record secondary lengths
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
@@ -420,111 +510,60 @@ module az_dispatch
   end
 
   // Form the unit commands
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      codeng_cmd_q <= '0;
-      chan_cmd_q   <= '0;
-    end else if (state_q == S_DECIDE) begin
-      codeng_cmd_q.op <= (entry_q.opcode == OP_CHAN_STOP) ? CODENG_TEARDOWN : CODENG_SETUP;
-      codeng_cmd_q.channel <= channel;
-      codeng_cmd_q.gen <= (entry_q.opcode == OP_CHAN_START) ? next_gen : look_gen_q;
-      codeng_cmd_q.cfg <= code_q;
-      codeng_cmd_q.first_chip <= first_chip;
-
-      chan_cmd_q <= '0;
-      chan_cmd_q.channel <= channel;
-      case (entry_q.opcode)
-        OP_CHAN_START: begin
-          chan_cmd_q.op <= CHAN_OP_START;
-          chan_cmd_q.gen <= next_gen;
-          chan_cmd_q.band <= arg0[8];
-          chan_cmd_q.spacing <= arg0[12:9];
-          chan_cmd_q.loop_enable <= arg0[13];
-          chan_cmd_q.sec_index <= arg0[26:16];
-          chan_cmd_q.carrier_rate <= arg1;
-          chan_cmd_q.code_rate <= arg2;
-          chan_cmd_q.code_fraction <= arg3;
-          chan_cmd_q.start_chip <= entry_q.args[4][CHIP_W-1:0];
-          chan_cmd_q.dump_periods <= entry_q.args[4][31:24];
-          chan_cmd_q.start_count <= {entry_q.args[6], entry_q.args[5]};
-          chan_cmd_q.carrier_phase <= entry_q.args[7];
-          chan_cmd_q.boc <= code_q.boc;
-          chan_cmd_q.sec_enable <= code_q.sec_enable;
-          chan_cmd_q.sec_slot <= code_q.sec_slot;
-          chan_cmd_q.sec_length_m1 <= SEC_INDEX_W'(sec_length_q[code_q.sec_slot] - 1'b1);
-          chan_cmd_q.length <= code_q.length;
-        end
-        OP_CHAN_STOP: begin
-          chan_cmd_q.op  <= CHAN_OP_STOP;
-          chan_cmd_q.gen <= look_gen_q;
-        end
-        default: begin
-          chan_cmd_q.op <= CHAN_OP_UPDATE;
-          chan_cmd_q.gen <= look_gen_q;
-          chan_cmd_q.tag <= next_tag;
-          chan_cmd_q.mask.carrier_rate <= arg0[8];
-          chan_cmd_q.mask.code_rate <= arg0[9];
-          chan_cmd_q.mask.spacing <= arg0[10];
-          chan_cmd_q.mask.dump_periods <= arg0[11];
-          chan_cmd_q.mask.sec_index <= arg0[12];
-          chan_cmd_q.mask.loop <= arg0[13];
-          chan_cmd_q.carrier_rate <= arg1;
-          chan_cmd_q.code_rate <= arg2;
-          chan_cmd_q.dump_periods <= arg3[7:0];
-          chan_cmd_q.spacing <= arg3[11:8];
-          chan_cmd_q.sec_index <= arg3[26:16];
-          chan_cmd_q.sec_enable <= look_sec_enable_q;
-          chan_cmd_q.sec_slot <= look_sec_slot_q;
-          chan_cmd_q.sec_length_m1 <= SEC_INDEX_W'(update_sec_length - 1'b1);
-        end
-      endcase
-    end
-  end
+  az_dispatch_units u_units (
+      .core_clk_i         (core_clk_i),
+      .core_rst_ni        (core_rst_ni),
+      .form_i             (state_q == S_DECIDE),
+      .accepted_i         (accepted),
+      .entry_i            (entry_q),
+      .sample_count_i     (sample_count_i),
+      .code_i             (code_q),
+      .first_chip_i       (first_chip),
+      .gen_i              (look_gen),
+      .next_gen_i         (next_gen),
+      .next_tag_i         (next_tag),
+      .sec_enable_i       (look_sec_enable),
+      .sec_slot_i         (look_sec_slot),
+      .start_sec_length_i (sec_length_q[code_q.sec_slot]),
+      .update_sec_length_i(update_sec_length),
+      .codeng_cmd_o       (codeng_cmd_o),
+      .chan_cmd_o         (chan_cmd_o),
+      .loop_cmd_o         (loop_cmd_o),
+      .bsync_cmd_o        (bsync_cmd_o),
+      .acq_job_o          (acq_job_o),
+      .weil_cmd_o         (weil_cmd_o),
+      .epoch_cfg_valid_o  (epoch_cfg_valid_o),
+      .epoch_cfg_o        (epoch_cfg_o),
+      .pps_cfg_valid_o    (pps_cfg_valid_o),
+      .pps_cfg_o          (pps_cfg_o)
+  );
 
   assign codeng_cmd_valid_o = state_q == S_SETUP || state_q == S_TEARDOWN;
-  assign codeng_cmd_o = codeng_cmd_q;
   assign chan_cmd_valid_o = state_q == S_CORR;
-  assign chan_cmd_o = chan_cmd_q;
   assign chan_cmd_number_o = entry_q.number;
+  assign loop_cmd_valid_o = state_q == S_LOOP;
+  assign bsync_cmd_valid_o = state_q == S_BSYNC;
+  assign acq_job_valid_o = state_q == S_ACQ;
+  assign weil_cmd_valid_o = state_q == S_WEIL_CMD;
 
-  // Program the time base
-  logic epoch_cfg_valid_q;
-  logic pps_cfg_valid_q;
-  epoch_cfg_t epoch_cfg_q;
-  pps_cfg_t pps_cfg_q;
+  // Issue the memory read of a secondary code or a code load
+  logic [LOAD_CHIPS_W-1:0] load_chips;
 
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      epoch_cfg_valid_q <= 1'b0;
-      pps_cfg_valid_q <= 1'b0;
-      epoch_cfg_q <= '0;
-      pps_cfg_q <= '0;
-    end else begin
-      epoch_cfg_valid_q <= state_q == S_DECIDE && cause_q == REJ_NONE && entry_q.opcode == OP_EPOCH;
-      pps_cfg_valid_q <= state_q == S_DECIDE && cause_q == REJ_NONE && entry_q.opcode == OP_PPS;
-      if (state_q == S_DECIDE) begin
-        epoch_cfg_q.valid <= epoch_period != '0;
-        epoch_cfg_q.period <= epoch_period;
-        epoch_cfg_q.first <= {arg3, arg2};
-        pps_cfg_q.valid <= !arg2[PPS_STOP_BIT];
-        pps_cfg_q.first <= {arg1, arg0};
-        pps_cfg_q.phase <= arg2[SLOT_PHASE_W-1:0];
-        pps_cfg_q.period <= (arg3 == '0) ? PPS_DEFAULT_PERIOD : arg3;
-        pps_cfg_q.width <= entry_q.args[4][15:0];
-      end
-    end
-  end
-
-  assign epoch_cfg_valid_o = epoch_cfg_valid_q;
-  assign epoch_cfg_o = epoch_cfg_q;
-  assign pps_cfg_valid_o = pps_cfg_valid_q;
-  assign pps_cfg_o = pps_cfg_q;
-
-  // Read a secondary code
+  assign load_chips = arg3[LOAD_CHIPS_W-1:0];
   assign rd_cmd_valid_o = state_q == S_READ_CMD;
   assign rd_cmd_addr_o = {arg2, arg1};
-  assign rd_cmd_words_o = 16'(arg3[SEC_INDEX_W-1:6]) + 1'b1;
+  assign rd_cmd_words_o = (opcode == OP_CODE_LOAD) ? 16'((21'(load_chips) + 21'd63) >> 6)
+      : 16'(arg3[SEC_INDEX_W-1:6]) + 1'b1;
 
+  // Route code load words to the code RAM as they come
+  assign load_valid_o = state_q == S_LOAD_DATA && rd_data_valid_i;
+  assign load_data_o = rd_data_i;
+  assign load_last_o = rd_data_last_i;
+  assign load_error_o = rd_data_error_i;
+  assign rd_data_ready_o = (state_q == S_LOAD_DATA) ? load_ready_i : 1'b1;
+
+  // Write secondary code words
+  logic [SEC_WORD_W:0] load_word_q;
   logic sec_wr_valid_q;
   logic [SEC_WORD_W-1:0] sec_wr_word_q;
   logic [AXI_DATA_W-1:0] sec_wr_data_q;
@@ -548,31 +587,39 @@ module az_dispatch
   end
 
   assign sec_wr_valid_o = sec_wr_valid_q;
-  assign sec_wr_slot_o = arg0[1:0];
-  assign sec_wr_word_o = sec_wr_word_q;
-  assign sec_wr_data_o = sec_wr_data_q;
+  assign sec_wr_slot_o  = arg0[1:0];
+  assign sec_wr_word_o  = sec_wr_word_q;
+  assign sec_wr_data_o  = sec_wr_data_q;
 
   // Raise the command's event
-  assign raise_reject = (state_q == S_DECIDE && cause_q != REJ_NONE)
-      || (state_q == S_READ_DATA && rd_data_valid_i && rd_data_last_i && rd_data_error_i);
-  assign raise_event = raise_reject
-      || (state_q == S_READ_DATA && rd_data_valid_i && rd_data_last_i && !rd_data_error_i);
+  logic   secondary_end;
+  logic   weil_end;
+  logic   load_error;
+  logic   raise_reject;
+  logic   raise_event;
+  logic   ev_valid_q;
+  event_t ev_q;
+  event_t event_d;
+
+  assign secondary_end = state_q == S_READ_DATA && rd_data_valid_i && rd_data_last_i;
+  assign weil_end = state_q == S_WEIL_WAIT && done_seen_q;
+  assign load_error = (secondary_end && rd_data_error_i) || (weil_end && done_error_q);
+  assign raise_reject = (state_q == S_DECIDE && cause_q != REJ_NONE) || load_error;
+  assign raise_event = raise_reject || secondary_end || weil_end;
 
   always_comb begin
     event_d = '0;
     event_d.words23 = sample_count_i;
     if (raise_reject) begin
       event_d.event_type = EV_CMD_REJECTED;
-      event_d.word1 = {
-        entry_q.number, (state_q == S_READ_DATA) ? REJ_LOAD_ERROR : cause_q, entry_q.opcode
-      };
-      if (entry_q.opcode inside {OP_CHAN_CODE, OP_CHAN_START, OP_CHAN_STOP, OP_CHAN_UPDATE,
-                                 OP_CHAN_LOOP, OP_BITSYNC, OP_SECONDARY_SEARCH}) begin
+      event_d.word1 = {entry_q.number, load_error ? REJ_LOAD_ERROR : cause_q, opcode};
+      if (opcode inside {OP_CHAN_CODE, OP_CHAN_START, OP_CHAN_STOP, OP_CHAN_UPDATE,
+                         OP_CHAN_LOOP, OP_BITSYNC, OP_SECONDARY_SEARCH}) begin
         event_d.channel = channel;
       end
     end else begin
       event_d.event_type = EV_CMD_DONE;
-      event_d.word1 = {entry_q.number, 8'h00, entry_q.opcode};
+      event_d.word1 = {entry_q.number, 8'h00, opcode};
     end
   end
 
@@ -594,10 +641,9 @@ module az_dispatch
   assign ev_o = ev_q;
   assign reject_o = raise_reject;
 
-  // Leave out the staging paths of units that this dispatcher cannot drive yet
-  if (HAS_WEIL_BUILT || HAS_LOOP_BUILT) begin : gen_unbuilt_check
-    $error("az_dispatch has no command path to az_weil or az_loop");
-  end
+  // The other argument bits reach the units through their commands
+  logic unused_args;
+  assign unused_args = ^{arg0[31:14], arg0[12:7], arg3[31:LOAD_CHIPS_W]};
 
   // Check the handshakes
   `AZ_ASSERT(codeng_cmd_held, core_clk_i, core_rst_ni,
@@ -606,6 +652,18 @@ module az_dispatch
 
   `AZ_ASSERT(chan_cmd_held, core_clk_i, core_rst_ni,
              chan_cmd_valid_o && !chan_cmd_ready_i |=> chan_cmd_valid_o && $stable(chan_cmd_o))
+
+  `AZ_ASSERT(loop_cmd_held, core_clk_i, core_rst_ni,
+             loop_cmd_valid_o && !loop_cmd_ready_i |=> loop_cmd_valid_o && $stable(loop_cmd_o))
+
+  `AZ_ASSERT(bsync_cmd_held, core_clk_i, core_rst_ni,
+             bsync_cmd_valid_o && !bsync_cmd_ready_i |=> bsync_cmd_valid_o && $stable(bsync_cmd_o))
+
+  `AZ_ASSERT(acq_job_held, core_clk_i, core_rst_ni,
+             acq_job_valid_o && !acq_job_ready_i |=> acq_job_valid_o && $stable(acq_job_o))
+
+  `AZ_ASSERT(weil_cmd_held, core_clk_i, core_rst_ni,
+             weil_cmd_valid_o && !weil_cmd_ready_i |=> weil_cmd_valid_o && $stable(weil_cmd_o))
 
   `AZ_ASSERT(rd_cmd_held, core_clk_i, core_rst_ni,
              rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(rd_cmd_addr_o)
@@ -617,17 +675,27 @@ module az_dispatch
   `AZ_ASSERT(done_only_when_waiting, core_clk_i, core_rst_ni,
              codeng_cmd_done_i |-> state_q inside {S_SETUP_WAIT, S_TEARDOWN_WAIT})
 
+  `AZ_ASSERT(weil_done_only_when_writing, core_clk_i, core_rst_ni,
+             weil_done_i |-> state_q inside {S_READ_CMD, S_LOAD_DATA, S_WEIL_WAIT})
+
   `AZ_ASSERT(read_data_only_when_loading, core_clk_i, core_rst_ni,
-             rd_data_valid_i |-> state_q == S_READ_DATA)
+             rd_data_valid_i |-> state_q inside {S_READ_DATA, S_LOAD_DATA})
 
   `AZ_ASSERT(secondary_words_in_slot, core_clk_i, core_rst_ni,
              state_q == S_READ_DATA && rd_data_valid_i |-> 32'(load_word_q) < 32'(rd_cmd_words_o))
 
   `AZ_ASSERT(one_event_at_a_time, core_clk_i, core_rst_ni, raise_event |-> !ev_valid_q)
 
+  `AZ_ASSERT(load_words_until_last, core_clk_i, core_rst_ni,
+             state_q == S_WEIL_WAIT |-> !rd_data_valid_i)
+
   `AZ_COVER(reject_waits, core_clk_i, core_rst_ni, ev_valid_o && !ev_ready_i)
 
   `AZ_COVER(start_issued, core_clk_i, core_rst_ni,
             chan_cmd_valid_o && chan_cmd_ready_i && chan_cmd_o.op == CHAN_OP_START)
+
+  `AZ_COVER(load_backpressure, core_clk_i, core_rst_ni, load_valid_o && !load_ready_i)
+
+  `AZ_COVER(done_before_last_word, core_clk_i, core_rst_ni, weil_done_i && state_q == S_LOAD_DATA)
 
 endmodule

@@ -6,8 +6,10 @@ module az_dispatch_check
   import az_pkg::*;
 #(
     parameter int unsigned NUM_BANDS = 2,
-    parameter bit WEIL_PRESENT = 1'b0,
-    parameter bit LOOP_PRESENT = 1'b0,
+    parameter bit HAS_WEIL = 1'b0,
+    parameter bit HAS_LOOP = 1'b0,
+    parameter bit HAS_ACQ = 1'b0,
+    parameter bit HAS_BSYNC = 1'b0,
     localparam int unsigned SEC_LENGTH_W = SEC_INDEX_W + 1
 ) (
     input  cmd_entry_t                       entry_i,
@@ -18,8 +20,13 @@ module az_dispatch_check
     input  logic          [      CHIP_W-1:0] code_length_i,
     input  logic                             code_sec_enable_i,
     input  logic          [SEC_LENGTH_W-1:0] start_sec_length_i,
-    input  logic                             slot_in_use_i,
+    input  logic                             sec_in_use_i,
+    input  logic                             code_in_use_i,
+    input  logic                             remainder_zero_i,
     input  logic                             acq_busy_i,
+    input  logic                             acq_queue_full_i,
+    input  logic                             bsync_slots_full_i,
+    input  logic                             bsync_search_busy_i,
     input  logic          [     COUNT_W-1:0] sample_count_i,
     output reject_cause_e                    cause_o,
     output code_cfg_t                        staged_cfg_o
@@ -36,6 +43,10 @@ module az_dispatch_check
   localparam int unsigned WEIL_INSERT = 7;
   localparam int unsigned MAX_SLOT_PHASE = SLOT_CYCLES - 1;
   localparam int unsigned PPS_STOP_BIT = 8;
+  localparam int unsigned MAX_LOAD_CHIPS = CODE_RAM_SLOTS << SLOT_CHIPS_LOG2;
+  localparam int unsigned MAX_ACQ_PRODUCT = ACQ_MAX_MS;
+  localparam int unsigned MAX_BITSYNC_PERIODS = 20;
+  localparam int unsigned BITSYNC_LONG_SUM = 3;
 
   logic [31:0] arg0;
   logic [31:0] arg1;
@@ -131,6 +142,31 @@ module az_dispatch_check
     endcase
   end
 
+  // Decode the code RAM writes
+  logic [19:0] load_chips;
+  logic [PRIME_W-1:0] build_prime;
+  logic [31:0] load_slot_end;
+  logic [31:0] build_slot_end;
+
+  assign load_chips = arg3[19:0];
+  assign build_prime = arg1[PRIME_W-1:0];
+  assign load_slot_end = 32'(arg0[CODE_SLOT_W-1:0]) + ((32'(load_chips) + SLOT_ROUND) >> SLOT_CHIPS_LOG2);
+  assign build_slot_end = 32'(arg0[CODE_SLOT_W-1:0])
+      + ((32'(build_prime) + SLOT_ROUND) >> SLOT_CHIPS_LOG2);
+
+  // Decode the acquisition and bit-sync fields
+  logic [7:0] acq_noncoh;
+  logic [8:0] acq_product;
+  logic [ACQ_BIN_W-1:0] acq_bins;
+  logic [ACQ_CPM_W-1:0] acq_chips_per_ms;
+  logic [6:0] bitsync_periods;
+
+  assign acq_noncoh = arg0[15:8];
+  assign acq_product = 9'(5'(arg0[7:4]) + 5'd1) * 9'(acq_noncoh[4:0]);
+  assign acq_bins = arg2[22:16];
+  assign acq_chips_per_ms = arg3[ACQ_CPM_W-1:0];
+  assign bitsync_periods = 7'(arg0[15:10]) + 7'd1;
+
   // Decode the time base fields
   logic [COUNT_W-1:0] epoch_period;
   logic [COUNT_W-1:0] epoch_first;
@@ -140,7 +176,9 @@ module az_dispatch_check
   assign epoch_first  = {arg3, arg2};
   assign pps_period   = (arg3 == '0) ? PPS_DEFAULT_PERIOD : arg3;
 
-  // Take the first failing check: channel, unit, arguments, staged code, channel state, slot
+  // Take the first failing check: channel, unit, arguments, staged code, channel state, slot,
+  // queue; an argument check that needs the staged code or the running channel comes after
+  // the check of that code or channel
   always_comb begin
     cause_o = REJ_NONE;
     case (entry_i.opcode)
@@ -149,7 +187,7 @@ module az_dispatch_check
           cause_o = REJ_BAD_CHANNEL;
         end else if (code_type == 2'd3) begin
           cause_o = REJ_BAD_ARGUMENT;
-        end else if (code_type != CODE_LFSR && !WEIL_PRESENT) begin
+        end else if (code_type != CODE_LFSR && !HAS_WEIL) begin
           cause_o = REJ_UNIT_ABSENT;
         end else if (!code_ok) begin
           cause_o = REJ_BAD_ARGUMENT;
@@ -160,7 +198,7 @@ module az_dispatch_check
       OP_CHAN_START: begin
         if (!channel_in_range) begin
           cause_o = REJ_BAD_CHANNEL;
-        end else if (32'(arg0[8]) >= NUM_BANDS || (arg0[13] && !LOOP_PRESENT)) begin
+        end else if (32'(arg0[8]) >= NUM_BANDS || (arg0[13] && !HAS_LOOP)) begin
           cause_o = REJ_UNIT_ABSENT;
         end else if (arg2[31] || arg4[31:24] == '0) begin
           cause_o = REJ_BAD_ARGUMENT;
@@ -182,7 +220,7 @@ module az_dispatch_check
       OP_CHAN_UPDATE: begin
         if (!channel_in_range) begin
           cause_o = REJ_BAD_CHANNEL;
-        end else if (arg0[13] && !LOOP_PRESENT) begin
+        end else if (arg0[13] && !HAS_LOOP) begin
           cause_o = REJ_UNIT_ABSENT;
         end else if ((arg0[9] && arg2[31]) || (arg0[11] && arg3[7:0] == '0)) begin
           cause_o = REJ_BAD_ARGUMENT;
@@ -193,13 +231,85 @@ module az_dispatch_check
           cause_o = REJ_BAD_ARGUMENT;
         end
       end
-      OP_CHAN_LOOP, OP_CODE_LOAD, OP_LEGENDRE_BUILD, OP_ACQ, OP_BITSYNC, OP_SECONDARY_SEARCH: begin
-        cause_o = REJ_UNIT_ABSENT;
+      OP_CHAN_LOOP: begin
+        if (!channel_in_range) begin
+          cause_o = REJ_BAD_CHANNEL;
+        end else if (!HAS_LOOP) begin
+          cause_o = REJ_UNIT_ABSENT;
+        end else if (arg0[23:16] == '0) begin
+          cause_o = REJ_BAD_ARGUMENT;
+        end else if (!active_i) begin
+          cause_o = REJ_CHANNEL_IDLE;
+        end
+      end
+      OP_CODE_LOAD: begin
+        if (!HAS_WEIL) begin
+          cause_o = REJ_UNIT_ABSENT;
+        end else if (arg1[2:0] != '0 || load_chips == '0 || 32'(load_chips) > MAX_LOAD_CHIPS
+                     || load_slot_end > CODE_RAM_SLOTS) begin
+          cause_o = REJ_BAD_ARGUMENT;
+        end else if (code_in_use_i) begin
+          cause_o = REJ_SLOT_IN_USE;
+        end
+      end
+      OP_LEGENDRE_BUILD: begin
+        if (!HAS_WEIL) begin
+          cause_o = REJ_UNIT_ABSENT;
+        end else if (32'(build_prime) < MIN_PRIME || build_slot_end > CODE_RAM_SLOTS) begin
+          cause_o = REJ_BAD_ARGUMENT;
+        end else if (code_in_use_i) begin
+          cause_o = REJ_SLOT_IN_USE;
+        end
+      end
+      OP_ACQ: begin
+        if (!HAS_ACQ || 32'(arg0[0]) >= NUM_BANDS) begin
+          cause_o = REJ_UNIT_ABSENT;
+        end else if (acq_noncoh == '0 || 32'(acq_noncoh) > MAX_ACQ_PRODUCT
+                     || 32'(acq_product) > MAX_ACQ_PRODUCT || acq_bins == '0
+                     || 32'(acq_bins) > ACQ_MAX_BINS || acq_chips_per_ms == '0) begin
+          cause_o = REJ_BAD_ARGUMENT;
+        end else if (!staged_i) begin
+          cause_o = REJ_NO_CODE;
+        end else if (!remainder_zero_i) begin
+          cause_o = REJ_BAD_ARGUMENT;
+        end else if (acq_queue_full_i) begin
+          cause_o = REJ_QUEUE_FULL;
+        end
+      end
+      OP_BITSYNC: begin
+        if (!channel_in_range) begin
+          cause_o = REJ_BAD_CHANNEL;
+        end else if (!HAS_BSYNC) begin
+          cause_o = REJ_UNIT_ABSENT;
+        end else if (32'(bitsync_periods) > MAX_BITSYNC_PERIODS
+                     || (arg0[8] && 32'(bitsync_periods) < BITSYNC_LONG_SUM)
+                     || arg2[15:0] == '0 || arg2[31:16] < arg2[15:0]) begin
+          cause_o = REJ_BAD_ARGUMENT;
+        end else if (!active_i) begin
+          cause_o = REJ_CHANNEL_IDLE;
+        end else if (bsync_slots_full_i) begin
+          cause_o = REJ_QUEUE_FULL;
+        end
+      end
+      OP_SECONDARY_SEARCH: begin
+        if (!channel_in_range) begin
+          cause_o = REJ_BAD_CHANNEL;
+        end else if (!HAS_BSYNC) begin
+          cause_o = REJ_UNIT_ABSENT;
+        end else if (arg1[11:0] == '0) begin
+          cause_o = REJ_BAD_ARGUMENT;
+        end else if (!active_i) begin
+          cause_o = REJ_CHANNEL_IDLE;
+        end else if (!sec_enable_i) begin
+          cause_o = REJ_BAD_ARGUMENT;
+        end else if (bsync_search_busy_i) begin
+          cause_o = REJ_QUEUE_FULL;
+        end
       end
       OP_SECONDARY_LOAD: begin
         if (arg1[2:0] != '0 || arg3[SEC_INDEX_W]) begin
           cause_o = REJ_BAD_ARGUMENT;
-        end else if (slot_in_use_i) begin
+        end else if (sec_in_use_i) begin
           cause_o = REJ_SLOT_IN_USE;
         end
       end

@@ -6,10 +6,8 @@ module az_regs
   import az_pkg::*;
 #(
     parameter int unsigned NUM_BANDS = 2,
-    parameter bit HAS_WEIL = 1'b1,
-    parameter bit HAS_LOOP = 1'b1,
-    parameter bit HAS_WEIL_BUILT = 1'b0,
-    parameter bit HAS_LOOP_BUILT = 1'b0
+    parameter bit HAS_WEIL = 1'b0,
+    parameter bit HAS_LOOP = 1'b0
 ) (
     input logic core_clk_i,
     input logic core_rst_ni,
@@ -92,16 +90,14 @@ module az_regs
   localparam logic [WORD_W-1:0] RING_CTRL_MASK = 32'hFFF8_001F;
   localparam logic [WORD_W-1:0] COALESCE_RESET = 32'h0000_0001;
   localparam logic [WORD_W-1:0] COUNTER_MAX = '1;
-  localparam bit WEIL_PRESENT = HAS_WEIL && HAS_WEIL_BUILT;
-  localparam bit LOOP_PRESENT = HAS_LOOP && HAS_LOOP_BUILT;
   localparam logic [WORD_W-1:0] CONFIG_VALUE = {
     4'd0,
     8'(CONTEXTS_PER_SLICE),
     4'(NUM_SLICES - 1),
     8'(NUM_CHANNELS),
     4'd0,
-    LOOP_PRESENT,
-    WEIL_PRESENT,
+    HAS_LOOP,
+    HAS_WEIL,
     2'(NUM_BANDS)
   };
 

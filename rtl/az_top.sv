@@ -79,8 +79,13 @@ module az_top
     input  logic time_mark_i
 );
 
+  // Units wired into this build; each turns to 1 when its instance replaces the idle block below
   localparam bit WEIL_BUILT = 1'b0;
   localparam bit LOOP_BUILT = 1'b0;
+  localparam bit ACQ_BUILT = 1'b0;
+  localparam bit BSYNC_BUILT = 1'b0;
+  localparam bit WEIL_PRESENT = HAS_WEIL && WEIL_BUILT;
+  localparam bit LOOP_PRESENT = HAS_LOOP && LOOP_BUILT;
 
   // Synchronize the core reset release
   logic core_rst_n;
@@ -299,6 +304,80 @@ module az_top
       .max_refill_latency_o(max_refill_latency)
   );
 
+  // Acquisition engine
+  logic acq_job_valid;
+  acq_job_t acq_job;
+  logic acq_job_ready;
+  logic acq_queue_full;
+  logic acq_busy;
+
+  if (!ACQ_BUILT) begin : gen_acq_idle
+    logic unused_acq;
+    assign acq_job_ready = 1'b0;
+    assign acq_queue_full = 1'b0;
+    assign acq_busy = 1'b0;
+    assign unused_acq = ^{acq_job_valid, acq_job};
+  end
+
+  // Code RAM
+  logic weil_cmd_valid;
+  weil_cmd_t weil_cmd;
+  logic weil_cmd_ready;
+  logic weil_done;
+  logic weil_done_error;
+  logic load_valid;
+  logic [63:0] load_data;
+  logic load_last;
+  logic load_error;
+  logic load_ready;
+
+  if (!WEIL_PRESENT) begin : gen_weil_idle
+    logic unused_weil;
+    assign weil_cmd_ready = 1'b0;
+    assign weil_done = 1'b0;
+    assign weil_done_error = 1'b0;
+    assign load_ready = 1'b0;
+    assign unused_weil = ^{weil_cmd_valid, weil_cmd, load_valid, load_data, load_last, load_error};
+  end
+
+  // Loop engine
+  logic loop_cmd_valid;
+  loop_cmd_t loop_cmd;
+  logic loop_cmd_ready;
+  logic [NUM_CHANNELS-1:0] phase_lock;
+  logic [NUM_CHANNELS-1:0] code_lock;
+  logic [NUM_CHANNELS-1:0][15:0] cn0;
+  logic loop_input_lost;
+
+  if (!LOOP_PRESENT) begin : gen_loop_idle
+    logic unused_loop;
+    assign loop_cmd_ready = 1'b0;
+    assign phase_lock = '0;
+    assign code_lock = '0;
+    assign cn0 = '0;
+    assign loop_input_lost = 1'b0;
+    assign unused_loop = ^{loop_cmd_valid, loop_cmd};
+  end
+
+  // Bit synchronizer
+  logic bsync_cmd_valid;
+  bsync_cmd_t bsync_cmd;
+  logic bsync_cmd_ready;
+  logic bsync_slots_full;
+  logic bsync_search_busy;
+  logic [NUM_CHANNELS-1:0] bsync_running;
+  logic bsync_input_lost;
+
+  if (!BSYNC_BUILT) begin : gen_bsync_idle
+    logic unused_bsync;
+    assign bsync_cmd_ready = 1'b0;
+    assign bsync_slots_full = 1'b0;
+    assign bsync_search_busy = 1'b0;
+    assign bsync_running = '0;
+    assign bsync_input_lost = 1'b0;
+    assign unused_bsync = ^{bsync_cmd_valid, bsync_cmd};
+  end
+
   // Registers and command FIFO
   logic cmd_valid;
   cmd_entry_t cmd;
@@ -316,11 +395,9 @@ module az_top
   loss_t dma_loss;
 
   az_regs #(
-      .NUM_BANDS     (NUM_BANDS),
-      .HAS_WEIL      (HAS_WEIL),
-      .HAS_LOOP      (HAS_LOOP),
-      .HAS_WEIL_BUILT(WEIL_BUILT),
-      .HAS_LOOP_BUILT(LOOP_BUILT)
+      .NUM_BANDS(NUM_BANDS),
+      .HAS_WEIL (WEIL_PRESENT),
+      .HAS_LOOP (LOOP_PRESENT)
   ) u_regs (
       .core_clk_i        (core_clk_i),
       .core_rst_ni       (core_rst_n),
@@ -367,18 +444,18 @@ module az_top
       .ring_error_i      (ring_error),
       .events_lost_i     (events_lost),
       .chan_status_i     (chan_status),
-      .phase_lock_i      ('0),
-      .code_lock_i       ('0),
-      .bsync_running_i   ('0),
-      .cn0_i             ('0),
+      .phase_lock_i      (phase_lock),
+      .code_lock_i       (code_lock),
+      .bsync_running_i   (bsync_running),
+      .cn0_i             (cn0),
       .corr_loss_valid_i (corr_loss_valid),
       .corr_loss_i       (corr_loss),
       .dma_loss_valid_i  (dma_loss_valid),
       .dma_loss_i        (dma_loss),
       .late_start_i      (late_start),
-      .loop_input_lost_i (1'b0),
-      .bsync_input_lost_i(1'b0),
-      .acq_busy_i        (1'b0),
+      .loop_input_lost_i (loop_input_lost),
+      .bsync_input_lost_i(bsync_input_lost),
+      .acq_busy_i        (acq_busy),
       .irq_o             (irq_o)
   );
 
@@ -388,55 +465,79 @@ module az_top
   logic [15:0] rd_cmd_words;
   logic rd_cmd_ready;
   logic rd_data_valid;
+  logic rd_data_ready;
   logic [AXI_DATA_W-1:0] rd_data;
   logic rd_data_last;
   logic rd_data_error;
 
   az_dispatch #(
-      .NUM_BANDS     (NUM_BANDS),
-      .HAS_WEIL      (HAS_WEIL),
-      .HAS_LOOP      (HAS_LOOP),
-      .HAS_WEIL_BUILT(WEIL_BUILT),
-      .HAS_LOOP_BUILT(LOOP_BUILT)
+      .NUM_BANDS(NUM_BANDS),
+      .HAS_WEIL (WEIL_PRESENT),
+      .HAS_LOOP (LOOP_PRESENT),
+      .HAS_ACQ  (ACQ_BUILT),
+      .HAS_BSYNC(BSYNC_BUILT)
   ) u_dispatch (
-      .core_clk_i        (core_clk_i),
-      .core_rst_ni       (core_rst_n),
-      .cmd_valid_i       (cmd_valid),
-      .cmd_i             (cmd),
-      .cmd_ready_o       (cmd_ready),
-      .busy_o            (dispatch_busy),
-      .opcode_o          (dispatch_opcode),
-      .reject_o          (cmd_reject),
-      .sample_count_i    (sample_count),
-      .chan_status_i     (chan_status),
-      .acq_busy_i        (1'b0),
-      .codeng_cmd_valid_o(codeng_cmd_valid),
-      .codeng_cmd_o      (codeng_cmd),
-      .codeng_cmd_ready_i(codeng_cmd_ready),
-      .codeng_cmd_done_i (codeng_cmd_done),
-      .sec_wr_valid_o    (sec_wr_valid),
-      .sec_wr_slot_o     (sec_wr_slot),
-      .sec_wr_word_o     (sec_wr_word),
-      .sec_wr_data_o     (sec_wr_data),
-      .chan_cmd_valid_o  (chan_cmd_valid),
-      .chan_cmd_o        (chan_cmd),
-      .chan_cmd_number_o (chan_cmd_number),
-      .chan_cmd_ready_i  (chan_cmd_ready),
-      .epoch_cfg_valid_o (epoch_cfg_valid),
-      .epoch_cfg_o       (epoch_cfg),
-      .pps_cfg_valid_o   (pps_cfg_valid),
-      .pps_cfg_o         (pps_cfg),
-      .rd_cmd_valid_o    (rd_cmd_valid),
-      .rd_cmd_addr_o     (rd_cmd_addr),
-      .rd_cmd_words_o    (rd_cmd_words),
-      .rd_cmd_ready_i    (rd_cmd_ready),
-      .rd_data_valid_i   (rd_data_valid),
-      .rd_data_i         (rd_data),
-      .rd_data_last_i    (rd_data_last),
-      .rd_data_error_i   (rd_data_error),
-      .ev_valid_o        (ev_valid[EVSRC_DISPATCH]),
-      .ev_o              (ev[EVSRC_DISPATCH]),
-      .ev_ready_i        (ev_ready[EVSRC_DISPATCH])
+      .core_clk_i         (core_clk_i),
+      .core_rst_ni        (core_rst_n),
+      .cmd_valid_i        (cmd_valid),
+      .cmd_i              (cmd),
+      .cmd_ready_o        (cmd_ready),
+      .busy_o             (dispatch_busy),
+      .opcode_o           (dispatch_opcode),
+      .reject_o           (cmd_reject),
+      .sample_count_i     (sample_count),
+      .chan_status_i      (chan_status),
+      .codeng_cmd_valid_o (codeng_cmd_valid),
+      .codeng_cmd_o       (codeng_cmd),
+      .codeng_cmd_ready_i (codeng_cmd_ready),
+      .codeng_cmd_done_i  (codeng_cmd_done),
+      .sec_wr_valid_o     (sec_wr_valid),
+      .sec_wr_slot_o      (sec_wr_slot),
+      .sec_wr_word_o      (sec_wr_word),
+      .sec_wr_data_o      (sec_wr_data),
+      .chan_cmd_valid_o   (chan_cmd_valid),
+      .chan_cmd_o         (chan_cmd),
+      .chan_cmd_number_o  (chan_cmd_number),
+      .chan_cmd_ready_i   (chan_cmd_ready),
+      .epoch_cfg_valid_o  (epoch_cfg_valid),
+      .epoch_cfg_o        (epoch_cfg),
+      .pps_cfg_valid_o    (pps_cfg_valid),
+      .pps_cfg_o          (pps_cfg),
+      .rd_cmd_valid_o     (rd_cmd_valid),
+      .rd_cmd_addr_o      (rd_cmd_addr),
+      .rd_cmd_words_o     (rd_cmd_words),
+      .rd_cmd_ready_i     (rd_cmd_ready),
+      .rd_data_valid_i    (rd_data_valid),
+      .rd_data_ready_o    (rd_data_ready),
+      .rd_data_i          (rd_data),
+      .rd_data_last_i     (rd_data_last),
+      .rd_data_error_i    (rd_data_error),
+      .acq_job_valid_o    (acq_job_valid),
+      .acq_job_o          (acq_job),
+      .acq_job_ready_i    (acq_job_ready),
+      .acq_queue_full_i   (acq_queue_full),
+      .acq_busy_i         (acq_busy),
+      .weil_cmd_valid_o   (weil_cmd_valid),
+      .weil_cmd_o         (weil_cmd),
+      .weil_cmd_ready_i   (weil_cmd_ready),
+      .weil_done_i        (weil_done),
+      .weil_done_error_i  (weil_done_error),
+      .load_valid_o       (load_valid),
+      .load_data_o        (load_data),
+      .load_last_o        (load_last),
+      .load_error_o       (load_error),
+      .load_ready_i       (load_ready),
+      .loop_cmd_valid_o   (loop_cmd_valid),
+      .loop_cmd_o         (loop_cmd),
+      .loop_cmd_ready_i   (loop_cmd_ready),
+      .bsync_cmd_valid_o  (bsync_cmd_valid),
+      .bsync_cmd_o        (bsync_cmd),
+      .bsync_cmd_ready_i  (bsync_cmd_ready),
+      .bsync_slots_full_i (bsync_slots_full),
+      .bsync_search_busy_i(bsync_search_busy),
+      .ev_valid_o         (ev_valid[EVSRC_DISPATCH]),
+      .ev_o               (ev[EVSRC_DISPATCH]),
+      .ev_ready_i         (ev_ready[EVSRC_DISPATCH])
   );
 
   // Rings and AXI master
@@ -478,7 +579,7 @@ module az_top
       .rd_cmd_words_i (rd_cmd_words),
       .rd_cmd_ready_o (rd_cmd_ready),
       .rd_data_valid_o(rd_data_valid),
-      .rd_data_ready_i(1'b1),
+      .rd_data_ready_i(rd_data_ready),
       .rd_data_o      (rd_data),
       .rd_data_last_o (rd_data_last),
       .rd_data_error_o(rd_data_error),

@@ -269,13 +269,17 @@
 #define AZ_LOOP_COEF_SHIFT_SHIFT    24u
 #define AZ_LOOP_COEF_SHIFT_MASK     0x1Fu
 #define AZ_LOOP_PHASE_LOCK_SHIFT    0u
-#define AZ_LOOP_CODE_LOCK_SHIFT     16u
-#define AZ_LOOP_THRESHOLD_MASK      0xFFFFu
+#define AZ_LOOP_CODE_LOCK_SHIFT     8u
+#define AZ_LOOP_THRESHOLD_MASK      0xFFu
+#define AZ_LOOP_AIDING_SHIFT        16u
+#define AZ_LOOP_AIDING_MASK         0xFFFFu
 
 /* CODE_LOAD: ARG0 slot, ARG1 and ARG2 source, ARG3 chips */
 #define AZ_LOAD_SLOT_MASK           0x7Fu
-#define AZ_LOAD_CHIPS_MASK          0x7FFFFu
+#define AZ_LOAD_CHIPS_MASK          0xFFFFFu
+#define AZ_LOAD_MAX_CHIPS           524288u
 #define AZ_CODE_SLOT_CHIPS          4096u
+#define AZ_CODE_RAM_SLOTS           128u
 
 /* SECONDARY_LOAD: ARG0 slot, ARG1 and ARG2 source, ARG3 chips minus one */
 #define AZ_SEC_SLOT_MASK            0x3u
@@ -284,6 +288,7 @@
 
 /* LEGENDRE_BUILD: ARG0 slot, ARG1 prime */
 #define AZ_LEGENDRE_PRIME_MASK      0x3FFFu
+#define AZ_LEGENDRE_MIN_PRIME       7u
 
 /* ACQ */
 #define AZ_ACQ_BAND                 (1u << 0)
@@ -305,6 +310,8 @@
 #define AZ_ACQ_ARG_LO_RATE          4u
 #define AZ_ACQ_ARG_START_LO         5u
 #define AZ_ACQ_ARG_START_HI         6u
+#define AZ_ACQ_MAX_MS               16u
+#define AZ_ACQ_MAX_BINS             64u
 
 /* BITSYNC */
 #define AZ_BSYNC_TINT_3MS           (1u << 8)
@@ -315,6 +322,7 @@
 #define AZ_BSYNC_MIN_SUMS_SHIFT     0u
 #define AZ_BSYNC_MAX_SUMS_SHIFT     16u
 #define AZ_BSYNC_SUMS_MASK          0xFFFFu
+#define AZ_BSYNC_MAX_PERIODS        20u
 
 /* SECONDARY_SEARCH */
 #define AZ_SEC_SEARCH_APPLY         (1u << 8)

@@ -9,7 +9,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 from env.regs import *  # noqa: F401,F403
@@ -73,6 +73,29 @@ RING_CFG = [("enable", 1), ("size_log2", 4), ("copy_offset", 16), ("base", 64),
 RING_STATUS = [("write_index", 32), ("fail_count", 32), ("last_fail", 32), ("full", 1)]
 CHAN_STATUS_T = [("active", 1), ("gen", 4), ("tag", 8)]
 LOSS = [("kind", 2), ("channel", 7), ("gen", 4)]
+ACQ_JOB = [("number", 16), ("job_id", 8), ("band", 1), ("capture", 1), ("coh_m1", 4),
+           ("noncoh", 8), ("first_bin_hz", 32), ("bin_step_hz", 16), ("bin_count", 7),
+           ("chips_per_ms", 14), ("lo_rate", 32), ("start_count", 64), ("code", CODE_CFG)]
+WEIL_CMD = [("op", 1), ("slot", 7), ("prime", 14), ("chips", 20)]
+LOOP_SETTINGS = [("enable", 1), ("third_order", 1), ("pilot", 1), ("fll", 1), ("cn0_window", 8),
+                 ("k1", 32), ("k2", 32), ("k3", 32), ("f1", 32), ("f2", 32), ("d1", 32),
+                 ("phase_lock_threshold", 8), ("code_lock_threshold", 8), ("aiding_ratio", 16)]
+LOOP_CMD = [("op", 2), ("channel", 7), ("gen", 4), ("tag", 8), ("loop_enable", 1),
+            ("carrier_rate", 32), ("code_rate", 32), ("settings", LOOP_SETTINGS)]
+BSYNC_CMD = [("op", 2), ("channel", 7), ("gen", 4), ("sample_count", 64), ("tint3", 1),
+             ("ppb_m1", 6), ("margin", 16), ("min_sums", 16), ("max_sums", 16), ("apply", 1),
+             ("periods", 12), ("sec_slot", 2), ("sec_length_m1", 11)]
+
+# Operations of the new units
+WEIL_OP_LOAD = 0
+WEIL_OP_BUILD = 1
+LOOP_OP_START = 0
+LOOP_OP_STOP = 1
+LOOP_OP_STAGE = 2
+LOOP_OP_BIND = 3
+BSYNC_OP_START = 0
+BSYNC_OP_SEARCH = 1
+BSYNC_OP_STOP = 2
 
 
 def width(layout):
@@ -123,6 +146,17 @@ class HostEnv:
         self.corr_ready_rate = 1.0
         self.event_ready = True
         self.done_delay = 20
+        self.acq_jobs = []
+        self.weil_cmds = []
+        self.loads = []
+        self.loop_cmds = []
+        self.bsync_cmds = []
+        self.unit_ready_rate = 1.0
+        self.load_ready_rate = 1.0
+        self.weil_done_delay = 30
+        self.weil_done_error = False
+        self.weil_done_early = False
+        self.acq_pending = []
         self.status = [dict(active=0, gen=0, tag=0) for _ in range(NUM_CHANNELS)]
         self.cycle = 0
 
@@ -132,6 +166,9 @@ class HostEnv:
         self.drive_defaults()
         cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_PERIOD_PS, unit="ps").start())
         self.num_bands = int(dut.num_bands_o.value)
+        units = int(dut.units_o.value)
+        self.has_weil, self.has_loop, self.has_acq, self.has_bsync = (
+            bool(units >> k & 1) for k in range(4))
         if self.master:
             self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.core_clk_i,
                                       dut.core_rst_ni, reset_active_level=False)
@@ -154,7 +191,10 @@ class HostEnv:
                      "dma_loss_valid_i", "dma_loss_i", "late_start_i", "loop_input_lost_i",
                      "bsync_input_lost_i", "acq_busy_i", "codeng_cmd_ready_i",
                      "codeng_cmd_done_i", "chan_cmd_ready_i", "rd_cmd_ready_i", "rd_data_valid_i",
-                     "rd_data_i", "rd_data_last_i", "rd_data_error_i", "ev_ready_i"]:
+                     "rd_data_i", "rd_data_last_i", "rd_data_error_i", "ev_ready_i",
+                     "acq_job_ready_i", "acq_queue_full_i", "weil_cmd_ready_i", "weil_done_i",
+                     "weil_done_error_i", "load_ready_i", "loop_cmd_ready_i",
+                     "bsync_cmd_ready_i", "bsync_slots_full_i", "bsync_search_busy_i"]:
             getattr(dut, name).value = 0
 
     async def reset(self, cycles=4):
@@ -180,6 +220,8 @@ class HostEnv:
         done_countdown = []
         read_beats = []
         status_updates = []
+        weil_done = []
+        offered = False
         while True:
             await FallingEdge(dut.core_clk_i)
             self.cycle += 1
@@ -187,6 +229,11 @@ class HostEnv:
                 done_countdown.clear()
                 read_beats.clear()
                 status_updates.clear()
+                weil_done.clear()
+                offered = False
+                dut.rd_data_valid_i.value = 0
+                dut.weil_done_i.value = 0
+                dut.codeng_cmd_done_i.value = 0
                 continue
 
             # Return the code engine's completions in order
@@ -235,16 +282,56 @@ class HostEnv:
                 for k in range(words):
                     read_beats.append((self.cycle + 4, self.memory.get(address + 8 * k, 0),
                                        k == words - 1, error and k == words - 1))
-            if read_beats and read_beats[0][0] <= self.cycle and self.rng.random() < 0.7:
-                _, data, last, error = read_beats.pop(0)
-                dut.rd_data_valid_i.value = 1
-                dut.rd_data_i.value = data
-                dut.rd_data_last_i.value = int(last)
-                dut.rd_data_error_i.value = int(error)
-            else:
-                dut.rd_data_valid_i.value = 0
-                dut.rd_data_last_i.value = 0
-                dut.rd_data_error_i.value = 0
+            # Offer the next read beat and hold it until it is taken
+            if not offered:
+                if read_beats and read_beats[0][0] <= self.cycle and self.rng.random() < 0.7:
+                    _, data, last, error = read_beats[0]
+                    dut.rd_data_valid_i.value = 1
+                    dut.rd_data_i.value = data
+                    dut.rd_data_last_i.value = int(last)
+                    dut.rd_data_error_i.value = int(error)
+                    offered = True
+                else:
+                    dut.rd_data_valid_i.value = 0
+                    dut.rd_data_last_i.value = 0
+                    dut.rd_data_error_i.value = 0
+
+            # Take code RAM commands and load words, and report completion
+            ready = self.rng.random() < self.unit_ready_rate
+            dut.weil_cmd_ready_i.value = int(ready)
+            if ready and int(dut.weil_cmd_valid_o.value):
+                command = unpack(int(dut.weil_cmd_o.value), WEIL_CMD)
+                self.weil_cmds.append(command)
+                self.order.append(("weil", command["op"], command["slot"]))
+                if command["op"] == WEIL_OP_BUILD or self.weil_done_early:
+                    weil_done.append(self.cycle + self.weil_done_delay)
+            dut.load_ready_i.value = int(self.rng.random() < self.load_ready_rate)
+            done = bool(weil_done) and weil_done[0] <= self.cycle
+            if done:
+                weil_done.pop(0)
+                self.order.append(("weil_done",))
+            dut.weil_done_i.value = int(done)
+            dut.weil_done_error_i.value = int(done and self.weil_done_error)
+
+            # Take loop, bit-sync and acquisition commands
+            ready = self.rng.random() < self.unit_ready_rate
+            dut.loop_cmd_ready_i.value = int(ready)
+            if ready and int(dut.loop_cmd_valid_o.value):
+                command = unpack(int(dut.loop_cmd_o.value), LOOP_CMD)
+                self.loop_cmds.append(command)
+                self.order.append(("loop", command["op"], command["channel"]))
+            ready = self.rng.random() < self.unit_ready_rate
+            dut.bsync_cmd_ready_i.value = int(ready)
+            if ready and int(dut.bsync_cmd_valid_o.value):
+                command = unpack(int(dut.bsync_cmd_o.value), BSYNC_CMD)
+                self.bsync_cmds.append(command)
+                self.order.append(("bsync", command["op"], command["channel"]))
+            ready = self.rng.random() < self.unit_ready_rate
+            dut.acq_job_ready_i.value = int(ready)
+            if ready and int(dut.acq_job_valid_o.value):
+                job = unpack(int(dut.acq_job_o.value), ACQ_JOB)
+                self.acq_jobs.append(job)
+                self.order.append(("acq", job["job_id"]))
 
             # Record secondary writes and time base programming
             if int(dut.sec_wr_valid_o.value):
@@ -259,6 +346,18 @@ class HostEnv:
             dut.ev_ready_i.value = int(self.event_ready)
             if self.event_ready and int(dut.ev_valid_o.value):
                 self.events.append(unpack(int(dut.ev_o.value), EVENT))
+
+            # See whether the beat on offer goes in at the next edge, once the inputs have settled
+            await ReadOnly()
+            if offered and int(dut.rd_data_ready_o.value):
+                read_beats.pop(0)
+                offered = False
+                if int(dut.load_valid_o.value):
+                    word = (int(dut.load_data_o.value), int(dut.load_last_o.value),
+                            int(dut.load_error_o.value))
+                    self.loads.append(word)
+                    if word[1] and not self.weil_done_early:
+                        weil_done.append(self.cycle + 1 + self.weil_done_delay)
 
     # Register access
     async def read(self, address):

@@ -5,7 +5,11 @@ module tb_host
 #(
     parameter int unsigned NUM_BANDS = 2,
     parameter bit HAS_WEIL = 1'b1,
-    parameter bit HAS_LOOP = 1'b1
+    parameter bit HAS_LOOP = 1'b1,
+    parameter bit WEIL_BUILT = 1'b0,
+    parameter bit LOOP_BUILT = 1'b0,
+    parameter bit ACQ_BUILT = 1'b0,
+    parameter bit BSYNC_BUILT = 1'b0
 ) (
     input logic core_clk_i,
     input logic core_rst_ni,
@@ -91,16 +95,47 @@ module tb_host
     output logic [          15:0] rd_cmd_words_o,
     input  logic                  rd_cmd_ready_i,
     input  logic                  rd_data_valid_i,
+    output logic                  rd_data_ready_o,
     input  logic [AXI_DATA_W-1:0] rd_data_i,
     input  logic                  rd_data_last_i,
     input  logic                  rd_data_error_i,
+
+    output logic     acq_job_valid_o,
+    output acq_job_t acq_job_o,
+    input  logic     acq_job_ready_i,
+    input  logic     acq_queue_full_i,
+
+    output logic             weil_cmd_valid_o,
+    output weil_cmd_t        weil_cmd_o,
+    input  logic             weil_cmd_ready_i,
+    input  logic             weil_done_i,
+    input  logic             weil_done_error_i,
+    output logic             load_valid_o,
+    output logic      [63:0] load_data_o,
+    output logic             load_last_o,
+    output logic             load_error_o,
+    input  logic             load_ready_i,
+
+    output logic      loop_cmd_valid_o,
+    output loop_cmd_t loop_cmd_o,
+    input  logic      loop_cmd_ready_i,
+
+    output logic       bsync_cmd_valid_o,
+    output bsync_cmd_t bsync_cmd_o,
+    input  logic       bsync_cmd_ready_i,
+    input  logic       bsync_slots_full_i,
+    input  logic       bsync_search_busy_i,
 
     output logic   ev_valid_o,
     output event_t ev_o,
     input  logic   ev_ready_i,
 
-    output logic [1:0] num_bands_o
+    output logic [1:0] num_bands_o,
+    output logic [3:0] units_o
 );
+
+  localparam bit WEIL_PRESENT = HAS_WEIL && WEIL_BUILT;
+  localparam bit LOOP_PRESENT = HAS_LOOP && LOOP_BUILT;
 
   logic cmd_valid;
   cmd_entry_t cmd;
@@ -119,8 +154,8 @@ module tb_host
 
   az_regs #(
       .NUM_BANDS(NUM_BANDS),
-      .HAS_WEIL (HAS_WEIL),
-      .HAS_LOOP (HAS_LOOP)
+      .HAS_WEIL (WEIL_PRESENT),
+      .HAS_LOOP (LOOP_PRESENT)
   ) u_regs (
       .core_clk_i        (core_clk_i),
       .core_rst_ni       (core_rst_ni),
@@ -184,51 +219,77 @@ module tb_host
 
   az_dispatch #(
       .NUM_BANDS(NUM_BANDS),
-      .HAS_WEIL (HAS_WEIL),
-      .HAS_LOOP (HAS_LOOP)
+      .HAS_WEIL (WEIL_PRESENT),
+      .HAS_LOOP (LOOP_PRESENT),
+      .HAS_ACQ  (ACQ_BUILT),
+      .HAS_BSYNC(BSYNC_BUILT)
   ) u_dispatch (
-      .core_clk_i        (core_clk_i),
-      .core_rst_ni       (core_rst_ni),
-      .cmd_valid_i       (cmd_valid),
-      .cmd_i             (cmd),
-      .cmd_ready_o       (cmd_ready),
-      .busy_o            (dispatch_busy),
-      .opcode_o          (dispatch_opcode),
-      .reject_o          (cmd_reject),
-      .sample_count_i    (sample_count_i),
-      .chan_status_i     (chan_status_i),
-      .acq_busy_i        (acq_busy_i),
-      .codeng_cmd_valid_o(codeng_cmd_valid_o),
-      .codeng_cmd_o      (codeng_cmd_o),
-      .codeng_cmd_ready_i(codeng_cmd_ready_i),
-      .codeng_cmd_done_i (codeng_cmd_done_i),
-      .sec_wr_valid_o    (sec_wr_valid_o),
-      .sec_wr_slot_o     (sec_wr_slot_o),
-      .sec_wr_word_o     (sec_wr_word_o),
-      .sec_wr_data_o     (sec_wr_data_o),
-      .chan_cmd_valid_o  (chan_cmd_valid_o),
-      .chan_cmd_o        (chan_cmd_o),
-      .chan_cmd_number_o (),
-      .chan_cmd_ready_i  (chan_cmd_ready_i),
-      .epoch_cfg_valid_o (epoch_cfg_valid_o),
-      .epoch_cfg_o       (epoch_cfg_o),
-      .pps_cfg_valid_o   (pps_cfg_valid_o),
-      .pps_cfg_o         (pps_cfg_o),
-      .rd_cmd_valid_o    (rd_cmd_valid_o),
-      .rd_cmd_addr_o     (rd_cmd_addr_o),
-      .rd_cmd_words_o    (rd_cmd_words_o),
-      .rd_cmd_ready_i    (rd_cmd_ready_i),
-      .rd_data_valid_i   (rd_data_valid_i),
-      .rd_data_i         (rd_data_i),
-      .rd_data_last_i    (rd_data_last_i),
-      .rd_data_error_i   (rd_data_error_i),
-      .ev_valid_o        (ev_valid_o),
-      .ev_o              (ev_o),
-      .ev_ready_i        (ev_ready_i)
+      .core_clk_i         (core_clk_i),
+      .core_rst_ni        (core_rst_ni),
+      .cmd_valid_i        (cmd_valid),
+      .cmd_i              (cmd),
+      .cmd_ready_o        (cmd_ready),
+      .busy_o             (dispatch_busy),
+      .opcode_o           (dispatch_opcode),
+      .reject_o           (cmd_reject),
+      .sample_count_i     (sample_count_i),
+      .chan_status_i      (chan_status_i),
+      .codeng_cmd_valid_o (codeng_cmd_valid_o),
+      .codeng_cmd_o       (codeng_cmd_o),
+      .codeng_cmd_ready_i (codeng_cmd_ready_i),
+      .codeng_cmd_done_i  (codeng_cmd_done_i),
+      .sec_wr_valid_o     (sec_wr_valid_o),
+      .sec_wr_slot_o      (sec_wr_slot_o),
+      .sec_wr_word_o      (sec_wr_word_o),
+      .sec_wr_data_o      (sec_wr_data_o),
+      .chan_cmd_valid_o   (chan_cmd_valid_o),
+      .chan_cmd_o         (chan_cmd_o),
+      .chan_cmd_number_o  (),
+      .chan_cmd_ready_i   (chan_cmd_ready_i),
+      .epoch_cfg_valid_o  (epoch_cfg_valid_o),
+      .epoch_cfg_o        (epoch_cfg_o),
+      .pps_cfg_valid_o    (pps_cfg_valid_o),
+      .pps_cfg_o          (pps_cfg_o),
+      .rd_cmd_valid_o     (rd_cmd_valid_o),
+      .rd_cmd_addr_o      (rd_cmd_addr_o),
+      .rd_cmd_words_o     (rd_cmd_words_o),
+      .rd_cmd_ready_i     (rd_cmd_ready_i),
+      .rd_data_valid_i    (rd_data_valid_i),
+      .rd_data_ready_o    (rd_data_ready_o),
+      .rd_data_i          (rd_data_i),
+      .rd_data_last_i     (rd_data_last_i),
+      .rd_data_error_i    (rd_data_error_i),
+      .acq_job_valid_o    (acq_job_valid_o),
+      .acq_job_o          (acq_job_o),
+      .acq_job_ready_i    (acq_job_ready_i),
+      .acq_queue_full_i   (acq_queue_full_i),
+      .acq_busy_i         (acq_busy_i),
+      .weil_cmd_valid_o   (weil_cmd_valid_o),
+      .weil_cmd_o         (weil_cmd_o),
+      .weil_cmd_ready_i   (weil_cmd_ready_i),
+      .weil_done_i        (weil_done_i),
+      .weil_done_error_i  (weil_done_error_i),
+      .load_valid_o       (load_valid_o),
+      .load_data_o        (load_data_o),
+      .load_last_o        (load_last_o),
+      .load_error_o       (load_error_o),
+      .load_ready_i       (load_ready_i),
+      .loop_cmd_valid_o   (loop_cmd_valid_o),
+      .loop_cmd_o         (loop_cmd_o),
+      .loop_cmd_ready_i   (loop_cmd_ready_i),
+      .bsync_cmd_valid_o  (bsync_cmd_valid_o),
+      .bsync_cmd_o        (bsync_cmd_o),
+      .bsync_cmd_ready_i  (bsync_cmd_ready_i),
+      .bsync_slots_full_i (bsync_slots_full_i),
+      .bsync_search_busy_i(bsync_search_busy_i),
+      .ev_valid_o         (ev_valid_o),
+      .ev_o               (ev_o),
+      .ev_ready_i         (ev_ready_i)
   );
 
-  // Tell the tests the build's band count
+  // Tell the tests the build's band count and units: az_weil, az_loop, az_acq, az_bsync
   assign num_bands_o = 2'(NUM_BANDS);
+  assign units_o = {BSYNC_BUILT, ACQ_BUILT, LOOP_PRESENT, WEIL_PRESENT};
 
   // The protection bits carry nothing here
   logic unused_prot;
