@@ -1130,6 +1130,184 @@ stronger cell in the same bin does not count, and the noise floor, the mean of a
 bin searched. The fixed-point arithmetic of the transforms is az_acqfft's and is documented with that
 unit. The model is bit-exact to it.
 
+Transform arithmetic
+====================
+
+The search uses two instances of az_acqfft, a streaming radix-2^2 single-path delay feedback
+transform of 8,192 points. The forward instance takes a frame in natural order and returns its
+spectrum X[k] = sum over n of x[n] e^(-j 2 pi n k / 8192) in bit-reversed order. The inverse instance
+takes a spectrum in bit-reversed order and returns x[n] = sum over k of X[k] e^(+j 2 pi n k / 8192),
+without a factor 1/8192, in natural order. Each frame leaves with one exponent e, and the output
+words times 2^e approximate the exact transform. All values are complex with integer parts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``in_valid_i``
+     - 1
+     - a point enters, and the whole pipeline advances one step
+   * - ``in_data_i``
+     - 2 x 18
+     - the point, real part in the upper half, two's complement
+   * - ``out_valid_o``
+     - 1
+     - an output point is present, in the cycle after each step once the pipeline is filled
+   * - ``out_first_o``
+     - 1
+     - with ``out_valid_o``, the point is position 0 of a frame
+   * - ``out_data_o``
+     - 2 x 18
+     - the output point
+   * - ``out_exponent_o``
+     - 5
+     - exponent e of the frame being output, unsigned
+
+Frames and latency
+------------------
+
+A step is a cycle with ``in_valid_i`` high. Nothing moves in other cycles, and the outputs hold. Input
+points are counted from 0 after reset, and point P has position t = P mod 8192 in frame P / 8192
+(integer division), so frames follow each other with no gap. In the forward transform position t
+carries x[t] at the input and X[rev(t)] at the output, where rev reverses the 13 bits of t. In the
+inverse transform position t carries X[rev(t)] at the input and x[t] at the output.
+
+Output point P appears in the cycle after the step that accepts input point P + 8224, with
+``out_valid_o`` high. ``out_valid_o`` is low before that step and in every cycle that does not follow
+a step. To get the last frame out, you feed 8,224 further points after its last point, for example a
+frame of zeros and 32 more points. ``out_exponent_o`` changes only with the first point of a frame. A
+core reset restarts the count at 0 and loses the frames in flight. No value from before the reset
+enters a later output, so the first frame after reset is as exact as any other.
+
+Stages
+------
+
+A frame passes 13 stages, s = 1 to 13. Stage s combines the points whose positions differ only in
+bit b_s, with b_s = 13 - s in the forward transform and b_s = s - 1 in the inverse. Writing a[t] for
+the value at position t, stage s does the following:
+
+1. In an even stage, a point whose position has bits b_(s-1) and b_s both set is multiplied by -j in
+   the forward transform, (re, im) becoming (im, -re), or by +j in the inverse, (re, im) becoming
+   (-im, re).
+2. For every position t with bit b_s clear and u = t + 2^(b_s), the butterfly sets a[t] = a[t] + a[u]
+   and a[u] = a[t] - a[u] with the values from before the step.
+3. After stages 2, 4, 6, 8, 10 and 12, each point is multiplied by its twiddle c + j d and rounded::
+
+       re' = (re x c - im x d + 2^(h-1)) >>> h
+       im' = (re x d + im x c + 2^(h-1)) >>> h
+
+   with h = 8 after stage 2 and h = 14 after the later stages. From then on every value carries 6
+   fraction bits, so a[t] holds the value times 2^6.
+
+Steps 1 and 2 are exact. The parts never wrap, because the pipeline keeps the full growth of one
+bit per stage (18 + s bits after stage s = 1 or 2 and 25 + s bits after stage s = 3 to 13, fraction
+included).
+
+Twiddles
+--------
+
+The twiddle of position t after stage 2p (p = 1 to 6) is c = C(m) and d = -S(m) in the forward
+transform, or d = +S(m) in the inverse, with the exponent m given below. t[i] is bit i of t, and L
+is the part of t below the named bit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 45 33
+
+   * - Transform
+     - m
+     - L
+   * - forward
+     - (L x (t[14 - 2p] + 2 t[13 - 2p])) x 2^(2p - 2)
+     - t mod 2^(13 - 2p)
+   * - inverse, p = 1 to 5
+     - (L x (2 t[2p] + t[2p + 1])) x 2^(11 - 2p)
+     - t mod 2^(2p)
+   * - inverse, p = 6
+     - L x t[12]
+     - t mod 4096
+
+m stays below 6,144. C(m) and S(m) come from a table of the first octant. For k = 0 to 1024 it holds
+TC[k] = round(16384 cos(2 pi k / 8192)) and TS[k] = round(16384 sin(2 pi k / 8192)), rounded to
+the nearest integer (no value falls on a tie). TC[0] = 16384, TS[0] = 0 and TC[1024] = TS[1024] =
+11585. With o = m / 1024 (integer division) and r = m mod 1024:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - o mod 4
+     - C(m)
+     - S(m)
+   * - 0
+     - TC[r]
+     - TS[r]
+   * - 1
+     - TS[1024 - r]
+     - TC[1024 - r]
+   * - 2
+     - -TS[r]
+     - TC[r]
+   * - 3
+     - -TC[1024 - r]
+     - TS[1024 - r]
+
+For o of 4 or more, both values are negated.
+
+Exponent and output words
+-------------------------
+
+The exponent of a frame comes from its input. With B the exact sum of abs(re) + abs(im) over the
+frame's 8,192 input points and bitlength(B) the number of bits of B (0 for B = 0)::
+
+    e = max(0, bitlength(B) - 17)
+
+Every part of the exact transform is at most B, so e is the smallest exponent for which that bound
+fits the 18-bit output word. Each part v of the result of stage 13 (the value times 2^6) becomes
+the output word::
+
+    y = saturate((v + 2^(e+5)) >>> (e+6), -131072, 131071)
+
+Because the exponent is never negative, a frame with B below 2^17 is output as rounded integers, and
+a small input keeps only that precision. A single point of 77 - j77, for example, gives 48 dB.
+You should therefore scale an input so that B is at least 2^17.
+
+Precision
+---------
+
+The unit test (rows ``acqfft_forward`` and ``acqfft_inverse``) compares every frame bit for bit with a
+model of these rules and with NumPy's transform. The quantization SNR is the energy of NumPy's result
+over the energy of the difference. Both directions gave these figures for their seeded frames:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 15 35
+
+   * - Frame
+     - e
+     - SNR
+   * - random parts over the full 18-bit range
+     - 14
+     - 63.2 dB
+   * - complex tone of random frequency, 0.5 to 1 of full scale
+     - 13, 14
+     - 63.1 to 66.5 dB
+   * - single point of 2^15 to 2^17
+     - 0, 1
+     - 86.3 to 88.5 dB
+   * - every point 131071 - j131072
+     - 14
+     - 105.4 dB
+   * - random full-scale signs
+     - 14
+     - 67.9 dB
+   * - Gaussian parts with a deviation of 20
+     - 1
+     - 69.3 dB
+
 Search arithmetic
 =================
 
