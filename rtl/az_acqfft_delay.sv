@@ -5,6 +5,7 @@
 module az_acqfft_delay #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 8,
+    parameter int unsigned START = 0,
     localparam int INDEX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic               core_clk_i,
@@ -43,20 +44,34 @@ module az_acqfft_delay #(
     localparam int unsigned WORDS = DEPTH / 2;
     localparam int WORD_ADDR_W = $clog2(WORDS);
 
-    logic                   odd;
-    logic [WORD_ADDR_W-1:0] pair;
-    logic [WORD_ADDR_W-1:0] address;
-    logic [      WIDTH-1:0] even_q;
-    logic [    2*WIDTH-1:0] write_q;
-    logic [    2*WIDTH-1:0] read_data;
-    logic [    2*WIDTH-1:0] pair_q;
-    logic [      WIDTH-1:0] upper_q;
-
-    assign odd = index_i[0];
-    assign pair = index_i[INDEX_W-1:1];
+    logic odd;
+    logic [INDEX_W-1:0] next_index;
+    logic [WORD_ADDR_W-1:0] address_q;
+    logic write_q;
+    logic [WIDTH-1:0] even_q;
+    logic [2*WIDTH-1:0] pair_write_q;
+    logic [2*WIDTH-1:0] read_data;
+    logic [2*WIDTH-1:0] pair_q;
+    logic [WIDTH-1:0] upper_q;
 
     // Write the previous pair on even steps, read two pairs ahead on odd steps
-    assign address = odd ? WORD_ADDR_W'(pair + 2) : WORD_ADDR_W'(pair - 1);
+    function automatic logic [WORD_ADDR_W-1:0] address_of(logic [INDEX_W-1:0] index);
+      return index[0] ? WORD_ADDR_W'(index[INDEX_W-1:1] + 2) : WORD_ADDR_W'(index[INDEX_W-1:1] - 1);
+    endfunction
+
+    assign odd = index_i[0];
+    assign next_index = index_i + 1'b1;
+
+    // Register the address and write enable of the next step next to the macro
+    always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+      if (!core_rst_ni) begin
+        address_q <= address_of(INDEX_W'(START));
+        write_q   <= !START[0];
+      end else if (step_i) begin
+        address_q <= address_of(next_index);
+        write_q   <= !next_index[0];
+      end
+    end
 
     az_ram_1p #(
         .WIDTH(2 * WIDTH),
@@ -64,9 +79,9 @@ module az_acqfft_delay #(
     ) u_ram (
         .clk_i  (core_clk_i),
         .en_i   (step_i),
-        .we_i   (!odd),
-        .addr_i (address),
-        .wdata_i(write_q),
+        .we_i   (write_q),
+        .addr_i (address_q),
+        .wdata_i(pair_write_q),
         .rdata_o(read_data)
     );
 
@@ -74,7 +89,7 @@ module az_acqfft_delay #(
     always_ff @(posedge core_clk_i) begin
       if (step_i) begin
         if (odd) begin
-          write_q <= {data_i, even_q};
+          pair_write_q <= {data_i, even_q};
         end else begin
           even_q <= data_i;
         end
@@ -90,6 +105,9 @@ module az_acqfft_delay #(
     end
 
     assign data_o = odd ? upper_q : pair_q[WIDTH-1:0];
+
+    `AZ_ASSERT(address_in_step, core_clk_i, core_rst_ni, address_q == address_of(index_i
+               ) && write_q == !odd)
 
   end
 

@@ -81,7 +81,8 @@ module az_acqfft_stage
 
   az_acqfft_delay #(
       .WIDTH(2 * OUT_W),
-      .DEPTH(DEPTH)
+      .DEPTH(DEPTH),
+      .START(int'(START) % DEPTH)
   ) u_delay (
       .core_clk_i (core_clk_i),
       .core_rst_ni(core_rst_ni),
