@@ -22,7 +22,7 @@ module az_acqfft_stage
 
   localparam int unsigned LOG_POINTS = $clog2(ACQ_POINTS);
   localparam int BIT = INVERSE ? STAGE - 1 : LOG_POINTS - STAGE;
-  localparam int PREVIOUS_BIT = INVERSE ? BIT - 1 : BIT + 1;
+  localparam int PREVIOUS_BIT = (STAGE % 2 == 1) ? BIT : INVERSE ? BIT - 1 : BIT + 1;
   localparam int unsigned DEPTH = 2 ** BIT;
   localparam int INDEX_W = (BIT > 0) ? BIT : 1;
   localparam logic [ACQ_POINT_W-1:0] START = ACQ_POINT_W'((ACQ_POINTS - OFFSET % ACQ_POINTS) % ACQ_POINTS);
@@ -45,23 +45,32 @@ module az_acqfft_stage
   logic signed [OUT_W-1:0] out_re_q;
   logic signed [OUT_W-1:0] out_im_q;
 
-  // Count the position of the point at the input
+  // Count the position of the point at the input, and register its selects a step ahead
+  logic [ACQ_POINT_W-1:0] next_position;
+  logic lower_q;
+  logic rotate_q;
+
+  function automatic logic rotates(logic [ACQ_POINT_W-1:0] position);
+    return STAGE % 2 == 0 && position[BIT] && position[PREVIOUS_BIT];
+  endfunction
+
+  assign next_position = position_q + 1'b1;
+
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
       position_q <= START;
+      lower_q <= START[BIT];
+      rotate_q <= rotates(START);
     end else if (step_i) begin
-      position_q <= position_q + 1'b1;
+      position_q <= next_position;
+      lower_q <= next_position[BIT];
+      rotate_q <= rotates(next_position);
     end
   end
 
-  assign lower = position_q[BIT];
-
   // Rotate the lower input of the pair's second butterfly by -j, or by +j for the inverse
-  if (STAGE % 2 == 0) begin : gen_rotate
-    assign rotate = lower && position_q[PREVIOUS_BIT];
-  end else begin : gen_no_rotate
-    assign rotate = 1'b0;
-  end
+  assign lower = lower_q;
+  assign rotate = rotate_q;
 
   assign operand_re = rotate ? OUT_W'(in_im_i) : OUT_W'(in_re_i);
   assign operand_im = rotate ? OUT_W'(in_re_i) : OUT_W'(in_im_i);
@@ -103,6 +112,7 @@ module az_acqfft_stage
   assign out_re_o = out_re_q;
   assign out_im_o = out_im_q;
 
-  `AZ_ASSERT(position_known, core_clk_i, core_rst_ni, !$isunknown(position_q))
+  `AZ_ASSERT(selects_in_step, core_clk_i, core_rst_ni,
+             lower_q == position_q[BIT] && rotate_q == rotates(position_q))
 
 endmodule
