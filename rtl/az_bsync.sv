@@ -431,6 +431,7 @@ module az_bsync
   logic                     search_ev_valid;
   event_t                   search_ev;
   logic                     search_ev_ready;
+  event_t                   slot_event;
 
   assign ev_accepted = ev_valid_q && ev_ready_i;
   assign ev_free = !ev_valid_q || ev_ready_i;
@@ -454,6 +455,16 @@ module az_bsync
 
   assign search_ev_ready = ev_free && search_ev_valid;
 
+  always_comb begin
+    slot_event = '0;
+    slot_event.event_type = EV_BITSYNC;
+    slot_event.channel = channel_q[finished_slot];
+    slot_event.word1 = {
+      first_seq_q[finished_slot], 8'h00, 1'b0, edge_q[finished_slot], status_q[finished_slot]
+    };
+    slot_event.words23 = signs_q[finished_slot];
+  end
+
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
       ev_valid_q <= 1'b0;
@@ -464,17 +475,7 @@ module az_bsync
       ev_valid_q <= search_ev_valid || |finished;
       ev_is_slot_q <= !search_ev_valid;
       ev_slot_q <= finished_slot;
-      if (search_ev_valid) begin
-        ev_q <= search_ev;
-      end else begin
-        ev_q <= '0;
-        ev_q.event_type <= EV_BITSYNC;
-        ev_q.channel <= channel_q[finished_slot];
-        ev_q.word1 <= {
-          first_seq_q[finished_slot], 8'h00, 1'b0, edge_q[finished_slot], status_q[finished_slot]
-        };
-        ev_q.words23 <= signs_q[finished_slot];
-      end
+      ev_q <= search_ev_valid ? search_ev : slot_event;
     end
   end
 

@@ -95,13 +95,17 @@ class Bench:
         dut = self.dut
         while True:
             await FallingEdge(dut.core_clk_i)
-            if int(dut.ev_valid_o.value) and int(dut.ev_ready_i.value):
+
+            # Choose the readies for the next rising edge, then log what that edge transfers
+            ev_ready = int(self.rng.random() < self.ev_ready)
+            phase_ready = int(self.rng.random() < 0.5)
+            dut.ev_ready_i.value = ev_ready
+            dut.sec_phase_ready_i.value = phase_ready
+            if int(dut.ev_valid_o.value) and ev_ready:
                 self.events.append(unpack(EVENT, int(dut.ev_o.value)))
-            if int(dut.sec_phase_valid_o.value) and int(dut.sec_phase_ready_i.value):
+            if int(dut.sec_phase_valid_o.value) and phase_ready:
                 self.phases.append(unpack(PHASE, int(dut.sec_phase_o.value)))
             self.lost += int(dut.input_lost_o.value)
-            dut.ev_ready_i.value = int(self.rng.random() < self.ev_ready)
-            dut.sec_phase_ready_i.value = int(self.rng.random() < 0.5)
 
     async def command(self, **fields):
         dut = self.dut
@@ -195,3 +199,74 @@ async def worked_sequence(dut):
     assert event["signs"] == 0b010, f"signs {event['signs']:b}, expected +1, -1, +1"
     assert event["first_seq"] == first
     assert bench.lost == 0
+
+
+@cocotb.test()
+async def constant_streams_stay_undecided(dut):
+    """All-ones and all-minus-ones streams end undecided at the maximum number of sums."""
+    bench = Bench(dut, 2)
+    await bench.start()
+    plans = [(10, 1, 3, 9000, 40), (11, 2, 3, -7000, 40), (12, 3, 1, 4000, 60)]
+    for channel, gen, tint, _, sums in plans:
+        await bench.start_bitsync(channel, gen, tint=tint, margin=0, min_sums=10, max_sums=sums)
+    for channel, gen, _, _, _ in plans:
+        await bench.dump(channel, gen, 1 << 20)
+    firsts = {channel: bench.seq[channel] for channel, _, _, _, _ in plans}
+    for index in range(3 * 40 + 10):
+        for channel, gen, _, value, _ in plans:
+            await bench.dump(channel, gen, value, gap=1)
+    assert await bench.wait_for(lambda: len(bench.bitsync_events()) == 3, 3000)
+    for channel, _, tint, value, sums in plans:
+        event = bench.bitsync_events(channel)[0]
+        dut._log.info("constant %+d in %d ms sums: %s", value, tint, event)
+        assert event["status"] == UNDECIDED, event
+        assert event["edge"] == 0 and event["signs"] == 0
+        assert event["first_seq"] == firsts[channel]
+    assert bench.lost == 0
+
+
+@cocotb.test()
+async def stop_aborts(dut):
+    """A stop aborts every slot of its channel, and a new generation aborts an old slot."""
+    bench = Bench(dut, 3)
+    await bench.start()
+    await bench.start_bitsync(20, 1, min_sums=50, max_sums=500)
+    await bench.start_bitsync(20, 1, tint=1, min_sums=5, max_sums=500)
+    await bench.start_bitsync(21, 4, min_sums=50, max_sums=500)
+    for _ in range(12):
+        await bench.dump(20, 1, 5000, gap=2)
+        await bench.dump(21, 4, -5000, gap=2)
+    running = int(dut.running_o.value)
+    assert running >> 20 & 1 and running >> 21 & 1, f"running_o {running:x}"
+    await bench.command(op=OP_STOP, channel=20, gen=1)
+    assert await bench.wait_for(lambda: len(bench.bitsync_events(20)) == 2, 500), \
+        f"events after the stop: {bench.bitsync_events()}"
+    assert all(e["status"] == ABORTED for e in bench.bitsync_events(20))
+    await bench.idle(4)
+    assert not int(dut.running_o.value) >> 20 & 1, "running_o still set after the stop"
+    dut._log.info("stop: %s", bench.bitsync_events(20))
+
+    # A bit sync of a new run on channel 21 ends the slot of the old one
+    await bench.start_bitsync(21, 5, min_sums=50, max_sums=500)
+    assert await bench.wait_for(lambda: bench.bitsync_events(21), 500)
+    assert bench.bitsync_events(21)[0]["status"] == ABORTED
+    assert int(dut.running_o.value) >> 21 & 1, "the new slot of channel 21 is not running"
+    dut._log.info("new generation: %s", bench.bitsync_events(21))
+
+
+@cocotb.test()
+async def sequence_gap_aborts(dut):
+    """A missing dump sequence number ends the slot with status aborted."""
+    bench = Bench(dut, 4)
+    await bench.start()
+    await bench.start_bitsync(30, 2, min_sums=20, max_sums=500)
+    await bench.dump(30, 2, 100)
+    first = bench.seq[30]
+    for _ in range(10):
+        await bench.dump(30, 2, 8000, gap=3)
+    bench.seq[30] += 1
+    await bench.dump(30, 2, 8000, gap=3)
+    assert await bench.wait_for(lambda: bench.bitsync_events(30), 500), "no event after a gap"
+    event = bench.bitsync_events(30)[0]
+    dut._log.info("sequence gap: %s", event)
+    assert event["status"] == ABORTED and event["first_seq"] == first
