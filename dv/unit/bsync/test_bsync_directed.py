@@ -126,17 +126,18 @@ class Bench:
                            max_sums=max_sums)
         return now
 
-    def next_dump(self, channel, gen, prompt_i, seq=None):
+    def next_dump(self, channel, gen, prompt_i, seq=None, track=True):
         boundary = self.boundary.get(channel, 5000 + 100 * channel) + MS_SAMPLES
         seq = self.seq.get(channel, 0) if seq is None else seq
-        self.boundary[channel] = boundary
-        self.seq[channel] = (seq + 1) & 0xFFFF
+        if track:
+            self.boundary[channel] = boundary
+            self.seq[channel] = (seq + 1) & 0xFFFF
         return pack(DUMP, channel=channel, gen=gen, seq=seq, periods=1, boundary_count=boundary,
                     sums=prompt_sums(prompt_i, self.rng)), seq
 
-    async def dump(self, channel, gen, prompt_i, seq=None, gap=0):
+    async def dump(self, channel, gen, prompt_i, seq=None, gap=0, track=True):
         dut = self.dut
-        word, seq = self.next_dump(channel, gen, prompt_i, seq)
+        word, seq = self.next_dump(channel, gen, prompt_i, seq, track)
         dut.dump_i.value = word
         dut.dump_valid_i.value = 1
         while True:
@@ -270,3 +271,192 @@ async def sequence_gap_aborts(dut):
     event = bench.bitsync_events(30)[0]
     dut._log.info("sequence gap: %s", event)
     assert event["status"] == ABORTED and event["first_seq"] == first
+
+
+@cocotb.test()
+async def slots_full(dut):
+    """32 busy slots raise slots_full_o, and a freed slot is taken again."""
+    bench = Bench(dut, 5)
+    await bench.start()
+    for slot in range(SLOTS):
+        assert not int(dut.slots_full_o.value), f"slots_full_o high with {slot} slots busy"
+        await bench.start_bitsync(40 + slot, 1, min_sums=100, max_sums=200)
+    await bench.idle(1)
+    assert int(dut.slots_full_o.value), "slots_full_o low with 32 slots busy"
+    running = int(dut.running_o.value)
+    assert all(running >> (40 + s) & 1 for s in range(SLOTS)), f"running_o {running:x}"
+    dut._log.info("32 slots busy, slots_full_o set")
+
+    # Free one slot by a stop, and start the worked sequence in it
+    await bench.command(op=OP_STOP, channel=57, gen=1)
+    assert await bench.wait_for(lambda: bench.bitsync_events(57), 200)
+    await bench.idle(2)
+    assert not int(dut.slots_full_o.value), "slots_full_o still set after a slot was freed"
+    await bench.start_bitsync(3, 2, margin=256, min_sums=13, max_sums=13)
+    await bench.idle(1)
+    assert int(dut.slots_full_o.value)
+    await bench.dump(3, 2, 0)
+    for value in worked_prompts(5000):
+        await bench.dump(3, 2, value)
+    assert await bench.wait_for(lambda: bench.bitsync_events(3), 2000)
+    event = bench.bitsync_events(3)[0]
+    assert event["status"] == DECIDED and event["edge"] == 7, event
+    dut._log.info("freed slot reused: %s", event)
+
+
+@cocotb.test()
+async def first_dump_rule(dut):
+    """Sums start with the dump after the one that was running when the command executed."""
+    bench = Bench(dut, 6)
+    await bench.start()
+    channel, gen = 60, 9
+    bench.boundary[channel] = 10 * MS_SAMPLES
+    await bench.dump(channel, gen, 100)
+    now = await bench.start_bitsync(channel, gen, margin=256, min_sums=13, max_sums=13)
+
+    # Dumps closed before the command are still in flight, then comes the one that straddles it
+    bench.boundary[channel] = now - 3 * MS_SAMPLES
+    for _ in range(3):
+        await bench.dump(channel, gen, 50_000)
+    assert bench.boundary[channel] == now
+    await bench.dump(channel, gen, -50_000)
+    first = bench.seq[channel]
+
+    # Dumps of another generation and channel are not summed
+    for value in worked_prompts(9000):
+        await bench.dump(channel, gen + 1, -value, track=False)
+        await bench.dump(channel + 1, gen, -value, track=False)
+        await bench.dump(channel, gen, value)
+    assert await bench.wait_for(lambda: bench.bitsync_events(channel), 2000)
+    event = bench.bitsync_events(channel)[0]
+    dut._log.info("first dump %d: %s", first, event)
+    assert event["first_seq"] == first, f"first summed dump {event['first_seq']}, not {first}"
+    assert event["status"] == DECIDED and event["edge"] == 7 and event["signs"] == 0b010
+
+
+@cocotb.test()
+async def dump_every_cycle(dut):
+    """Dumps arrive every cycle from 32 followed channels and none is lost."""
+    bench = Bench(dut, 7)
+    await bench.start()
+    prompts = worked_prompts(20_000)
+    for slot in range(SLOTS):
+        await bench.start_bitsync(slot, 3, margin=256, min_sums=13, max_sums=13)
+    for slot in range(SLOTS):
+        await bench.dump(slot, 3, 0)
+    for value in prompts:
+        for slot in range(SLOTS):
+            await bench.dump(slot, 3, value)
+    assert bench.refused == 0, f"dump_ready_o low for {bench.refused} cycles"
+    assert bench.lost == 0, f"{bench.lost} dumps lost at one dump per cycle"
+    assert await bench.wait_for(lambda: len(bench.bitsync_events()) == SLOTS, 5000)
+    for event in bench.bitsync_events():
+        assert event["status"] == DECIDED and event["edge"] == 7, event
+    dut._log.info("%d dumps at one per cycle, none lost, 32 decisions", SLOTS * len(prompts))
+
+    # Two slots on every channel halve the rate the queue drains at, so dumps are lost
+    bench.events.clear()
+    for channel in range(16):
+        await bench.start_bitsync(70 + channel, 1, min_sums=200, max_sums=400)
+        await bench.start_bitsync(70 + channel, 1, tint=1, min_sums=200, max_sums=400)
+    for _ in range(40):
+        for channel in range(16):
+            await bench.dump(70 + channel, 1, 1000)
+    assert bench.refused == 0, "dump_ready_o dropped while the queue was full"
+    assert bench.lost > 0, "no dump was counted as lost"
+
+    # A slot sees its loss at the next dump it gets
+    await bench.idle(200)
+    for channel in range(16):
+        await bench.dump(70 + channel, 1, 1000, gap=4)
+    await bench.wait_for(lambda: any(e["status"] == ABORTED for e in bench.bitsync_events()), 500)
+    lost = bench.lost
+    aborted = [e for e in bench.bitsync_events() if e["status"] == ABORTED]
+    dut._log.info("two slots a channel: %d dumps lost, %d slots aborted", lost, len(aborted))
+    assert aborted, "no slot saw its lost dump"
+    for channel in range(16):
+        await bench.command(op=OP_STOP, channel=70 + channel, gen=1)
+    assert await bench.wait_for(lambda: len(bench.bitsync_events()) == SLOTS, 2000)
+    assert not int(dut.slots_full_o.value) and int(dut.running_o.value) == 0
+
+
+def correlate(signs, chips):
+    """Phase with the first largest |correlation|, by the specification's formula."""
+    m = len(chips)
+    code = [1 - 2 * int(c) for c in chips]
+    best = (0, -1)
+    for p in range(m):
+        total = abs(sum(code[(p + k) % m] * s for k, s in enumerate(signs)))
+        if total > best[1]:
+            best = (p, total)
+    return best
+
+
+async def load_secondary(bench, slot, chips):
+    dut = bench.dut
+    for index in range(-(-len(chips) // 64)):
+        word = sum(int(c) << k for k, c in enumerate(chips[64 * index:64 * index + 64]))
+        dut.sec_wr_valid_i.value = 1
+        dut.sec_wr_slot_i.value = slot
+        dut.sec_wr_word_i.value = index
+        dut.sec_wr_data_i.value = word
+        await FallingEdge(dut.core_clk_i)
+    dut.sec_wr_valid_i.value = 0
+
+
+@cocotb.test()
+async def secondary_search(dut):
+    """The search finds a planted phase, reports it and writes the index of the next period."""
+    bench = Bench(dut, 8)
+    await bench.start()
+    plans = [(2, 1000, 611, 300, True, 1), (0, 25, 17, 60, True, -1), (1, 100, 42, 150, False, 1)]
+    for slot in range(4):
+        await load_secondary(bench, slot, [bench.rng.randrange(2) for _ in range(2048)])
+    for slot, length, phase, periods, apply, data in plans:
+        chips = [bench.rng.randrange(2) for _ in range(length)]
+        await load_secondary(bench, slot, chips)
+        channel, gen = 90 + slot, 2 + slot
+        signs = [data * (1 - 2 * chips[(phase + k) % length]) for k in range(periods + 3)]
+        prompts = [6000 * s + bench.rng.randrange(-4000, 4000) for s in signs]
+        expected_phase, magnitude = correlate([-1 if p < 0 else 1 for p in prompts[:periods]],
+                                              chips)
+        assert expected_phase == phase
+        now = bench.boundary.get(channel, 5000 + 100 * channel) + MS_SAMPLES // 2
+        await bench.command(op=OP_SEARCH, channel=channel, gen=gen, sample_count=now,
+                            apply=int(apply), periods=periods, sec_slot=slot,
+                            sec_length_m1=length - 1)
+        await bench.idle(1)
+        assert int(dut.search_busy_o.value), "search_busy_o low during a search"
+        await bench.dump(channel, gen, 99)
+        for value in prompts[:periods]:
+            await bench.dump(channel, gen, value, gap=3)
+        last_boundary = bench.boundary[channel]
+        for value in prompts[periods:]:
+            await bench.dump(channel, gen, value, gap=3)
+        assert await bench.wait_for(lambda: bench.secondary_events(), 40_000), "no SECONDARY"
+        event = bench.secondary_events()[0]
+        dut._log.info("%d chips, planted %d: %s", length, phase, event)
+        assert event["status"] == FOUND and event["phase"] == phase
+        assert event["magnitude"] == magnitude and event["applied"] == int(apply)
+        assert event["count"] == last_boundary
+        if apply:
+            assert bench.phases == [dict(channel=channel, gen=gen,
+                                         sec_index=(phase + periods + 1) % length)], bench.phases
+        else:
+            assert not bench.phases
+        await bench.idle(2)
+        assert not int(dut.search_busy_o.value)
+        bench.events.clear()
+        bench.phases.clear()
+
+    # A stop of the searched channel aborts the search
+    await bench.command(op=OP_SEARCH, channel=95, gen=1, sample_count=0, apply=1, periods=500,
+                        sec_slot=3, sec_length_m1=1022)
+    for _ in range(10):
+        await bench.dump(95, 1, 1000, gap=2)
+    await bench.command(op=OP_STOP, channel=95, gen=1)
+    assert await bench.wait_for(lambda: bench.secondary_events(), 500)
+    event = bench.secondary_events()[0]
+    assert event["status"] == ABORTED and event["applied"] == 0, event
+    assert not bench.phases
+    dut._log.info("stop during a search: %s", event)
