@@ -1737,14 +1737,14 @@ Slots and commands
 
 ``STOP`` aborts every slot of its channel, whatever its generation, and the search if it runs on the
 channel. A ``BITSYNC`` or ``SECONDARY_SEARCH`` for a channel that a slot of another generation still
-follows aborts that slot, because its run ended without a ``STOP``. Each aborted slot raises its own
-event.
+follows aborts that slot, because its run ended without a ``STOP``, and a ``BITSYNC`` aborts such a
+search likewise. Each aborted slot raises its own event. az_bsync takes a command in every cycle.
 
 az_bsync accepts a dump in every cycle and keeps a 32-entry input queue for the dumps that a slot or
 the search follows. A dump that finds the queue full is lost, and ``input_lost_o`` pulses for it.
-Dumps that no slot follows are dropped without a count. The engine takes one queued dump per cycle. A
-trellis step of one slot takes 34 cycles, and steps of different slots overlap, up to one step
-per cycle. A command waits until the steps in progress have finished, which takes at most 40 cycles.
+Dumps that no slot follows are dropped without a count. The engine hands one queued dump to one slot
+per cycle, so a dump that two slots follow takes two cycles. A trellis step of one slot takes 34
+cycles, and steps of different slots overlap, up to one step per cycle.
 
 Secondary search
 ----------------
@@ -1758,9 +1758,10 @@ as c(j) = +1 for 0 and -1 for 1, and m the slot's length, the correlation of pha
 
 The phase found is the smallest p from 0 to m - 1 with the largest |corr(p)|, and the event reports
 it with |corr(p)| as magnitude (at most 4,095). The search adds each sign into the accumulator of
-k mod m and correlates once, after the last dump, so it takes any dump rate. That pass takes about
-m x (ceil(min(P, m) / 64) + 1) + 40 cycles, after a copy of the chips that takes about 4,200 cycles
-from the command.
+k mod m and correlates once, after the last dump, so it takes a dump every other cycle. That pass
+takes about m x (ceil(min(P, m) / 64) + 1) + 10 cycles. It starts no earlier than a copy of the chips
+that begins with the command and takes about 66 x (ceil(m / 64) + ceil(min(P, m) / 64) + 1)
+cycles.
 
 With apply set, the search writes secondary index (p + P + 1) mod m to the channel's pending set. That
 is the index of the period after the one that begins at the boundary that closed the last correlated
