@@ -207,7 +207,7 @@ module az_acqfft
     end
   end
 
-  // Scale by the frame exponent in two steps: shift to one bit above the point, then round
+  // Shift by the frame exponent to one bit above the rounding point, then round
   localparam int unsigned SHIFTED_W = MAX_W - FRACTION_W + 1;
   localparam logic signed [SHIFTED_W-1:0] WORD_MAX = SHIFTED_W'(2 ** (WORD_W - 1) - 1);
   localparam logic signed [SHIFTED_W-1:0] WORD_MIN = -SHIFTED_W'(2 ** (WORD_W - 1));

@@ -52,7 +52,7 @@ module az_acqfft_delay #(
     logic [2*WIDTH-1:0] pair_write_q;
     logic [2*WIDTH-1:0] read_data;
     logic [2*WIDTH-1:0] pair_q;
-    logic [WIDTH-1:0] upper_q;
+    logic [WIDTH-1:0] data_q;
 
     // Write the previous pair on even steps, read two pairs ahead on odd steps
     function automatic logic [WORD_ADDR_W-1:0] address_of(logic [INDEX_W-1:0] index);
@@ -96,15 +96,17 @@ module az_acqfft_delay #(
       end
     end
 
-    // Capture the pair read on the odd step before
+    // Capture the pair read on the odd step before, and present one point a step ahead
     always_ff @(posedge core_clk_i) begin
-      if (step_i && !odd) begin
-        pair_q  <= read_data;
-        upper_q <= pair_q[2*WIDTH-1:WIDTH];
+      if (step_i) begin
+        data_q <= odd ? pair_q[WIDTH-1:0] : pair_q[2*WIDTH-1:WIDTH];
+        if (!odd) begin
+          pair_q <= read_data;
+        end
       end
     end
 
-    assign data_o = odd ? upper_q : pair_q[WIDTH-1:0];
+    assign data_o = data_q;
 
     `AZ_ASSERT(address_in_step, core_clk_i, core_rst_ni, address_q == address_of(index_i
                ) && write_q == !odd)
