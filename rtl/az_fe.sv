@@ -7,28 +7,35 @@ module az_fe
 #(
     parameter int unsigned NUM_BANDS = 2
 ) (
-    input  logic                               fe_clk_i,
-    input  logic                               fe_rst_ni,
-    input  logic                               fe_valid_i,
-    input  logic     [  NUM_BANDS*8-1:0]       fe_sample_i,
-    input  logic                               core_clk_i,
-    input  logic                               core_rst_ni,
-    input  logic     [NUM_BANDS_MAX-1:0]       dc_enable_i,
-    input  logic     [              3:0]       agc_log2_i,
-    input  logic     [      COUNT_W-1:0]       sample_count_i,
-    output logic                               slot_start_o,
-    output logic     [ SLOT_PHASE_W-1:0]       slot_phase_o,
-    output fe_slot_t                           slot_o,
-    output logic                               running_o,
-    output logic                               fe_in_reset_o,
-    output logic                               gap_o,
-    output logic                               discontinuity_o,
-    output logic     [NUM_BANDS_MAX-1:0][31:0] agc_mag_o,
-    output logic     [NUM_BANDS_MAX-1:0][31:0] agc_sat_o,
-    output logic     [NUM_BANDS_MAX-1:0][15:0] dc_o,
-    output logic                               ev_valid_o,
-    output event_t                             ev_o,
-    input  logic                               ev_ready_i
+    input  logic                                    fe_clk_i,
+    input  logic                                    fe_rst_ni,
+    input  logic                                    fe_valid_i,
+    input  logic          [  NUM_BANDS*8-1:0]       fe_sample_i,
+    input  logic                                    core_clk_i,
+    input  logic                                    core_rst_ni,
+    input  logic          [NUM_BANDS_MAX-1:0]       dc_enable_i,
+    input  logic          [              3:0]       agc_log2_i,
+    input  logic          [      COUNT_W-1:0]       sample_count_i,
+    output logic                                    slot_start_o,
+    output logic          [ SLOT_PHASE_W-1:0]       slot_phase_o,
+    output fe_slot_t                                slot_o,
+    output logic                                    running_o,
+    output logic                                    fe_in_reset_o,
+    output logic                                    gap_o,
+    output logic                                    discontinuity_o,
+    output logic          [NUM_BANDS_MAX-1:0][31:0] agc_mag_o,
+    output logic          [NUM_BANDS_MAX-1:0][31:0] agc_sat_o,
+    output logic          [NUM_BANDS_MAX-1:0][15:0] dc_o,
+    output logic                                    ev_valid_o,
+    output event_t                                  ev_o,
+    input  logic                                    ev_ready_i,
+    input  logic                                    capture_valid_i,
+    input  snap_capture_t                           capture_i,
+    output logic                                    capture_ready_o,
+    output logic                                    snap_valid_o,
+    output sample_t                                 snap_sample_o,
+    output logic                                    snap_first_o,
+    output logic          [      COUNT_W-1:0]       snap_count_o
 );
 
   localparam int unsigned LEVEL_W = FE_FIFO_DEPTH_LOG2 + 1;
@@ -37,6 +44,15 @@ module az_fe
   localparam int unsigned DC_SHIFT = 11;
   localparam int unsigned AGC_COUNT_W = 16;
   localparam int unsigned AGC_SUM_W = 21;
+  localparam int unsigned CARRIER_W = 5;
+  localparam int unsigned PRODUCT_W = SAMPLE_W + CARRIER_W;
+  localparam int unsigned ROTATED_W = PRODUCT_W + 1;
+  localparam int unsigned GROUP_SUM_W = ROTATED_W + 3;
+  localparam int unsigned SNAP_SHIFT = 5;
+  localparam int unsigned SNAP_ROUND = 1 << (SNAP_SHIFT - 1);
+  localparam int unsigned MS_INPUTS = SNAPSHOT_MS_SAMPLES * DECIMATION;
+  localparam int unsigned INPUTS_W = $clog2(ACQ_MAX_MS * MS_INPUTS + 1);
+  localparam int unsigned HALF_COUNT_W = COUNT_W / 2;
 
   typedef struct packed {
     logic     lost_before;
@@ -369,6 +385,252 @@ module az_fe
     ev_o.words23 = sample_count_i;
   end
 
+  // Snapshot capture
+  typedef enum logic [1:0] {
+    CAPTURE_IDLE,
+    CAPTURE_ARMED,
+    CAPTURE_RUN
+  } capture_state_e;
+
+  typedef logic signed [CARRIER_W-1:0] carrier_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [ROTATED_W-1:0] rotated_t;
+  typedef logic signed [GROUP_SUM_W-1:0] group_sum_t;
+
+  function automatic carrier_t capture_cos(logic [2:0] index);
+    case (index)
+      3'd0, 3'd7: return carrier_t'(14);
+      3'd1, 3'd6: return carrier_t'(6);
+      3'd2, 3'd5: return -carrier_t'(6);
+      default: return -carrier_t'(14);
+    endcase
+  endfunction
+
+  function automatic carrier_t capture_sin(logic [2:0] index);
+    case (index)
+      3'd0, 3'd3: return carrier_t'(6);
+      3'd1, 3'd2: return carrier_t'(14);
+      3'd4, 3'd7: return -carrier_t'(6);
+      default: return -carrier_t'(14);
+    endcase
+  endfunction
+
+  function automatic logic signed [SAMPLE_W-1:0] snap_round(group_sum_t sum);
+    group_sum_t scaled;
+    scaled = (sum + group_sum_t'(SNAP_ROUND)) >>> SNAP_SHIFT;
+    if (scaled > group_sum_t'(7)) begin
+      return SAMPLE_W'(7);
+    end else if (scaled < -group_sum_t'(8)) begin
+      return SAMPLE_W'(-8);
+    end
+    return scaled[SAMPLE_W-1:0];
+  endfunction
+
+  capture_state_e capture_state_q;
+  snap_capture_t request_q;
+  logic capture_open_q;
+  logic [INPUTS_W-1:0] inputs_left_q;
+  logic [PHASE_W-1:0] lo_phase_q;
+  logic [COUNT_W-1:0] first_count_q;
+  logic first_pending_q;
+
+  assign capture_ready_o = capture_open_q && capture_state_q == CAPTURE_IDLE;
+
+  // Take the slot's sample once the time base has counted it
+  logic seen_q;
+  logic s1_valid_q;
+  sample_t s1_sample_q;
+  logic [COUNT_W-1:0] s1_count_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      seen_q <= 1'b0;
+      s1_valid_q <= 1'b0;
+      s1_sample_q <= '0;
+      s1_count_q <= '0;
+    end else begin
+      seen_q <= slot_start_q;
+      s1_valid_q <= seen_q && capture_state_q != CAPTURE_IDLE;
+      if (seen_q) begin
+        s1_sample_q <= slot_q.sample[request_q.band];
+        s1_count_q  <= sample_count_i;
+      end
+    end
+  end
+
+  // Compare the count with the start, each half in parallel
+  logic s2_valid_q;
+  sample_t s2_sample_q;
+  logic [COUNT_W-1:0] s2_count_q;
+  logic s2_high_above_q;
+  logic s2_high_equal_q;
+  logic s2_low_reached_q;
+  logic s2_started;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_sample_q <= '0;
+      s2_count_q <= '0;
+      s2_high_above_q <= 1'b0;
+      s2_high_equal_q <= 1'b0;
+      s2_low_reached_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_sample_q <= s1_sample_q;
+        s2_count_q <= s1_count_q;
+        s2_high_above_q <= s1_count_q[COUNT_W-1:HALF_COUNT_W]
+            > request_q.start_count[COUNT_W-1:HALF_COUNT_W];
+        s2_high_equal_q <= s1_count_q[COUNT_W-1:HALF_COUNT_W]
+            == request_q.start_count[COUNT_W-1:HALF_COUNT_W];
+        s2_low_reached_q <= s1_count_q[HALF_COUNT_W-1:0] >= request_q.start_count[HALF_COUNT_W-1:0];
+      end
+    end
+  end
+
+  assign s2_started = s2_high_above_q || (s2_high_equal_q && s2_low_reached_q);
+
+  // Run the capture and its LO, one input sample per slot
+  logic s3_valid_q;
+  sample_t s3_sample_q;
+  logic [2:0] s3_index_q;
+  logic take;
+
+  assign take = s2_valid_q && (capture_state_q == CAPTURE_RUN
+      || (capture_state_q == CAPTURE_ARMED && s2_started));
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      capture_state_q <= CAPTURE_IDLE;
+      capture_open_q <= 1'b0;
+      request_q <= '0;
+      inputs_left_q <= '0;
+      lo_phase_q <= '0;
+      first_count_q <= '0;
+      first_pending_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s3_sample_q <= '0;
+      s3_index_q <= '0;
+    end else begin
+      capture_open_q <= 1'b1;
+      s3_valid_q <= take;
+      if (capture_valid_i && capture_ready_o) begin
+        capture_state_q <= CAPTURE_ARMED;
+        request_q <= capture_i;
+        inputs_left_q <= INPUTS_W'(capture_i.ms) * INPUTS_W'(MS_INPUTS);
+      end
+      if (take) begin
+        s3_sample_q   <= s2_sample_q;
+        inputs_left_q <= inputs_left_q - 1'b1;
+        if (capture_state_q == CAPTURE_ARMED) begin
+          capture_state_q <= CAPTURE_RUN;
+          first_count_q <= s2_count_q;
+          first_pending_q <= 1'b1;
+          s3_index_q <= '0;
+          lo_phase_q <= request_q.lo_rate;
+        end else begin
+          s3_index_q <= lo_phase_q[PHASE_W-1-:3];
+          lo_phase_q <= lo_phase_q + request_q.lo_rate;
+        end
+        if (inputs_left_q == INPUTS_W'(1)) begin
+          capture_state_q <= CAPTURE_IDLE;
+        end
+      end
+      if (snap_valid_o) begin
+        first_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Multiply by the carrier table
+  logic s4_valid_q;
+  product_t s4_i_cos_q;
+  product_t s4_q_sin_q;
+  product_t s4_q_cos_q;
+  product_t s4_i_sin_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      s4_valid_q <= 1'b0;
+      s4_i_cos_q <= '0;
+      s4_q_sin_q <= '0;
+      s4_q_cos_q <= '0;
+      s4_i_sin_q <= '0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+      if (s3_valid_q) begin
+        s4_i_cos_q <= product_t'(s3_sample_q.i) * product_t'(capture_cos(s3_index_q));
+        s4_q_sin_q <= product_t'(s3_sample_q.q) * product_t'(capture_sin(s3_index_q));
+        s4_q_cos_q <= product_t'(s3_sample_q.q) * product_t'(capture_cos(s3_index_q));
+        s4_i_sin_q <= product_t'(s3_sample_q.i) * product_t'(capture_sin(s3_index_q));
+      end
+    end
+  end
+
+  // Rotate
+  logic s5_valid_q;
+  rotated_t s5_i_q;
+  rotated_t s5_q_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      s5_valid_q <= 1'b0;
+      s5_i_q <= '0;
+      s5_q_q <= '0;
+    end else begin
+      s5_valid_q <= s4_valid_q;
+      if (s4_valid_q) begin
+        s5_i_q <= rotated_t'(s4_i_cos_q) + rotated_t'(s4_q_sin_q);
+        s5_q_q <= rotated_t'(s4_q_cos_q) - rotated_t'(s4_i_sin_q);
+      end
+    end
+  end
+
+  // Sum groups of five input samples
+  logic [2:0] group_q;
+  group_sum_t sum_i_q;
+  group_sum_t sum_q_q;
+  logic sum_valid_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      group_q <= '0;
+      sum_i_q <= '0;
+      sum_q_q <= '0;
+      sum_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= s5_valid_q && group_q == 3'(DECIMATION - 1);
+      if (s5_valid_q) begin
+        group_q <= (group_q == 3'(DECIMATION - 1)) ? '0 : group_q + 1'b1;
+        sum_i_q <= ((group_q == '0) ? '0 : sum_i_q) + group_sum_t'(s5_i_q);
+        sum_q_q <= ((group_q == '0) ? '0 : sum_q_q) + group_sum_t'(s5_q_q);
+      end
+    end
+  end
+
+  // Round and saturate the snapshot sample
+  logic snap_valid_q;
+  sample_t snap_sample_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      snap_valid_q  <= 1'b0;
+      snap_sample_q <= '0;
+    end else begin
+      snap_valid_q <= sum_valid_q;
+      if (sum_valid_q) begin
+        snap_sample_q.i <= snap_round(sum_i_q);
+        snap_sample_q.q <= snap_round(sum_q_q);
+      end
+    end
+  end
+
+  assign snap_valid_o  = snap_valid_q;
+  assign snap_sample_o = snap_sample_q;
+  assign snap_first_o  = snap_valid_q && first_pending_q;
+  assign snap_count_o  = first_count_q;
+
   `AZ_ASSERT(
       slot_every_thirteen_cycles, core_clk_i, core_rst_ni,
       slot_start_q |-> ##1 (!slot_start_q [* (SLOT_CYCLES - 1)]) ##1
@@ -382,8 +644,22 @@ module az_fe
 
   `AZ_COVER(discontinuity_seen, core_clk_i, core_rst_ni, discontinuity_q)
 
-  // Event port is a pulse that cannot wait
+  `AZ_ASSERT(capture_request_held, core_clk_i, core_rst_ni,
+             capture_valid_i && !capture_ready_o |=> capture_valid_i && $stable(capture_i))
+
+  `AZ_ASSERT(capture_length_in_range, core_clk_i, core_rst_ni,
+             capture_valid_i |-> capture_i.ms != '0 && 32'(capture_i.ms) <= ACQ_MAX_MS)
+
+  `AZ_ASSERT(snapshot_one_per_five_samples, core_clk_i, core_rst_ni,
+             snap_valid_o |=> !snap_valid_o [* (DECIMATION * SLOT_CYCLES - 1)])
+
+  `AZ_ASSERT(one_sample_per_slot, core_clk_i, core_rst_ni, take |=> !take [* (SLOT_CYCLES - 1)])
+
+  `AZ_COVER(capture_waits_for_start, core_clk_i, core_rst_ni,
+            s2_valid_q && capture_state_q == CAPTURE_ARMED && !s2_started)
+
+  // Event port is a pulse that cannot wait, and the capture length is counted in inputs_left_q
   logic unused;
-  assign unused = ev_ready_i ^ (|fe_level);
+  assign unused = ev_ready_i ^ (|fe_level) ^ (|request_q.ms);
 
 endmodule

@@ -113,6 +113,13 @@ module az_top
   logic [NUM_EVENT_SOURCES-1:0] ev_valid;
   event_t [NUM_EVENT_SOURCES-1:0] ev;
   logic [NUM_EVENT_SOURCES-1:0] ev_ready;
+  logic capture_valid;
+  snap_capture_t capture;
+  logic capture_ready;
+  logic snap_valid;
+  sample_t snap_sample;
+  logic snap_first;
+  logic [COUNT_W-1:0] snap_count;
 
   az_fe #(
       .NUM_BANDS(NUM_BANDS)
@@ -138,7 +145,14 @@ module az_top
       .dc_o           (dc_estimate),
       .ev_valid_o     (ev_valid[EVSRC_FE]),
       .ev_o           (ev[EVSRC_FE]),
-      .ev_ready_i     (ev_ready[EVSRC_FE])
+      .ev_ready_i     (ev_ready[EVSRC_FE]),
+      .capture_valid_i(capture_valid),
+      .capture_i      (capture),
+      .capture_ready_o(capture_ready),
+      .snap_valid_o   (snap_valid),
+      .snap_sample_o  (snap_sample),
+      .snap_first_o   (snap_first),
+      .snap_count_o   (snap_count)
   );
 
   // Time base
@@ -316,7 +330,11 @@ module az_top
     assign acq_job_ready = 1'b0;
     assign acq_queue_full = 1'b0;
     assign acq_busy = 1'b0;
-    assign unused_acq = ^{acq_job_valid, acq_job};
+    assign capture_valid = 1'b0;
+    assign capture = '0;
+    assign unused_acq = ^{
+        acq_job_valid, acq_job, capture_ready, snap_valid, snap_sample, snap_first, snap_count
+    };
   end
 
   // Code RAM

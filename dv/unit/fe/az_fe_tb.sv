@@ -96,7 +96,14 @@ module az_fe_tb #(
       .dc_o           (),
       .ev_valid_o     (),
       .ev_o           (),
-      .ev_ready_i     (1'b1)
+      .ev_ready_i     (1'b1),
+      .capture_valid_i(1'b0),
+      .capture_i      ('0),
+      .capture_ready_o(),
+      .snap_valid_o   (),
+      .snap_sample_o  (),
+      .snap_first_o   (),
+      .snap_count_o   ()
   );
 
   az_time u_time (

@@ -54,6 +54,8 @@ async def test_agc_windows(dut):
     dut.agc_log2_i.value = AGC_LOG2
     dut.sample_count_i.value = 0
     dut.ev_ready_i.value = 1
+    dut.capture_valid_i.value = 0
+    dut.capture_i.value = 0
     cocotb.start_soon(Clock(dut.core_clk_i, CORE_PERIOD_PS, unit="ps").start())
     cocotb.start_soon(Clock(dut.fe_clk_i, FE_PERIOD_PS, unit="ps").start())
     await ClockCycles(dut.fe_clk_i, 4)

@@ -1,0 +1,207 @@
+"""Snapshot capture tests: az_fe's capture against the model's capture of the same input samples.
+
+The input samples of a capture are taken from the tracking token, which carries every sample after
+DC removal with its count, so the test compares the capture with the specification's mixer and
+decimator applied to exactly the samples that tracking saw.
+"""
+
+import random
+
+import cocotb
+import numpy as np
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+from azmodel.acq import capture_exact
+
+MS_INPUTS = 40_920
+MS_SNAPSHOT = 8_184
+
+
+def signed4(value):
+    return value - 16 if value & 8 else value
+
+
+class CaptureBench:
+    """Resets, capture requests, and monitors of the token and the snapshot samples."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.tokens = {}
+        self.last_count = None
+        self.snaps = []
+
+    async def start(self):
+        dut = self.dut
+        dut.capture_valid.value = 0
+        dut.capture_band.value = 0
+        dut.capture_lo_rate.value = 0
+        dut.capture_start.value = 0
+        dut.capture_ms.value = 1
+        await self.reset(core=True, fe=True)
+        cocotb.start_soon(self.watch_tokens())
+        cocotb.start_soon(self.watch_snapshot())
+        while self.last_count is None or self.last_count < 20:
+            await ClockCycles(dut.core_clk, 100)
+        dut._log.info("samples flowing, count %d", self.last_count)
+
+    async def reset(self, core=True, fe=False, cycles=20):
+        dut = self.dut
+        await FallingEdge(dut.core_clk)
+        if core:
+            dut.core_rst_n.value = 0
+        if fe:
+            dut.fe_rst_n.value = 0
+        await ClockCycles(dut.core_clk, cycles)
+        await FallingEdge(dut.core_clk)
+        if fe:
+            dut.fe_rst_n.value = 1
+        await ClockCycles(dut.core_clk, 3)
+        await FallingEdge(dut.core_clk)
+        if core:
+            dut.core_rst_n.value = 1
+            self.tokens.clear()
+            self.last_count = None
+
+    async def watch_tokens(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.token_valid)
+            await ReadOnly()
+            count = int(dut.token_count.value)
+            if self.last_count is not None and count != self.last_count + 1:
+                raise AssertionError(f"token count {count} after {self.last_count}")
+            self.last_count = count
+            self.tokens[count] = int(dut.token_samples.value)
+
+    async def watch_snapshot(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.snap_valid)
+            await ReadOnly()
+            word = int(dut.snap_sample.value)
+            self.snaps.append((signed4(word & 0xF), signed4(word >> 4), int(dut.snap_first.value),
+                               int(dut.snap_count.value)))
+
+    async def request(self, band, lo_rate, start, ms):
+        """Hand over one capture request and return the sample count when it was taken."""
+        dut = self.dut
+        await FallingEdge(dut.core_clk)
+        dut.capture_valid.value = 1
+        dut.capture_band.value = band
+        dut.capture_lo_rate.value = lo_rate
+        dut.capture_start.value = start
+        dut.capture_ms.value = ms
+        while True:
+            await ReadOnly()
+            ready = int(dut.capture_ready.value)
+            await RisingEdge(dut.core_clk)
+            if ready:
+                break
+            await FallingEdge(dut.core_clk)
+        taken = self.last_count
+        await FallingEdge(dut.core_clk)
+        dut.capture_valid.value = 0
+        return taken
+
+    async def wait_snapshot(self, count, timeout_samples):
+        for _ in range(timeout_samples // 100):
+            if len(self.snaps) >= count:
+                return
+            await ClockCycles(self.dut.core_clk, 1300)
+        raise AssertionError(f"{len(self.snaps)} snapshot samples, expected {count}")
+
+    def expected(self, band, first, lo_rate, ms):
+        words = [self.tokens[first + n] for n in range(MS_INPUTS * ms)]
+        i = np.array([signed4(w >> (8 * band) & 0xF) for w in words])
+        q = np.array([signed4(w >> (8 * band + 4) & 0xF) for w in words])
+        return capture_exact(i, q, lo_rate, ms)
+
+    def check(self, snaps, band, lo_rate, ms, first_range):
+        assert len(snaps) == MS_SNAPSHOT * ms, f"{len(snaps)} snapshot samples for {ms} ms"
+        first = snaps[0][3]
+        assert snaps[0][2] == 1, "the first snapshot sample is not marked first"
+        assert all(s[2] == 0 for s in snaps[1:]), "a later snapshot sample is marked first"
+        assert first_range[0] <= first <= first_range[1], \
+            f"capture starts at sample {first}, expected {first_range[0]} to {first_range[1]}"
+        want_i, want_q = self.expected(band, first, lo_rate, ms)
+        got_i = np.array([s[0] for s in snaps])
+        got_q = np.array([s[1] for s in snaps])
+        bad = np.nonzero((got_i != want_i) | (got_q != want_q))[0]
+        assert len(bad) == 0, (f"{len(bad)} snapshot samples differ, first at {bad[0]}: "
+                               f"({got_i[bad[0]]}, {got_q[bad[0]]}) for "
+                               f"({want_i[bad[0]]}, {want_q[bad[0]]})")
+        self.dut._log.info("band %d, %d ms from sample %d, LO rate %#010x: %d samples match",
+                           band, ms, first, lo_rate, len(snaps))
+
+
+@cocotb.test()
+async def test_capture_next_sample(dut):
+    """A capture with start count 0 begins at the next sample and matches the model."""
+    bench = CaptureBench(dut)
+    await bench.start()
+    lo_rate = random.Random(1).getrandbits(32)
+    taken = await bench.request(band=0, lo_rate=lo_rate, start=0, ms=1)
+    await bench.wait_snapshot(MS_SNAPSHOT, 50_000)
+    bench.check(bench.snaps, 0, lo_rate, 1, (taken, taken + 2))
+    await ClockCycles(dut.core_clk, 13 * 200)
+    assert len(bench.snaps) == MS_SNAPSHOT, "snapshot samples after the capture ended"
+
+
+@cocotb.test()
+async def test_capture_future_start(dut):
+    """A capture waits for its start count, here two milliseconds of band 1."""
+    bench = CaptureBench(dut)
+    await bench.start()
+    start = bench.last_count + 3000
+    taken = await bench.request(band=1, lo_rate=0x2000_0000, start=start, ms=2)
+    assert taken < start
+    await ClockCycles(dut.core_clk, 13 * 2000)
+    assert bench.snaps == [], "the capture started early"
+    await bench.wait_snapshot(2 * MS_SNAPSHOT, 110_000)
+    bench.check(bench.snaps, 1, 0x2000_0000, 2, (start, start))
+
+
+@cocotb.test()
+async def test_capture_past_start_back_to_back(dut):
+    """A start count already passed means the next sample; a waiting request follows at once."""
+    bench = CaptureBench(dut)
+    await bench.start()
+    taken = await bench.request(band=1, lo_rate=0xF000_0001, start=5, ms=1)
+
+    # The second request waits for the first capture to end
+    second = cocotb.start_soon(bench.request(band=0, lo_rate=0, start=0, ms=1))
+    await bench.wait_snapshot(2 * MS_SNAPSHOT, 100_000)
+    taken_second = await second
+    bench.check(bench.snaps[:MS_SNAPSHOT], 1, 0xF000_0001, 1, (taken, taken + 2))
+    end = bench.snaps[0][3] + MS_INPUTS
+    bench.check(bench.snaps[MS_SNAPSHOT:], 0, 0, 1, (end, taken_second + 2))
+
+
+@cocotb.test()
+async def test_reset_mid_capture(dut):
+    """A core reset abandons a capture; the port is closed in reset and works after it."""
+    bench = CaptureBench(dut)
+    await bench.start()
+    await bench.request(band=0, lo_rate=0x1234_5678, start=0, ms=3)
+    await bench.wait_snapshot(100, 10_000)
+
+    # Hold the reset and see the port closed
+    await FallingEdge(dut.core_clk)
+    dut.core_rst_n.value = 0
+    await ClockCycles(dut.core_clk, 5)
+    await ReadOnly()
+    assert int(dut.capture_ready.value) == 0, "capture port open in reset"
+    bench.tokens.clear()
+    bench.last_count = None
+    bench.snaps.clear()
+    await FallingEdge(dut.core_clk)
+    dut.core_rst_n.value = 1
+
+    # Request a new capture in the first cycle after the reset; a capture that went on after the
+    # reset would add samples or change them
+    taken = await bench.request(band=1, lo_rate=0x8000_0000, start=0, ms=1)
+    assert taken is None, "a sample was counted before the first request"
+    await bench.wait_snapshot(MS_SNAPSHOT, 50_000)
+    bench.check(bench.snaps, 1, 0x8000_0000, 1, (0, 0))
+    await ClockCycles(dut.core_clk, 13 * 200)
+    assert len(bench.snaps) == MS_SNAPSHOT, "snapshot samples after the capture ended"
