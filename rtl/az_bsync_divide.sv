@@ -66,10 +66,13 @@ module az_bsync_divide
   // Take one quotient bit per stage
   for (genvar s = 0; s < STAGES; s++) begin : gen_stage
     logic [REMAINDER_W-1:0] shifted;
+    logic [  REMAINDER_W:0] difference;
     logic                   fits;
 
+    // Let the borrow of one subtraction decide the quotient bit
     assign shifted = {stage_q[s].remainder[REMAINDER_W-2:0], stage_q[s].low[QUOTIENT_W-1]};
-    assign fits = shifted >= REMAINDER_W'(stage_q[s].divisor);
+    assign difference = {1'b0, shifted} - (REMAINDER_W + 1)'(stage_q[s].divisor);
+    assign fits = !difference[REMAINDER_W];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -84,7 +87,7 @@ module az_bsync_divide
       stage_q[s+1].negative <= stage_q[s].negative;
       stage_q[s+1].zero <= stage_q[s].zero;
       stage_q[s+1].saturate <= stage_q[s].saturate;
-      stage_q[s+1].remainder <= fits ? shifted - REMAINDER_W'(stage_q[s].divisor) : shifted;
+      stage_q[s+1].remainder <= fits ? difference[REMAINDER_W-1:0] : shifted;
       stage_q[s+1].low <= {stage_q[s].low[QUOTIENT_W-2:0], 1'b0};
       stage_q[s+1].quotient <= {stage_q[s].quotient[QUOTIENT_W-2:0], fits};
       stage_q[s+1].divisor <= stage_q[s].divisor;

@@ -30,10 +30,12 @@ module az_bsync_trellis
   } candidate_t;
 
   // Magnitude of the sum
-  logic              a_valid_q;
-  logic [SLOT_W-1:0] a_slot_q;
-  logic [   X_W-2:0] a_magnitude_q;
-  logic              a_negative_q;
+  logic                   a_valid_q;
+  logic [     SLOT_W-1:0] a_slot_q;
+  logic [        X_W-2:0] a_magnitude_q;
+  logic                   a_negative_q;
+  logic [NUMERATOR_W-1:0] a_numerator_q;
+  logic [    TOTAL_W-1:0] a_total_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -46,6 +48,8 @@ module az_bsync_trellis
   always_ff @(posedge clk_i) begin
     a_slot_q <= in_slot_i;
     a_negative_q <= in_x_i < 0;
+    a_numerator_q <= view_i[in_slot_i].numerator;
+    a_total_q <= view_i[in_slot_i].total;
     a_magnitude_q <= (in_x_i < 0) ? (X_W - 1)'(-in_x_i) : (X_W - 1)'(in_x_i);
   end
 
@@ -67,8 +71,8 @@ module az_bsync_trellis
   always_ff @(posedge clk_i) begin
     b_slot_q <= a_slot_q;
     b_negative_q <= a_negative_q;
-    b_dividend_q <= DIVIDEND_W'(a_magnitude_q * view_i[a_slot_q].numerator) << 9;
-    b_total_q <= view_i[a_slot_q].total;
+    b_dividend_q <= DIVIDEND_W'(a_magnitude_q * a_numerator_q) << 9;
+    b_total_q <= a_total_q;
   end
 
   // Scale the sum
@@ -162,47 +166,50 @@ module az_bsync_trellis
   logic [REPORTED_BITS-1:0] e_bits_minus_q[ALIGNMENTS];
   logic [BIT_COUNT_W-1:0] e_count_q[ALIGNMENTS];
 
-  logic d_tint3;
-  logic [ALIGN_W-1:0] d_ppb;
-  logic [ALIGN_W-1:0] d_phase;
-  logic d_first;
-  logic [1:0] d_tint;
+  // Decode each alignment's bit edge a step ahead of the adders
+  logic c_tint3;
+  logic [ALIGN_W-1:0] c_ppb;
+  logic [ALIGN_W-1:0] c_phase;
+  logic c_first;
+  logic [1:0] c_tint;
+  logic d_tint3_q;
+  logic d_first_q;
+  logic [ALIGNMENTS-1:0] d_edge_q;
+  logic [ALIGNMENTS-1:0] d_used_q;
+  logic [1:0] d_plus_index_q[ALIGNMENTS];
+  logic [1:0] d_minus_index_q[ALIGNMENTS];
 
-  assign d_tint3 = view_i[d_slot_q].tint3;
-  assign d_ppb   = view_i[d_slot_q].ppb;
-  assign d_phase = view_i[d_slot_q].phase;
-  assign d_first = view_i[d_slot_q].taken == '0;
-  assign d_tint  = d_tint3 ? 2'd3 : 2'd1;
+  assign c_tint3 = view_i[c_slot_q].tint3;
+  assign c_ppb   = view_i[c_slot_q].ppb;
+  assign c_phase = view_i[c_slot_q].phase;
+  assign c_first = view_i[c_slot_q].taken == '0;
+  assign c_tint  = c_tint3 ? 2'd3 : 2'd1;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e_valid_q <= 1'b0;
-    end else begin
-      e_valid_q <= d_valid_q;
-    end
+  always_ff @(posedge clk_i) begin
+    d_tint3_q <= c_tint3;
+    d_first_q <= c_first;
   end
 
-  for (genvar a = 0; a < ALIGNMENTS; a++) begin : gen_paths
+  for (genvar a = 0; a < ALIGNMENTS; a++) begin : gen_decode
     logic signed [ALIGN_W+1:0] offset;
     logic [ALIGN_W-1:0] first_new;
     logic [1:0] plus_index;
     logic [1:0] minus_index;
-    alignment_t old;
 
     // First millisecond of a new bit within the sum, (a + 1 - r) mod ppb
     always_comb begin
-      offset = (ALIGN_W + 2)'(a + 1) - (ALIGN_W + 2)'(d_phase);
+      offset = (ALIGN_W + 2)'(a + 1) - (ALIGN_W + 2)'(c_phase);
       if (offset < 0) begin
-        offset = offset + (ALIGN_W + 2)'(d_ppb);
-      end else if (offset >= (ALIGN_W + 2)'(d_ppb)) begin
-        offset = offset - (ALIGN_W + 2)'(d_ppb);
+        offset = offset + (ALIGN_W + 2)'(c_ppb);
+      end else if (offset >= (ALIGN_W + 2)'(c_ppb)) begin
+        offset = offset - (ALIGN_W + 2)'(c_ppb);
       end
       first_new = offset[ALIGN_W-1:0];
     end
 
     // T = tint - 2d for an old -1 and a new +1, and its negation for the reverse
     always_comb begin
-      if (!d_tint3) begin
+      if (!c_tint3) begin
         plus_index  = 2'd1;
         minus_index = 2'd2;
       end else begin
@@ -214,9 +221,28 @@ module az_bsync_trellis
       end
     end
 
+    always_ff @(posedge clk_i) begin
+      d_edge_q[a] <= ({3'b000, first_new} < {6'b0, c_tint}) && !(c_first && first_new == '0);
+      d_used_q[a] <= ALIGN_W'(a) < c_ppb;
+      d_plus_index_q[a] <= plus_index;
+      d_minus_index_q[a] <= minus_index;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_valid_q <= 1'b0;
+    end else begin
+      e_valid_q <= d_valid_q;
+    end
+  end
+
+  for (genvar a = 0; a < ALIGNMENTS; a++) begin : gen_paths
+    alignment_t old;
+
     // The first step starts from metric 0 and the single bit of the state's sign
     always_comb begin
-      if (d_first) begin
+      if (d_first_q) begin
         old = '0;
         old.bits_minus = REPORTED_BITS'(1);
         old.count = BIT_COUNT_W'(1);
@@ -226,12 +252,12 @@ module az_bsync_trellis
     end
 
     always_ff @(posedge clk_i) begin
-      e_edge_q[a] <= ({3'b000, first_new} < {6'b0, d_tint}) && !(d_first && first_new == '0);
-      e_used_q[a] <= ALIGN_W'(a) < d_ppb;
-      e_plus_plus_q[a] <= old.metric_plus + METRIC_W'(d_cost_q[d_tint3?0 : 1]);
-      e_minus_minus_q[a] <= old.metric_minus + METRIC_W'(d_cost_q[d_tint3?3 : 2]);
-      e_minus_plus_q[a] <= old.metric_minus + METRIC_W'(d_cost_q[plus_index]);
-      e_plus_minus_q[a] <= old.metric_plus + METRIC_W'(d_cost_q[minus_index]);
+      e_edge_q[a] <= d_edge_q[a];
+      e_used_q[a] <= d_used_q[a];
+      e_plus_plus_q[a] <= old.metric_plus + METRIC_W'(d_cost_q[d_tint3_q?0 : 1]);
+      e_minus_minus_q[a] <= old.metric_minus + METRIC_W'(d_cost_q[d_tint3_q?3 : 2]);
+      e_minus_plus_q[a] <= old.metric_minus + METRIC_W'(d_cost_q[d_plus_index_q[a]]);
+      e_plus_minus_q[a] <= old.metric_plus + METRIC_W'(d_cost_q[d_minus_index_q[a]]);
       e_bits_plus_q[a] <= old.bits_plus;
       e_bits_minus_q[a] <= old.bits_minus;
       e_count_q[a] <= old.count;
