@@ -144,6 +144,9 @@ class Bench:
             await FallingEdge(dut.core_clk_i)
             self.steps += 1
             self.collect(True)
+            if self.steps % POINTS == 0:
+                dut._log.info("%s: %d points in, %d output frames started", self.direction,
+                              self.steps, len(self.outputs))
         dut.in_valid_i.value = 0
         await FallingEdge(dut.core_clk_i)
         self.collect(False)
