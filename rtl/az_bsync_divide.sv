@@ -22,6 +22,8 @@ module az_bsync_divide
   localparam int unsigned STAGES = QUOTIENT_W;
   localparam int unsigned REMAINDER_W = TOTAL_W + 1;
   localparam int unsigned HIGH_W = DIVIDEND_W - QUOTIENT_W;
+  localparam int unsigned LOW_W = 20;
+  localparam int unsigned HIGH_PART_W = REMAINDER_W - LOW_W;
 
   typedef struct packed {
     logic [SLOT_W-1:0]      slot;
@@ -66,13 +68,21 @@ module az_bsync_divide
   // Take one quotient bit per stage
   for (genvar s = 0; s < STAGES; s++) begin : gen_stage
     logic [REMAINDER_W-1:0] shifted;
-    logic [  REMAINDER_W:0] difference;
-    logic                   fits;
+    logic [LOW_W:0] low_difference;
+    logic [HIGH_PART_W:0] high_no_borrow;
+    logic [HIGH_PART_W:0] high_borrow;
+    logic [HIGH_PART_W:0] high_difference;
+    logic fits;
 
-    // Let the borrow of one subtraction decide the quotient bit
+    // Subtract the halves side by side and let the low borrow select the high half
     assign shifted = {stage_q[s].remainder[REMAINDER_W-2:0], stage_q[s].low[QUOTIENT_W-1]};
-    assign difference = {1'b0, shifted} - (REMAINDER_W + 1)'(stage_q[s].divisor);
-    assign fits = !difference[REMAINDER_W];
+    assign low_difference = {1'b0, shifted[LOW_W-1:0]} - {1'b0, stage_q[s].divisor[LOW_W-1:0]};
+    assign high_no_borrow = {1'b0, shifted[REMAINDER_W-1:LOW_W]}
+        + {1'b1, ~(HIGH_PART_W)'(stage_q[s].divisor[TOTAL_W-1:LOW_W])} + 1'b1;
+    assign high_borrow = {1'b0, shifted[REMAINDER_W-1:LOW_W]}
+        + {1'b1, ~(HIGH_PART_W)'(stage_q[s].divisor[TOTAL_W-1:LOW_W])};
+    assign high_difference = low_difference[LOW_W] ? high_borrow : high_no_borrow;
+    assign fits = !high_difference[HIGH_PART_W];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -87,7 +97,8 @@ module az_bsync_divide
       stage_q[s+1].negative <= stage_q[s].negative;
       stage_q[s+1].zero <= stage_q[s].zero;
       stage_q[s+1].saturate <= stage_q[s].saturate;
-      stage_q[s+1].remainder <= fits ? difference[REMAINDER_W-1:0] : shifted;
+      stage_q[s+1].remainder <= fits ? {high_difference[HIGH_PART_W-1:0], low_difference[LOW_W-1:0]}
+          : shifted;
       stage_q[s+1].low <= {stage_q[s].low[QUOTIENT_W-2:0], 1'b0};
       stage_q[s+1].quotient <= {stage_q[s].quotient[QUOTIENT_W-2:0], fits};
       stage_q[s+1].divisor <= stage_q[s].divisor;
