@@ -1,7 +1,6 @@
 # Acquisition search model
 
 from dataclasses import dataclass
-from functools import lru_cache
 
 import numpy as np
 
@@ -76,9 +75,8 @@ def capture(i, q, lo_rate, scale=1.0):
 
 # Fixed-point acquisition
 #
-# The functions below follow the bit-exact rules of the Acquisition section of the
-# specification. Each choice that the transform and search arithmetic subsections fix is held in
-# AcqArithmetic, so that one place follows the text.
+# The functions below follow the Acquisition section of the specification bit for bit: the
+# snapshot capture, the transform arithmetic and the search arithmetic.
 
 CARRIER_COS = (14, 6, -6, -14, -14, -6, 6, 14)
 CARRIER_SIN = (6, 14, 14, 6, -6, -14, -14, -6)
@@ -86,17 +84,9 @@ SNAPSHOT_HZ = 8_184_000
 LOG2_POINTS = 13
 SNAP_MIN = -8
 SNAP_MAX = 7
+WORD_BITS = 18
+FRACTION_BITS = 6
 M32 = 0xFFFF_FFFF
-
-
-@dataclass(frozen=True)
-class AcqArithmetic:
-    word: int = 16
-    exponent: int = 5
-    twiddle_fraction: int = 14
-
-
-ARITH = AcqArithmetic()
 
 
 def _round_shift(x, k):
@@ -141,131 +131,97 @@ def bit_reverse(n, bits=LOG2_POINTS):
     return out
 
 
-@lru_cache(maxsize=4)
-def twiddle_table(arith=ARITH):
-    """Twiddles w(k) = exp(-2 pi j k / 8192), rounded to the nearest step of 2^-fraction."""
-    k = np.arange(POINTS, dtype=np.float64)
-    scale = 1 << arith.twiddle_fraction
-    re = np.floor(np.cos(2 * np.pi * k / POINTS) * scale + 0.5).astype(np.int64)
-    im = np.floor(-np.sin(2 * np.pi * k / POINTS) * scale + 0.5).astype(np.int64)
-    return re, im
+def _first_octant():
+    k = np.arange(1025, dtype=np.float64)
+    cos = np.floor(16384 * np.cos(2 * np.pi * k / POINTS) + 0.5).astype(np.int64)
+    sin = np.floor(16384 * np.sin(2 * np.pi * k / POINTS) + 0.5).astype(np.int64)
+    return cos, sin
 
 
-def _twiddle(re, im, k, inverse, arith):
-    table_re, table_im = twiddle_table(arith)
-    wr = table_re[k % POINTS]
-    wi = table_im[k % POINTS]
-    if inverse:
-        wi = -wi
-    f = arith.twiddle_fraction
-    return _round_shift(re * wr - im * wi, f), _round_shift(re * wi + im * wr, f)
+TWIDDLE_COS, TWIDDLE_SIN = _first_octant()
 
 
-def _block_scale(re, im, exponent, arith):
-    """Shift a whole stage output right, with rounding, until it fits the word."""
-    top = (1 << (arith.word - 1)) - 1
-    shift = 0
-    while True:
-        r = _round_shift(re, shift)
-        i = _round_shift(im, shift)
-        if max(int(np.abs(r).max(initial=0)), int(np.abs(i).max(initial=0))) <= top:
-            return r, i, exponent + shift
-        shift += 1
+def twiddle(m):
+    """C(m) and S(m) of the transform's twiddle table, for m below 8,192."""
+    m = np.asarray(m, dtype=np.int64)
+    o = m // 1024
+    r = m % 1024
+    tc, ts = TWIDDLE_COS, TWIDDLE_SIN
+    quadrant = o % 4
+    c = np.select([quadrant == 0, quadrant == 1, quadrant == 2],
+                  [tc[r], ts[1024 - r], -ts[r]], -tc[1024 - r])
+    s = np.select([quadrant == 0, quadrant == 1, quadrant == 2],
+                  [ts[r], tc[1024 - r], tc[r]], ts[1024 - r])
+    sign = np.where(o >= 4, -1, 1)
+    return sign * c, sign * s
 
 
-def _times_j(re, im, sign):
-    return (-im, re) if sign > 0 else (im, -re)
+def _bit(t, i):
+    return (t >> i) & 1
 
 
-def fft_forward(re, im, arith=ARITH):
-    """Forward transform: natural order in, bit-reversed order out, with the block exponent."""
-    re = np.asarray(re, dtype=np.int64).copy()
-    im = np.asarray(im, dtype=np.int64).copy()
-    exponent = 0
-    size = POINTS
-    while size >= 4:
-        quarter = size // 4
-        x_re = re.reshape(-1, 4, quarter)
-        x_im = im.reshape(-1, 4, quarter)
-
-        # Butterfly over half frames
-        b_re = np.concatenate([x_re[:, :2] + x_re[:, 2:], x_re[:, :2] - x_re[:, 2:]], axis=1)
-        b_im = np.concatenate([x_im[:, :2] + x_im[:, 2:], x_im[:, :2] - x_im[:, 2:]], axis=1)
-        b_re, b_im, exponent = _block_scale(b_re, b_im, exponent, arith)
-
-        # Butterfly over quarter frames, -j on the odd half
-        r3, i3 = _times_j(b_re[:, 3], b_im[:, 3], -1)
-        h_re = np.stack([b_re[:, 0] + b_re[:, 1], b_re[:, 0] - b_re[:, 1],
-                         b_re[:, 2] + r3, b_re[:, 2] - r3], axis=1)
-        h_im = np.stack([b_im[:, 0] + b_im[:, 1], b_im[:, 0] - b_im[:, 1],
-                         b_im[:, 2] + i3, b_im[:, 2] - i3], axis=1)
-        h_re, h_im, exponent = _block_scale(h_re, h_im, exponent, arith)
-
-        # Twiddle W_size^(n (k1 + 2 k2)) in steps of 8192 / size
-        if size > 4:
-            n = np.arange(quarter, dtype=np.int64)
-            step = POINTS // size
-            for block, power in ((1, 2), (2, 1), (3, 3)):
-                h_re[:, block], h_im[:, block] = _twiddle(h_re[:, block], h_im[:, block],
-                                                          n * power * step, False, arith)
-            h_re, h_im, exponent = _block_scale(h_re, h_im, exponent, arith)
-        re = h_re.reshape(-1)
-        im = h_im.reshape(-1)
-        size = quarter
-
-    # Final radix-2 stage for the odd stage count
-    if size == 2:
-        x_re = re.reshape(-1, 2)
-        x_im = im.reshape(-1, 2)
-        re = np.stack([x_re[:, 0] + x_re[:, 1], x_re[:, 0] - x_re[:, 1]], axis=1).reshape(-1)
-        im = np.stack([x_im[:, 0] + x_im[:, 1], x_im[:, 0] - x_im[:, 1]], axis=1).reshape(-1)
-        re, im, exponent = _block_scale(re, im, exponent, arith)
-    return re, im, exponent
+def twiddle_exponent(p, inverse):
+    """Exponent m of every position's twiddle after stage 2p."""
+    t = np.arange(POINTS, dtype=np.int64)
+    if not inverse:
+        low = t % (1 << (13 - 2 * p))
+        return low * (_bit(t, 14 - 2 * p) + 2 * _bit(t, 13 - 2 * p)) << (2 * p - 2)
+    if p < 6:
+        low = t % (1 << (2 * p))
+        return low * (2 * _bit(t, 2 * p) + _bit(t, 2 * p + 1)) << (11 - 2 * p)
+    return (t % 4096) * _bit(t, 12)
 
 
-def fft_inverse(re, im, arith=ARITH):
-    """Inverse transform (e^+j, no 1/N): bit-reversed order in, natural order out."""
-    re = np.asarray(re, dtype=np.int64).copy()
-    im = np.asarray(im, dtype=np.int64).copy()
-    exponent = 0
+def frame_exponent(re, im):
+    total = int(np.abs(re).sum() + np.abs(im).sum())
+    return max(0, total.bit_length() - (WORD_BITS - 1))
 
-    # First radix-2 stage for the odd stage count
-    x_re = re.reshape(-1, 2)
-    x_im = im.reshape(-1, 2)
-    re = np.stack([x_re[:, 0] + x_re[:, 1], x_re[:, 0] - x_re[:, 1]], axis=1).reshape(-1)
-    im = np.stack([x_im[:, 0] + x_im[:, 1], x_im[:, 0] - x_im[:, 1]], axis=1).reshape(-1)
-    re, im, exponent = _block_scale(re, im, exponent, arith)
 
-    size = 8
-    while size <= POINTS:
-        quarter = size // 4
-        h_re = re.reshape(-1, 4, quarter).copy()
-        h_im = im.reshape(-1, 4, quarter).copy()
+def transform(re, im, inverse=False):
+    """One frame of az_acqfft: the output words in output order and the frame exponent."""
+    a_re = np.asarray(re, dtype=np.int64).copy()
+    a_im = np.asarray(im, dtype=np.int64).copy()
+    exponent = frame_exponent(a_re, a_im)
+    t = np.arange(POINTS, dtype=np.int64)
+    for s in range(1, LOG2_POINTS + 1):
+        b = s - 1 if inverse else LOG2_POINTS - s
 
-        # Twiddle W_size^-(n (k1 + 2 k2)) in steps of 8192 / size
-        n = np.arange(quarter, dtype=np.int64)
-        step = POINTS // size
-        for block, power in ((1, 2), (2, 1), (3, 3)):
-            h_re[:, block], h_im[:, block] = _twiddle(h_re[:, block], h_im[:, block],
-                                                      n * power * step, True, arith)
-        h_re, h_im, exponent = _block_scale(h_re, h_im, exponent, arith)
+        # Rotate by -j, or +j in the inverse, where the previous and this stage's bits are set
+        if s % 2 == 0:
+            previous = s - 2 if inverse else LOG2_POINTS + 1 - s
+            rotate = (_bit(t, previous) & _bit(t, b)).astype(bool)
+            r_re, r_im = a_re[rotate], a_im[rotate]
+            if inverse:
+                a_re[rotate], a_im[rotate] = -r_im, r_re
+            else:
+                a_re[rotate], a_im[rotate] = r_im, -r_re
 
-        # Butterfly over quarter frames, +j on the odd half
-        d_re, d_im = _times_j(h_re[:, 2] - h_re[:, 3], h_im[:, 2] - h_im[:, 3], 1)
-        b_re = np.stack([h_re[:, 0] + h_re[:, 1], h_re[:, 0] - h_re[:, 1],
-                         h_re[:, 2] + h_re[:, 3], d_re], axis=1)
-        b_im = np.stack([h_im[:, 0] + h_im[:, 1], h_im[:, 0] - h_im[:, 1],
-                         h_im[:, 2] + h_im[:, 3], d_im], axis=1)
-        b_re, b_im, exponent = _block_scale(b_re, b_im, exponent, arith)
+        # Butterfly over bit b
+        x_re = a_re.reshape(-1, 2, 1 << b)
+        x_im = a_im.reshape(-1, 2, 1 << b)
+        a_re = np.stack([x_re[:, 0] + x_re[:, 1], x_re[:, 0] - x_re[:, 1]], axis=1).reshape(-1)
+        a_im = np.stack([x_im[:, 0] + x_im[:, 1], x_im[:, 0] - x_im[:, 1]], axis=1).reshape(-1)
 
-        # Butterfly over half frames
-        x_re = np.concatenate([b_re[:, :2] + b_re[:, 2:], b_re[:, :2] - b_re[:, 2:]], axis=1)
-        x_im = np.concatenate([b_im[:, :2] + b_im[:, 2:], b_im[:, :2] - b_im[:, 2:]], axis=1)
-        x_re, x_im, exponent = _block_scale(x_re, x_im, exponent, arith)
-        re = x_re.reshape(-1)
-        im = x_im.reshape(-1)
-        size *= 4
-    return re, im, exponent
+        # Twiddle after every second stage, taking on 6 fraction bits after stage 2
+        if s % 2 == 0 and s < LOG2_POINTS:
+            c, d = twiddle(twiddle_exponent(s // 2, inverse))
+            d = d if inverse else -d
+            h = 8 if s == 2 else 14
+            a_re, a_im = (_round_shift(a_re * c - a_im * d, h),
+                          _round_shift(a_re * d + a_im * c, h))
+    shift = exponent + FRACTION_BITS
+    return (_saturate(_round_shift(a_re, shift), WORD_BITS),
+            _saturate(_round_shift(a_im, shift), WORD_BITS), exponent)
+
+
+def fft_forward(re, im):
+    """Natural order in, bit-reversed order out."""
+    return transform(re, im, inverse=False)
+
+
+def fft_inverse(re, im):
+    """Bit-reversed order in, natural order out, e^+j and no 1/8192."""
+    return transform(re, im, inverse=True)
 
 
 # Search
@@ -314,20 +270,20 @@ def replica_points(chips, chips_per_ms):
     return REPLICA_AMPLITUDE * (1 - 2 * chips[(n * chips_per_ms // POINTS) % len(chips)])
 
 
-def code_spectrum(chips, chips_per_ms, arith=ARITH):
+def code_spectrum(chips, chips_per_ms):
     points = replica_points(chips, chips_per_ms)
-    return fft_forward(points, np.zeros_like(points), arith)
+    return fft_forward(points, np.zeros_like(points))
 
 
-def correlate_segment(snap_i, snap_q, segment, hz, spectrum, arith=ARITH):
+def correlate_segment(snap_i, snap_q, segment, hz, spectrum):
     """Circular correlation of one segment in natural point order, with its exponent x."""
     code_re, code_im, code_exp = spectrum
-    data_re, data_im, data_exp = fft_forward(*wipe_segment(snap_i, snap_q, segment, hz), arith)
+    data_re, data_im, data_exp = fft_forward(*wipe_segment(snap_i, snap_q, segment, hz))
     product_re = data_re * code_re + data_im * code_im
     product_im = data_im * code_re - data_re * code_im
     z_re = _saturate(_round_shift(product_re, PRODUCT_SHIFT), 16)
     z_im = _saturate(_round_shift(product_im, PRODUCT_SHIFT), 16)
-    out_re, out_im, out_exp = fft_inverse(z_re, z_im, arith)
+    out_re, out_im, out_exp = fft_inverse(z_re, z_im)
     return out_re, out_im, data_exp + code_exp + out_exp - 15
 
 
@@ -343,14 +299,13 @@ def coherent_power(g_re, g_im, exponent, coh):
     return _round_shift(m, -shift)
 
 
-def search_bin(snap_i, snap_q, hz, spectrum, coh, noncoh, arith=ARITH):
+def search_bin(snap_i, snap_q, hz, spectrum, coh, noncoh):
     """Cell values of one bin (unsigned 32-bit, saturated)."""
     cells = np.zeros(POINTS, dtype=np.int64)
     for group in range(noncoh):
-        g_re, g_im, g_exp = correlate_segment(snap_i, snap_q, group * coh, hz, spectrum, arith)
+        g_re, g_im, g_exp = correlate_segment(snap_i, snap_q, group * coh, hz, spectrum)
         for k in range(1, coh):
-            y_re, y_im, x = correlate_segment(snap_i, snap_q, group * coh + k, hz, spectrum,
-                                              arith)
+            y_re, y_im, x = correlate_segment(snap_i, snap_q, group * coh + k, hz, spectrum)
             t = max(g_exp, x)
             g_re = _saturate(_round_shift(g_re, t - g_exp) + _round_shift(y_re, t - x),
                              COHERENT_BITS)
@@ -386,12 +341,12 @@ class ExactResult:
 
 
 def search_exact(snap_i, snap_q, chips, chips_per_ms, first_bin_hz, step_hz, bins, coh=1,
-                 noncoh=1, arith=ARITH):
+                 noncoh=1):
     if coh * noncoh > 16 or len(snap_i) < SEGMENT_SAMPLES * coh * noncoh:
         raise ValueError("the snapshot is shorter than coh x noncoh milliseconds")
-    spectrum = code_spectrum(chips, chips_per_ms, arith)
+    spectrum = code_spectrum(chips, chips_per_ms)
     cells = np.stack([search_bin(snap_i, snap_q, bin_hz(first_bin_hz, step_hz, b), spectrum, coh,
-                                 noncoh, arith) for b in range(bins)])
+                                 noncoh) for b in range(bins)])
     noise = int(cells[-1].sum()) >> LOG2_POINTS
     return ExactResult(peak_cells(cells, chips_per_ms), noise, cells)
 
@@ -421,8 +376,7 @@ class Snapshot:
 class AcqEngine:
     """Jobs in queue order against one held snapshot."""
 
-    def __init__(self, arith=ARITH):
-        self.arith = arith
+    def __init__(self):
         self.snapshot = None
 
     def reset(self):
@@ -440,6 +394,6 @@ class AcqEngine:
             count = 0 if snap is None else snap.first_count
             return job_record(job_id, 1, bins, coh, noncoh, count, first_bin_hz, None, ring_seq)
         result = search_exact(snap.i, snap.q, chips, chips_per_ms, first_bin_hz, step_hz, bins,
-                              coh, noncoh, self.arith)
+                              coh, noncoh)
         return job_record(job_id, 0, bins, coh, noncoh, snap.first_count, first_bin_hz, result,
                           ring_seq)

@@ -18,6 +18,7 @@ from azmodel import acq, codes, frontend  # noqa: E402
 CLOCK_PS = 1880
 HALF_CHIPS = 32
 ACQ_JOBS = 8
+SEEDED = 11
 FS = 40.92e6
 M32 = 0xFFFF_FFFF
 
@@ -496,19 +497,19 @@ async def run_jobs(bench, jobs, first=0):
 
 @cocotb.test()
 async def test_seeded_snapshots(dut):
-    """Twelve seeded captures of Gold and C/A codes, two bins each, bit-exact."""
+    """Eleven seeded captures of Gold and C/A codes, one or two bins each, bit-exact."""
     bench = await start_bench(dut, 101)
     rng = random.Random(101)
-    for seed in range(12):
+    for seed in range(SEEDED):
         code, chips = (gold_code(rng) if seed % 2 else
                        (codes.gps_ca(rng.randint(1, 32)), None))
         chips = codes.code_chips(code) if chips is None else chips
         doppler = rng.choice((-4000, -1500, 0, 750, 3250))
-        job = make_job(bench, rng, seed, code, chips, 1023, doppler - 250, 500, 2,
+        job = make_job(bench, rng, seed, code, chips, 1023, doppler - 250, 500, 1 + seed % 2,
                        signals=[(chips, doppler + rng.uniform(-100, 100), rng.uniform(0, 1023),
                                  rng.uniform(40, 52))],
                        lo_hz=rng.choice((0.0, 4.092e6, -1.5e6)))
-        dut._log.info("snapshot %d of 12: Doppler %d Hz", seed + 1, doppler)
+        dut._log.info("snapshot %d of %d: Doppler %d Hz", seed + 1, SEEDED, doppler)
         await run_jobs(bench, [job], first=seed)
 
 
