@@ -460,3 +460,44 @@ async def secondary_search(dut):
     assert event["status"] == ABORTED and event["applied"] == 0, event
     assert not bench.phases
     dut._log.info("stop during a search: %s", event)
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """A reset in mid-traffic frees every slot and the search, and the next command works."""
+    bench = Bench(dut, 9)
+    await bench.start()
+    for slot in range(SLOTS):
+        await bench.start_bitsync(slot, 1, min_sums=5, max_sums=300)
+    await bench.command(op=OP_SEARCH, channel=100, gen=1, sample_count=0, apply=1, periods=50,
+                        sec_slot=0, sec_length_m1=99)
+    for _ in range(30):
+        for slot in range(0, SLOTS, 3):
+            await bench.dump(slot, 1, 7000 if bench.rng.random() < 0.5 else -7000)
+        await bench.dump(100, 1, 3000)
+
+    # Reset while dumps arrive and the trellis runs
+    dut.dump_i.value, _ = bench.next_dump(4, 1, 5000)
+    dut.dump_valid_i.value = 1
+    dut.core_rst_ni.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.core_clk_i)
+        assert not int(dut.dump_ready_o.value) and not int(dut.cmd_ready_o.value)
+    dut.dump_valid_i.value = 0
+    assert not int(dut.slots_full_o.value) and not int(dut.search_busy_o.value)
+    assert int(dut.running_o.value) == 0
+    bench.events.clear()
+
+    # Offer a command in the first cycle after the reset ends
+    dut.core_rst_ni.value = 1
+    bench.boundary.clear()
+    bench.seq.clear()
+    await bench.start_bitsync(4, 2, margin=256, min_sums=13, max_sums=13)
+    await bench.dump(4, 2, 0)
+    for value in worked_prompts(3000):
+        await bench.dump(4, 2, value)
+    assert await bench.wait_for(lambda: bench.bitsync_events(), 2000)
+    assert len(bench.events) == 1, f"events after the reset: {bench.events}"
+    event = bench.bitsync_events(4)[0]
+    assert event["status"] == DECIDED and event["edge"] == 7 and event["signs"] == 0b010, event
+    dut._log.info("after a reset in traffic: %s", event)
