@@ -278,6 +278,17 @@ module az_dispatch
     end
   end
 
+  // Register the sample count, since the epoch check compares all 64 bits of it
+  logic [COUNT_W-1:0] sample_count_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      sample_count_q <= '0;
+    end else begin
+      sample_count_q <= sample_count_i;
+    end
+  end
+
   // Check the command
   logic [SEC_LENGTH_W-1:0] start_sec_length;
   logic [SEC_LENGTH_W-1:0] update_sec_length;
@@ -307,7 +318,7 @@ module az_dispatch
       .acq_queue_full_i   (acq_queue_full_i),
       .bsync_slots_full_i (bsync_slots_full_i),
       .bsync_search_busy_i(bsync_search_busy_i),
-      .sample_count_i     (sample_count_i),
+      .sample_count_i     (sample_count_q),
       .cause_o            (cause_d),
       .staged_cfg_o       (staged_cfg)
   );
@@ -516,7 +527,7 @@ module az_dispatch
       .form_i             (state_q == S_DECIDE),
       .accepted_i         (accepted),
       .entry_i            (entry_q),
-      .sample_count_i     (sample_count_i),
+      .sample_count_i     (sample_count_q),
       .code_i             (code_q),
       .first_chip_i       (first_chip),
       .gen_i              (look_gen),

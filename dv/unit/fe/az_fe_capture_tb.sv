@@ -9,20 +9,20 @@ module az_fe_capture_tb #(
     input  logic core_rst_n,
     input  logic fe_rst_n,
 
-    input  logic                          capture_valid,
-    input  logic                          capture_band,
-    input  logic          [ 31:0]         capture_lo_rate,
-    input  logic          [ 63:0]         capture_start,
-    input  logic          [  4:0]         capture_ms,
-    output logic                          capture_ready,
-    output logic                          snap_valid,
-    output logic          [  7:0]         snap_sample,
-    output logic                          snap_first,
-    output logic          [ 63:0]         snap_count,
-    output logic                          token_valid,
-    output logic          [ 63:0]         token_count,
-    output logic          [ 15:0]         token_samples,
-    output logic                          token_gap
+    input  logic        capture_valid,
+    input  logic        capture_band,
+    input  logic [31:0] capture_lo_rate,
+    input  logic [63:0] capture_start,
+    input  logic [ 4:0] capture_ms,
+    output logic        capture_ready,
+    output logic        snap_valid,
+    output logic [ 7:0] snap_sample,
+    output logic        snap_first,
+    output logic [63:0] snap_count,
+    output logic        token_valid,
+    output logic [63:0] token_count,
+    output logic [15:0] token_samples,
+    output logic        token_gap
 );
   import az_pkg::*;
 
