@@ -47,11 +47,13 @@ package az_codeng_pkg;
   typedef enum logic [1:0] {
     PASS_REFILL = 2'd0,
     PASS_SETUP  = 2'd1,
-    PASS_SLEW   = 2'd2
+    PASS_SLEW   = 2'd2,
+    PASS_ACQ    = 2'd3
   } pass_kind_e;
 
   typedef struct packed {
     pass_kind_e           kind;
+    logic                 restart;
     logic [CHANNEL_W-1:0] channel;
     logic [GEN_W-1:0]     gen;
     logic                 half;
@@ -59,19 +61,33 @@ package az_codeng_pkg;
     logic [LATENCY_W-1:0] stamp;
   } pass_tag_t;
 
-  // Weil and memory code windows from az_weil
+  // Window requests that az_weil holds at most, counted by the code engine
+  localparam int unsigned WEIL_CREDITS = 8;
+
+  // Request fields that az_weil returns with the window
   typedef struct packed {
     logic [CHANNEL_W-1:0] channel;
     logic [GEN_W-1:0]     gen;
     logic                 half;
-    code_type_e           code_type;
-    logic [CHIP_W-1:0]    first_chip;
+    logic                 acq;
+    logic [LATENCY_W-1:0] stamp;
+  } weil_ticket_t;
+
+  // Weil and memory code windows from az_weil
+  typedef struct packed {
+    weil_ticket_t           ticket;
+    code_type_e             code_type;
+    logic [CHIP_W-1:0]      length;
+    logic [CHIP_W-1:0]      first_chip;
+    logic [PRIME_W-1:0]     prime;
+    logic [PRIME_W-1:0]     shift;
+    logic [PRIME_W-1:0]     insert_index;
+    logic [6:0]             inserted;
+    logic [CODE_SLOT_W-1:0] slot;
   } weil_req_t;
 
   typedef struct packed {
-    logic [CHANNEL_W-1:0]  channel;
-    logic [GEN_W-1:0]      gen;
-    logic                  half;
+    weil_ticket_t          ticket;
     logic [HALF_CHIPS-1:0] chips;
   } weil_rsp_t;
 

@@ -190,6 +190,8 @@ class Bench:
         dut.weil_req_ready_i.value = 0
         dut.weil_rsp_valid_i.value = 0
         dut.weil_rsp_i.value = 0
+        dut.acq_code_req_valid_i.value = 0
+        dut.acq_code_req_i.value = 0
         await ClockCycles(dut.core_clk_i, cycles)
         await FallingEdge(dut.core_clk_i)
         dut.core_rst_ni.value = 1
