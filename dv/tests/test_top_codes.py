@@ -1,0 +1,449 @@
+# Top-level tests of Weil and memory codes
+
+import galois
+import numpy as np
+import pyuvm
+from cocotb.triggers import ClockCycles
+from cocotbext.axi import AxiResp
+
+from env import regs
+from env.env import AzTest
+from azmodel import acq, codes, commands, frontend, records
+
+PRIME = 10_223
+WEIL_LENGTH = PRIME + 7
+TABLE_SLOTS = (4, 125)
+WINDOW_CHIPS = 32
+INPUT_PER_MS = 40_920
+CODE_BASE = 0x0100_0000
+CAUSES = {1: "BAD_OPCODE", 2: "BAD_CHANNEL", 3: "BAD_ARGUMENT", 4: "UNIT_ABSENT",
+          5: "CHANNEL_BUSY", 6: "CHANNEL_IDLE", 7: "SLOT_IN_USE", 8: "QUEUE_FULL",
+          9: "LOAD_ERROR", 10: "NO_CODE"}
+DONE = "done"
+TAKEN = "taken"
+
+
+def rate(chips_per_sample):
+    return int(chips_per_sample * 2**32)
+
+
+def legendre_from_galois(p):
+    return np.array([1 if galois.legendre_symbol(k, p) == 1 else 0 for k in range(p)],
+                    dtype=np.uint8)
+
+
+def first_boundary(start, chip, fraction, code_rate, length):
+    """Sample at which a channel started at chip and fraction first wraps to chip 0."""
+    return start + -(-((length - chip) * 2**32 - fraction) // code_rate)
+
+
+class CodesTest(AzTest):
+    """Commands checked by number, a mirrored code RAM, and a watched AXI read channel."""
+
+    rings_log2 = (10, 8, 4, 8)
+
+    def connect_phase(self):
+        super().connect_phase()
+        self.code_ram = codes.CodeRam()
+        self.numbers = []
+        self.bursts = []
+        self.read_errors = []
+        self.read_error_hits = 0
+        self.acq_model = acq.AcqEngine()
+        self.watch_reads()
+
+    def watch_reads(self):
+        """Record every read burst and answer reads inside an error region with an error."""
+        read_if = self.mem.ram.read_if
+        plain_recv = read_if.ar_channel.recv
+        plain_read = read_if._read
+        plain_send = read_if.r_channel.send
+        failing = []
+
+        async def recv():
+            ar = await plain_recv()
+            self.bursts.append(dict(id=int(getattr(ar, "arid", 0)), address=int(ar.araddr),
+                                    beats=int(getattr(ar, "arlen", 0)) + 1,
+                                    size=int(getattr(ar, "arsize", 3)),
+                                    burst=int(getattr(ar, "arburst", 1))))
+            return ar
+
+        async def read(address, length):
+            for low, high, resp in self.read_errors:
+                if low <= address < high:
+                    failing.append(resp)
+                    raise IOError("read error region")
+            return await plain_read(address, length)
+
+        async def send(beat):
+            if failing:
+                beat.rresp = failing.pop(0)
+                self.read_error_hits += 1
+            await plain_send(beat)
+
+        read_if.ar_channel.recv = recv
+        read_if._read = read
+        read_if.r_channel.send = send
+
+    def read_backpressure(self, busy):
+        read_if = self.mem.ram.read_if
+        for channel in (read_if.ar_channel, read_if.r_channel):
+            channel.clear_pause_generator()
+            channel.pause = False
+            if busy:
+                channel.set_pause_generator(self._pauses(busy))
+
+    def _pauses(self, busy):
+        while True:
+            yield self.rng.random() < busy
+
+    # Commands by number
+
+    async def push_numbered(self, command):
+        number = (await self.axil.read(regs.CMD_STATUS)) >> 16
+        await self.command(command)
+        return number
+
+    async def outcomes(self, numbers, timeout_cycles=400_000):
+        """Outcome of each command number once the dispatcher is idle: done, taken or a cause."""
+        await self.axil.wait_dispatcher_idle(timeout_cycles)
+        await self.events.drain()
+        seen = {}
+        for record in self.events.records:
+            if record.event_type == records.EV_CMD_DONE:
+                seen.setdefault(record.fields()["number"], []).append(DONE)
+            elif record.event_type == records.EV_CMD_REJECTED:
+                seen.setdefault(record.fields()["number"], []).append(
+                    CAUSES.get(record.fields()["cause"], record.fields()["cause"]))
+            elif record.event_type == records.EV_LATE_START:
+                seen.setdefault(record.fields()["number"], []).append("LATE_START")
+        result = {}
+        for number in numbers:
+            found = seen.get(number & 0xFFFF, [TAKEN])
+            assert len(found) == 1, f"command #{number} raised {found}"
+            result[number] = found[0]
+        return result
+
+    async def expect(self, command, want, timeout_cycles=400_000):
+        number = await self.push_numbered(command)
+        got = (await self.outcomes([number], timeout_cycles))[number]
+        assert got == want, f"{command.name} #{number}: expected {want}, got {got}"
+        return number
+
+    async def expect_taken(self):
+        found = await self.outcomes(self.numbers)
+        wrong = {n: o for n, o in found.items() if o != TAKEN}
+        assert not wrong, f"commands not taken: {wrong}"
+        self.numbers = []
+
+    async def require_weil(self, absent_plan):
+        """True in a build with az_weil; otherwise check the plan's rejections and return False."""
+        config = await self.axil.read(regs.CONFIG)
+        assert (config >> 2) & 1 == self.has_weil, \
+            f"CONFIG 0x{config:08x} does not report HAS_WEIL = {self.has_weil}"
+        if self.has_weil:
+            return True
+        for command, cause in absent_plan:
+            await self.expect(command, cause)
+        self.progress("build without az_weil: %d commands rejected as specified", len(absent_plan))
+        return False
+
+    # Code RAM
+
+    async def build_table(self, slot, prime=PRIME):
+        await self.expect(commands.legendre_build(slot, prime), DONE, timeout_cycles=4_000_000)
+        self.code_ram.build_legendre(slot, prime)
+        self.progress("Legendre table of %d built in slots %d to %d", prime, slot,
+                      slot + -(-prime // codes.CODE_RAM_SLOT_CHIPS) - 1)
+
+    async def load_code(self, slot, src, chips, want=DONE):
+        chips = np.asarray(chips, dtype=np.uint8)
+        self.mem.write(src, codes.pack_chips(chips))
+        first = len(self.bursts)
+        number = await self.expect(commands.code_load(slot, src, len(chips)), want)
+        self.check_bursts(self.bursts[first:], src, -(-len(chips) // 64))
+        if want == DONE:
+            self.code_ram.load(slot, chips)
+        return number
+
+    def check_bursts(self, bursts, src, words):
+        """Every word read exactly once, in 8-byte INCR beats of ID 0 inside one 4 KB page."""
+        addresses = []
+        for b in bursts:
+            assert (b["id"], b["size"], b["burst"]) == (0, 3, 1), f"read burst {b}"
+            last = b["address"] + 8 * b["beats"] - 1
+            assert b["address"] % 8 == 0 and b["address"] >> 12 == last >> 12, \
+                f"read burst at 0x{b['address']:x} of {b['beats']} beats crosses 4 KB"
+            addresses += range(b["address"], last + 1, 8)
+        want = list(range(src, src + 8 * words, 8))
+        assert sorted(addresses) == want, \
+            f"{len(addresses)} words read from 0x{min(addresses, default=0):x}, expected {words} " \
+            f"from 0x{src:x}"
+
+    # Channels
+
+    async def start_code(self, channel, code, start, band=0, chip=0, fraction=0, code_rate=0,
+                         carrier_rate=0, carrier_phase=0, spacing=15, dump_periods=1,
+                         sec_index=0):
+        """CHAN_CODE and CHAN_START by number, mirrored in the scoreboard with the code RAM."""
+        self.numbers.append(await self.push_numbered(commands.chan_code(channel, code)))
+        self.numbers.append(await self.push_numbered(commands.chan_start(
+            channel, band, carrier_rate, code_rate, fraction, chip, start, carrier_phase, spacing,
+            sec_index=sec_index, dump_periods=dump_periods)))
+        secondary = self.secondaries[code.sec_slot] if code.sec_enable else None
+        self.scoreboard.start(channel, code, start, band=band, chip=chip, fraction=fraction,
+                              code_rate=code_rate, carrier_rate=carrier_rate,
+                              carrier_phase=carrier_phase, spacing=spacing,
+                              dump_periods=dump_periods, secondary=secondary,
+                              sec_index=sec_index, ram=self.code_ram)
+        return first_boundary(start, chip, fraction, code_rate, code.length)
+
+    # Acquisition
+
+    async def acq_job(self, job_id, band, first_hz, step_hz, bins, chips_per_ms, capture,
+                      capture_count=0):
+        await self.expect(commands.acq(band, 1, 1, first_hz, step_hz, bins, chips_per_ms,
+                                       job_id=job_id, capture=capture,
+                                       capture_count=capture_count), TAKEN)
+        self.progress("ACQ job %d queued: %d bins from %d Hz%s", job_id, bins, first_hz,
+                      f", capture at sample {capture_count}" if capture else ", held snapshot")
+
+    async def wait_acq(self, job_id, timeout_cycles, poll=2048):
+        ring = self.rings[regs.RING_ACQ]
+        for _ in range(timeout_cycles // poll + 1):
+            await ring.poll_once()
+            for record in ring.records:
+                if record.job_id == job_id:
+                    return record
+            await ClockCycles(self.dut.core_clk, poll)
+        raise AssertionError(f"no acquisition record of job {job_id} after {timeout_cycles} cycles")
+
+    def acq_expected(self, job_id, band, first_hz, step_hz, bins, chips, chips_per_ms, ring_seq):
+        return self.acq_model.run(job_id, band, 1, 1, first_hz, step_hz, bins, chips,
+                                  chips_per_ms, ring_seq)
+
+    def compare_acq(self, got, want):
+        fields = ("ring_seq", "job_id", "status", "bins", "coh", "noncoh", "snapshot_count",
+                  "noise_floor", "peaks", "first_bin_hz")
+        diff = [f"{f}: got {getattr(got, f)}, expected {getattr(want, f)}" for f in fields
+                if getattr(got, f) != getattr(want, f)]
+        self.progress("job %d: peak %s, noise floor %d, %s", got.job_id, got.peaks[0],
+                      got.noise_floor, "as the model" if not diff else "DIFFERS from the model")
+        assert not diff, f"job {got.job_id}: " + "; ".join(diff)
+
+
+# Weil channels: channel, band, table slot, shift, insertion, inserted chips, start chip, rate,
+# spacing, BOC. Every start chip lies less than 2,700 chips before the period end, so the first
+# (short) dump holds the insertion and the second Legendre term's wrap where they fall after it.
+WEIL_PLAN = [
+    (5, 0, 4, 1010, 9213, 0b0110100, 8800, 0.45, 15, 0),
+    (18, 1, 4, 2500, 10205, 0b1110001, 7600, 0.45, 7, 0),
+    (31, 0, 4, 3, 10222, 0b0110100, 9700, 0.40, 3, 1),
+    (44, 1, 125, 1, 7997, 0b1111111, 7800, 0.35, 0, 0),
+    (57, 0, 125, 5111, 9597, 0b0000001, 9000, 0.30, 11, 0),
+    (70, 1, 125, 777, 100, 0b1011010, 9300, 0.45, 15, 0),
+    (83, 0, 4, PRIME - 1, 9981, 0b0110100, 9500, 0.49, 5, 0),
+]
+
+
+def weil_features(shift, insert_at):
+    """Code chips of the insertion's window boundary and of the second term's Legendre wrap."""
+    wrap_k = PRIME - shift
+    wrap_chip = wrap_k if wrap_k < insert_at else wrap_k + 7
+    straddle = (insert_at // WINDOW_CHIPS + 1) * WINDOW_CHIPS
+    return (straddle if straddle < insert_at + 7 else None), wrap_chip
+
+
+@pyuvm.test(timeout_time=3_000, timeout_unit="us")
+class WeilCodes(CodesTest):
+    """Weil codes of prime 10,223 from two built tables on both bands, bit-exact, with the
+    inserted chips across a window boundary and the Legendre wrap inside the run."""
+
+    async def body(self):
+        await self.bring_up()
+        channel, _, slot, shift, insert_at, bits, chip, *_ = WEIL_PLAN[0]
+        weil = codes.weil(PRIME, shift, insert_at, bits, table_slot=slot)
+        start = 1 << 40
+        if not await self.require_weil([
+                (commands.legendre_build(slot, PRIME), "UNIT_ABSENT"),
+                (commands.chan_code(channel, weil), "UNIT_ABSENT"),
+                (commands.chan_start(channel, 0, 0, rate(0.45), 0, chip, start), "NO_CODE")]):
+            return
+
+        # Check the model's table against galois, then build both tables
+        assert np.array_equal(codes.legendre_table(PRIME), legendre_from_galois(PRIME)), \
+            "the model's Legendre table differs from galois"
+        for slot in TABLE_SLOTS:
+            await self.build_table(slot)
+
+        # Start every channel on its own shift and insertion point
+        band1 = 1 if self.num_bands > 1 else 0
+        start = await self.sample_count() + 6000
+        boundaries = {}
+        for channel, band, slot, shift, insert_at, bits, chip, chips_per_sample, spacing, boc \
+                in WEIL_PLAN:
+            straddle, wrap_chip = weil_features(shift, insert_at)
+            inside = [c for c in (straddle, wrap_chip) if c is not None and chip <= c]
+            code = codes.weil(PRIME, shift, insert_at, bits, table_slot=slot, boc=boc)
+            boundaries[channel] = await self.start_code(
+                channel, code, start, band=band * band1, chip=chip, code_rate=rate(chips_per_sample),
+                carrier_rate=rate(0.0013 * channel), spacing=spacing)
+            self.progress("channel %d: shift %d, insertion %d across chip %s, Legendre wrap at "
+                          "chip %d, start chip %d, first boundary %d", channel, shift, insert_at,
+                          straddle, wrap_chip, chip, boundaries[channel])
+            assert inside, f"channel {channel} reaches neither feature in its first dump"
+        await self.expect_taken()
+
+        # Compare every dump up to past the last first boundary
+        await self.wait_count(max(boundaries.values()) + 300)
+        compared = await self.check_dumps()
+        for channel, boundary in boundaries.items():
+            dumps = self.scoreboard.dumps[(channel, 1)]
+            assert dumps and dumps[0].short and dumps[0].boundary_count == boundary, \
+                f"channel {channel}: first dump {dumps[:1]}, expected a short dump closed at {boundary}"
+        self.progress("%d Weil dumps bit-exact on %d channels", compared, len(WEIL_PLAN))
+
+
+@pyuvm.test(timeout_time=3_000, timeout_unit="us")
+class MemoryCodes(CodesTest):
+    """Memory codes of 31 to 1,023 chips loaded under AXI read backpressure, then tracked on
+    both bands bit-exact, with BOC, a secondary code and two channels on one code."""
+
+    async def body(self):
+        await self.bring_up()
+        if not await self.require_weil([
+                (commands.code_load(0, CODE_BASE, 31), "UNIT_ABSENT"),
+                (commands.chan_code(2, codes.mem(0, 31)), "UNIT_ABSENT"),
+                (commands.chan_start(2, 0, 0, rate(0.4), 0, 0, 1 << 40), "NO_CODE")]):
+            return
+
+        # Load four codes, one of them from a source that crosses a 4 KB page
+        self.read_backpressure(0.5)
+        rng = np.random.default_rng(self.seed)
+        loads = [(0, CODE_BASE, 31), (64, CODE_BASE + 0x2000, 255),
+                 (127, CODE_BASE + 0x6008, 511), (9, CODE_BASE + 0x3FF0, 1023)]
+        for slot, src, length in loads:
+            await self.load_code(slot, src, rng.integers(0, 2, length, dtype=np.uint8))
+            self.progress("%d chips loaded into slot %d from 0x%x under read backpressure",
+                          length, slot, src)
+        await self.load_secondary(0, [1, 0, 0, 1, 1])
+        self.read_backpressure(0)
+
+        # Track them, two channels on the 1,023-chip code
+        band1 = 1 if self.num_bands > 1 else 0
+        start = await self.sample_count() + 4096
+        plan = [
+            (2, codes.mem(0, 31), 0, dict(code_rate=rate(0.4), chip=5)),
+            (15, codes.mem(64, 255, boc=2), band1, dict(code_rate=rate(0.35), chip=200, spacing=9,
+                                                         carrier_rate=rate(-0.003))),
+            (28, codes.mem(127, 511), 0, dict(code_rate=rate(0.45), chip=510,
+                                              fraction=0xFFFF_0000, spacing=4, dump_periods=2)),
+            (41, codes.mem(9, 1023), band1, dict(code_rate=rate(0.25), chip=1000, spacing=11,
+                                                 carrier_rate=rate(0.0071))),
+            (54, codes.mem(64, 255, sec_slot=0), 0, dict(code_rate=rate(0.3), chip=17, sec_index=3,
+                                                        spacing=6)),
+            (103, codes.mem(9, 1023), 0, dict(code_rate=rate(0.3), spacing=0)),
+        ]
+        for channel, code, band, kwargs in plan:
+            await self.start_code(channel, code, start, band=band, **kwargs)
+        await self.expect_taken()
+        self.progress("%d memory-code channels start at sample %d", len(plan), start)
+        await self.wait_count(start + 3 * 4092 + 200)
+        compared = await self.check_dumps()
+        counts = {c: len(self.scoreboard.dumps[(c, 1)]) for c, *_ in plan}
+        self.progress("dumps per channel: %s", counts)
+        assert all(n >= 3 for n in counts.values()), f"a channel delivered too few dumps: {counts}"
+        assert compared >= 40, f"only {compared} dumps compared"
+
+
+@pyuvm.test(timeout_time=6_000, timeout_unit="us")
+class LoadsDuringSearch(CodesTest):
+    """SLOT_IN_USE for a running channel and a queued job, LOAD_ERROR on SLVERR and DECERR, and
+    a reload between two searches of one memory code, so that the second uses the new spectrum."""
+
+    async def body(self):
+        rng = np.random.default_rng(self.seed)
+        code_a = rng.integers(0, 2, 1023, dtype=np.uint8)
+        code_b = rng.integers(0, 2, 1023, dtype=np.uint8)
+        code_c = rng.integers(0, 2, 511, dtype=np.uint8)
+        n = 3 * INPUT_PER_MS
+        i0, q0 = frontend.signal(rng, n, code_b, chip_rate=1.023e6, doppler_hz=1250.0,
+                                 code_phase_chips=300.5, cn0_dbhz=50.0)
+        i1, q1 = frontend.noise(rng, n)
+        await self.bring_up(samples=frontend.sample_words(i0, q0, i1, q1))
+        searched = codes.mem(20, 1023)
+        if not await self.require_weil([
+                (commands.chan_code(regs.ACQ_CHANNEL, searched), "UNIT_ABSENT"),
+                (commands.acq(0, 1, 1, 750, 500, 2, 1023), "NO_CODE")]):
+            return
+
+        # First search of code A in slot 20, capturing one millisecond
+        await self.load_code(20, CODE_BASE, code_a)
+        await self.load_code(30, CODE_BASE + 0x1000, code_c)
+        await self.expect(commands.chan_code(regs.ACQ_CHANNEL, searched), TAKEN)
+        capture = await self.sample_count() + 3000
+        await self.acq_job(1, 0, 750, 500, 2, 1023, True, capture)
+        band1 = 1 if self.num_bands > 1 else 0
+        start = await self.sample_count() + 4096
+        await self.start_code(33, codes.mem(30, 511), start, band=band1, code_rate=rate(0.4),
+                              chip=100, spacing=7)
+        await self.expect_taken()
+
+        # Slots in use by the queued job and by the running channel
+        rejected = [
+            (commands.code_load(20, CODE_BASE, 1023), "SLOT_IN_USE"),
+            (commands.legendre_build(18, PRIME), "SLOT_IN_USE"),
+            (commands.code_load(30, CODE_BASE + 0x1000, 511), "SLOT_IN_USE"),
+            (commands.code_load(29, CODE_BASE + 0x1000, 5000), "SLOT_IN_USE"),
+            (commands.legendre_build(28, PRIME), "SLOT_IN_USE"),
+        ]
+        reads = len(self.bursts)
+        for command, cause in rejected:
+            await self.expect(command, cause)
+        assert len(self.bursts) == reads, "a refused load read system memory"
+        await self.load_code(31, CODE_BASE + 0x2000, code_c[::-1].copy())
+        status = await self.axil.read(regs.STATUS)
+        assert status >> 12 & 1, f"STATUS 0x{status:x}: the search ended before the loads"
+        self.progress("%d loads and builds refused with SLOT_IN_USE, slot 31 loaded", len(rejected))
+
+        # Read errors end a load with LOAD_ERROR, and a clean reload works
+        for slot, word, resp in ((40, 5, AxiResp.SLVERR), (41, 0, AxiResp.DECERR)):
+            src = CODE_BASE + 0x3000 + 0x400 * (slot - 40)
+            self.read_errors = [(src + 8 * word, src + 8 * word + 8, resp)]
+            hits = self.read_error_hits
+            await self.load_code(slot, src, code_a, want="LOAD_ERROR")
+            self.read_errors = []
+            assert self.read_error_hits > hits, f"the {resp.name} region was never read"
+            self.progress("read word %d of the load into slot %d answered %s: LOAD_ERROR", word,
+                          slot, resp.name)
+        err = await self.axil.read(regs.ERR_STATUS)
+        assert err >> regs.ERR_CMD_REJECTED & 1, f"ERR_STATUS 0x{err:x} misses the rejections"
+        await self.load_code(40, CODE_BASE + 0x3000, code_a)
+        restart = await self.sample_count() + 4096
+        await self.start_code(46, codes.mem(40, 1023), restart, code_rate=rate(0.25), chip=3)
+        await self.expect_taken()
+
+        # The first record searched code A
+        i, q = self.harness.samples(capture, INPUT_PER_MS, 0)
+        self.acq_model.capture(0, capture, i, q, 0, 1)
+        got = await self.wait_acq(1, INPUT_PER_MS * regs.FE_RATIO + 600_000)
+        self.compare_acq(got, self.acq_expected(1, 0, 750, 500, 2, code_a, 1023, 0))
+
+        # Reload slot 20 with code B and search the held snapshot again
+        await self.wait_samples(64)
+        status = await self.axil.read(regs.STATUS)
+        assert not status >> 12 & 1, f"STATUS 0x{status:x} still shows the acquisition busy"
+        await self.load_code(20, CODE_BASE, code_b)
+        await self.acq_job(2, 0, 750, 500, 2, 1023, False)
+        got = await self.wait_acq(2, 600_000)
+        stale = self.acq_expected(2, 0, 750, 500, 2, code_a, 1023, 1)
+        fresh = self.acq_expected(2, 0, 750, 500, 2, code_b, 1023, 1)
+        assert stale.peaks != fresh.peaks, "codes A and B give the same peaks, so the test is blind"
+        assert got.peaks != stale.peaks, "the second search used the spectrum of the old code"
+        self.compare_acq(got, fresh)
+
+        # The channels kept their codes through the refused loads
+        compared = await self.check_dumps()
+        for channel in (33, 46):
+            assert len(self.scoreboard.dumps[(channel, 1)]) >= 2, f"channel {channel} has no dumps"
+        self.progress("%d dumps bit-exact on the channels of slots 30 and 40", compared)
