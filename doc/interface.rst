@@ -1070,10 +1070,50 @@ the Weil chip t of a code of length L = p + 7 is::
     chip(t) = b(t - i)      for i <= t < i + 7
     chip(t) = w(t - 7)      for t >= i + 7
 
+l(k) is bit k of the code RAM counted from the first bit of the table's first slot (ARG5 of
+``CHAN_CODE``), as it stands when a window is read. You must build the table with ``LEGENDRE_BUILD``
+before you start a channel or queue a job on the code, because nothing checks that the slots hold the
+table of p. Windows are read for any start chip, including windows that contain the insertion, the
+wrap of either term at p and the wrap of the code. A prime below 32 gives a code shorter than a
+window, and the window then holds the code more than once.
+
 Memory codes
 ============
 
-Chip t of a memory code is bit t of the code as loaded, counting from the first slot.
+Chip t of a memory code of length L is bit t of the code RAM counted from the first bit of its first
+slot, for t from 0 to L - 1. The code can run over several slots. A code shorter than 32 chips repeats
+within a window. Nothing checks that the bits have been loaded.
+
+A Weil or memory code has no generator state, so ``CHAN_START`` needs no slew passes for it. The
+engine places the start chip directly, and the preparation time does not depend on the start chip.
+
+Code RAM
+========
+
+The code RAM holds 128 slots of 4,096 bits. It is written in 64-bit words, and word k from slot s
+holds bits 64k to 64k + 63 counted from the first bit of s. A table or a code that is longer than a
+slot continues in the next slots.
+
+``LEGENDRE_BUILD`` writes ceil(p / 64) words from slot s. The bits from p to the end of the last word
+are written as 0, and the rest of the last slot is not written. The build marks the squares of k = 1
+to floor(p / 2), stepped by the incremental square, into a buffer of 1,024 bits, so it sweeps every k
+once for each 1,024 bits of the table. With C = ceil(p / 1024) buffers, S = ceil(floor(p / 2) / 8)
+sweep cycles and W = ceil(p / 64) words, ``done`` follows the command by 20 + C x S + W core cycles
+(16,660 for p = 16,381) plus one cycle for each word write that meets a window read in its bank.
+
+``CODE_LOAD`` writes ceil(n / 64) words from slot s, one a cycle as the read data arrives. The bits
+from n to the end of the last word hold the rest of the last word read from system memory, and the
+rest of the last slot is not written. The load is finished when its last word is in the RAM.
+
+The read path reports a read error (SLVERR or DECERR on any word) with the last word of the load. That
+word is not written, every word before it is written with the data that the read returned, and the
+command is rejected with ``LOAD_ERROR``. Words outside the load keep their contents.
+
+Window reads have priority over the writes of a load or a build. The RAM is split into 8 banks by the
+three low bits of the word address, and a write waits only for a read of its own bank in the same
+cycle. A window takes at most five word reads, two for each term and one for the first word of the
+table when a term wraps. With 104 channels on Weil codes at 10.23 Mcps, every window refill meets its
+deadline while a load or a build runs.
 
 Secondary codes
 ===============
