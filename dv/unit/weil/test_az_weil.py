@@ -240,7 +240,9 @@ async def test_legendre_tables(dut):
              (4093, 127), (4099, 14), (10223, 0), (10223, 125), (16381, 0), (16381, 124)]
     for index, (p, slot) in enumerate(cases):
         cycles = await bench.build(slot, p)
-        dut._log.info(f"prime {p} at slot {slot}: built in {cycles} cycles")
+        stated = 20 + -(-p // 1024) * -(-(p // 2) // 8) + table_words(p)
+        dut._log.info(f"prime {p} at slot {slot}: built in {cycles} cycles, {stated} stated")
+        assert cycles == stated, "build time differs from the specification's"
 
         # Read the table and the rest of its last word, which must be zero
         span = table_words(p) * WORD_CHIPS
