@@ -73,10 +73,7 @@ def capture(i, q, lo_rate, scale=1.0):
     return quantize(decimated.real) + 1j * quantize(decimated.imag)
 
 
-# Fixed-point acquisition
-#
-# The functions below follow the Acquisition section of the specification bit for bit: the
-# snapshot capture, the transform arithmetic and the search arithmetic.
+# Fixed-point capture, transforms and search
 
 CARRIER_COS = (14, 6, -6, -14, -14, -6, 6, 14)
 CARRIER_SIN = (6, 14, 14, 6, -6, -14, -14, -6)
