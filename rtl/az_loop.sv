@@ -169,6 +169,8 @@ module az_loop
   loop_lock_t                                 monitor_lock;
   logic           [   NUM_CHANNELS-1:0]       phase_lock_q;
   logic           [   NUM_CHANNELS-1:0]       code_lock_q;
+  logic           [   2**CHANNEL_W-1:0]       phase_lock_read;
+  logic           [   2**CHANNEL_W-1:0]       code_lock_read;
   logic           [   NUM_CHANNELS-1:0][15:0] cn0_q;
   logic                                       ev_valid_q;
   logic                                       unused_event_ready;
@@ -526,6 +528,11 @@ module az_loop
   );
 
   // Publish lock and C/N0 at the end of a window
+  //   The old bits are read from copies padded with zeros to 128 channels, so that no read by
+  //   channel number can pass the end of the arrays.
+  assign phase_lock_read = {{(2 ** CHANNEL_W - NUM_CHANNELS) {1'b0}}, phase_lock_q};
+  assign code_lock_read  = {{(2 ** CHANNEL_W - NUM_CHANNELS) {1'b0}}, code_lock_q};
+
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
       phase_lock_q <= '0;
@@ -543,8 +550,8 @@ module az_loop
           phase_lock_q[token_q[AT_LOCK].channel] <= monitor_lock.phase_lock;
           code_lock_q[token_q[AT_LOCK].channel] <= monitor_lock.code_lock;
           cn0_q[token_q[AT_LOCK].channel] <= monitor_lock.cn0;
-          ev_valid_q <= monitor_lock.phase_lock != phase_lock_q[token_q[AT_LOCK].channel] ||
-              monitor_lock.code_lock != code_lock_q[token_q[AT_LOCK].channel];
+          ev_valid_q <= monitor_lock.phase_lock != phase_lock_read[token_q[AT_LOCK].channel] ||
+              monitor_lock.code_lock != code_lock_read[token_q[AT_LOCK].channel];
         end
       end
     end
