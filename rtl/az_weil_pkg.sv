@@ -4,7 +4,7 @@ package az_weil_pkg;
 
   import az_pkg::*;
 
-  // Geometry: 128 slots of 64 words, words interleaved over the banks
+  // Geometry of 128 slots of 64 words, interleaved over the banks by word
   localparam int unsigned CODE_WORD_W = 64;
   localparam int unsigned CODE_BANKS = 8;
   localparam int unsigned CODE_WORDS = 8192;
@@ -16,14 +16,14 @@ package az_weil_pkg;
   localparam int unsigned BIT_W = $clog2(CODE_WORD_W);
   localparam int unsigned INSERT_CHIPS = 7;
 
-  // Legendre builder: a chunk of the table is marked in flops and then written out
+  // Legendre builder chunk, marked in flops and then written out
   localparam int unsigned BUILD_LANES = 8;
   localparam int unsigned CHUNK_WORDS = 16;
   localparam int unsigned CHUNK_BITS = CHUNK_WORDS * CODE_WORD_W;
   localparam int unsigned CHUNK_W = $clog2(CHUNK_BITS);
   localparam int unsigned CHUNK_WORD_W = $clog2(CHUNK_WORDS);
 
-  // Window reads: A and B spans of up to two words each, and the table's first word
+  // Window reads of the A and B spans, up to two words each, and of the table's first word
   typedef enum logic [2:0] {
     ROLE_A0   = 3'd0,
     ROLE_A1   = 3'd1,

@@ -468,15 +468,41 @@ async def test_full_load_with_build_and_load(dut):
         await bench.load(110, chips, gap=0.0)
         await bench.build(120, 10223)
 
+    # Pull acquisition chips on pseudo-channel 104 at the same time
+    acq_code = codes.weil(p, 4321, 1234, table_slot=0)
+    acq_period = weil_period(acq_code)
+    acq_expected = []
+
+    async def acq_pulls():
+        request = 0
+        while not work.done():
+            await bench.acq_request(restart=request == 0, code=acq_code if request == 0 else None)
+            chips = acq_period[(32 * request + np.arange(HALF_CHIPS)) % len(acq_period)]
+            acq_expected.append(int(sum(int(c) << j for j, c in enumerate(chips))))
+            request += 1
+
     work = cocotb.start_soon(ram_work())
+    pulls = cocotb.start_soon(acq_pulls())
     while not work.done():
         for channel, when in due.items():
             if bench.cycle >= when and not bench.outstanding(channel):
                 bench.request(channel)
                 due[channel] = when + period
         await FallingEdge(dut.core_clk_i)
+    await pulls
     await bench.drain()
+    for _ in range(400):
+        if len(bench.acq_responses) >= len(acq_expected):
+            break
+        await FallingEdge(dut.core_clk_i)
     bench.check()
+    wrong = [i for i, (got, want) in enumerate(zip(bench.acq_responses, acq_expected))
+             if got != want]
+    assert len(bench.acq_responses) == len(acq_expected), \
+        f"{len(bench.acq_responses)} responses to {len(acq_expected)} requests"
+    assert not wrong, f"{len(wrong)} acquisition windows under load differ, first {wrong[:5]}: " \
+        f"{bench.acq_responses[wrong[0]]:08x} for {acq_expected[wrong[0]]:08x}"
+    dut._log.info(f"{len(acq_expected)} acquisition windows pulled during the load")
 
     # The table and the load written under that traffic read back correctly
     await bench.start_code(0, codes.mem(100, table_words(16381) * WORD_CHIPS))
