@@ -184,12 +184,15 @@ class CodesTest(AzTest):
 
     async def start_code(self, channel, code, start, band=0, chip=0, fraction=0, code_rate=0,
                          carrier_rate=0, carrier_phase=0, spacing=15, dump_periods=1,
-                         sec_index=0):
-        """CHAN_CODE and CHAN_START by number, mirrored in the scoreboard with the code RAM."""
+                         sec_index=0, loop_enable=False):
+        """CHAN_CODE and CHAN_START by number, mirrored in the scoreboard with the code RAM
+        unless the loop engine steers the channel."""
         self.numbers.append(await self.push_numbered(commands.chan_code(channel, code)))
         self.numbers.append(await self.push_numbered(commands.chan_start(
             channel, band, carrier_rate, code_rate, fraction, chip, start, carrier_phase, spacing,
-            sec_index=sec_index, dump_periods=dump_periods)))
+            loop_enable=loop_enable, sec_index=sec_index, dump_periods=dump_periods)))
+        if loop_enable:
+            return first_boundary(start, chip, fraction, code_rate, code.length)
         secondary = self.secondaries[code.sec_slot] if code.sec_enable else None
         self.scoreboard.start(channel, code, start, band=band, chip=chip, fraction=fraction,
                               code_rate=code_rate, carrier_rate=carrier_rate,
