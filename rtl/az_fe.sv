@@ -53,6 +53,7 @@ module az_fe
   localparam int unsigned MS_INPUTS = SNAPSHOT_MS_SAMPLES * DECIMATION;
   localparam int unsigned INPUTS_W = $clog2(ACQ_MAX_MS * MS_INPUTS + 1);
   localparam int unsigned HALF_COUNT_W = COUNT_W / 2;
+  localparam int unsigned HALF_PHASE_W = PHASE_W / 2;
 
   typedef struct packed {
     logic     lost_before;
@@ -431,6 +432,7 @@ module az_fe
   logic capture_open_q;
   logic [INPUTS_W-1:0] inputs_left_q;
   logic [PHASE_W-1:0] lo_phase_q;
+  logic [PHASE_W-1:0] lo_next_q;
   logic [COUNT_W-1:0] first_count_q;
   logic first_pending_q;
 
@@ -531,7 +533,7 @@ module az_fe
           lo_phase_q <= request_q.lo_rate;
         end else begin
           s3_index_q <= lo_phase_q[PHASE_W-1-:3];
-          lo_phase_q <= lo_phase_q + request_q.lo_rate;
+          lo_phase_q <= lo_next_q;
         end
         if (inputs_left_q == INPUTS_W'(1)) begin
           capture_state_q <= CAPTURE_IDLE;
@@ -540,6 +542,23 @@ module az_fe
       if (snap_valid_o) begin
         first_pending_q <= 1'b0;
       end
+    end
+  end
+
+  // Add the LO rate over two stages, low half with its carry first; samples are 13 cycles apart,
+  // so the sum is ready long before the next sample needs it
+  logic [HALF_PHASE_W:0] lo_low_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      lo_low_q  <= '0;
+      lo_next_q <= '0;
+    end else begin
+      lo_low_q <= (HALF_PHASE_W + 1)'(lo_phase_q[HALF_PHASE_W-1:0])
+          + (HALF_PHASE_W + 1)'(request_q.lo_rate[HALF_PHASE_W-1:0]);
+      lo_next_q[HALF_PHASE_W-1:0] <= lo_low_q[HALF_PHASE_W-1:0];
+      lo_next_q[PHASE_W-1:HALF_PHASE_W] <= lo_phase_q[PHASE_W-1:HALF_PHASE_W]
+          + request_q.lo_rate[PHASE_W-1:HALF_PHASE_W] + HALF_PHASE_W'(lo_low_q[HALF_PHASE_W]);
     end
   end
 
