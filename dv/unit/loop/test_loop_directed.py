@@ -404,3 +404,28 @@ async def reset_in_mid_traffic(dut):
     await bench.settle()
     assert bench.take_rates() == [dict(channel=20, gen=2, carrier_rate=5, code_rate=6)]
     dut._log.info("restart after reset: ok")
+
+
+@cocotb.test()
+async def rate_backpressure_holds_dumps(dut):
+    """A stalled rate port holds dumps in the queue, and none is lost or written twice."""
+    bench = await started(dut, 8)
+    channels = range(30, 70)
+    for channel in channels:
+        await bench.command(OP_START, channel, 4, carrier=channel, code=channel)
+        await bench.command(OP_STAGE, channel, 4, word=settings())
+        await bench.command(OP_BIND, channel, 4, tag=1)
+    bench.rate_ready_share = 0.0
+    await bench.dumps([bench.dump_word(c, 4, 1) for c in channels], gap=3)
+    await bench.settle(2000)
+    assert bench.take_rates() == [], "a rate write passed a stalled port"
+    assert int(dut.rate_valid_o.value) == 1
+    dut._log.info("rate port stalled with %d dumps offered", len(channels))
+
+    bench.rate_ready_share = 0.6
+    await bench.settle(2000)
+    rates = bench.take_rates()
+    assert bench.lost == 0, f"{bench.lost} dumps lost"
+    assert sorted(r["channel"] for r in rates) == list(channels), rates
+    assert all(r["carrier_rate"] == r["channel"] and r["gen"] == 4 for r in rates), rates
+    dut._log.info("40 rate writes after the stall, none lost: ok")
