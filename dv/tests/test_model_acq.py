@@ -93,8 +93,10 @@ def _correlation_product(rng, chips, order):
                            cn0_dbhz=55.0)
     data_re, data_im, _ = acq.fft_forward(*acq.wipe_segment(*acq.capture_exact(i, q, 0, 1), 0, 0))
     code_re, code_im, _ = acq.code_spectrum(chips, 1023)
-    re = acq._round_shift(data_re * code_re + data_im * code_im, acq.PRODUCT_SHIFT)
-    im = acq._round_shift(data_im * code_re - data_re * code_im, acq.PRODUCT_SHIFT)
+    re = acq._saturate(acq._round_shift(data_re * code_re + data_im * code_im, acq.PRODUCT_SHIFT),
+                       acq.WORD_BITS)
+    im = acq._saturate(acq._round_shift(data_im * code_re - data_re * code_im, acq.PRODUCT_SHIFT),
+                       acq.WORD_BITS)
     return re[order], im[order]
 
 
@@ -212,7 +214,7 @@ def test_cell_scale_against_float_correlation():
             for k in range(coh):
                 w_re, w_im = acq.wipe_segment(snap_i, snap_q, group * coh + k, 750)
                 w = w_re + 1j * w_im
-                total += np.fft.ifft(np.fft.fft(w) * np.conj(np.fft.fft(replica))) / 16
+                total += np.fft.ifft(np.fft.fft(w) * np.conj(np.fft.fft(replica))) / 64
             expected += np.abs(total) ** 2 / 2**24
         peak = int(np.argmax(expected))
         error = abs(result.cells[0, peak] - expected[peak]) / expected[peak]
@@ -220,7 +222,7 @@ def test_cell_scale_against_float_correlation():
         print(f"coh {coh} noncoh {noncoh}: peak {result.cells[0, peak]} against "
               f"{expected[peak]:.0f} ({100 * error:.2f}%), noise {result.noise_floor} against "
               f"{expected.mean():.0f} ({100 * noise:.2f}%)")
-        assert result.peaks[0][1] == peak and error < 0.05 and noise < 0.05
+        assert result.peaks[0][1] == peak and error < 0.01 and noise < 0.01
 
 
 def test_exact_peak_rules():

@@ -224,10 +224,11 @@ def fft_inverse(re, im):
 # Search
 
 DOPPLER_SCALE = 550_293_210
-WIPE_GAIN = 16
-REPLICA_AMPLITUDE = 16_384
-PRODUCT_SHIFT = 16
-COHERENT_BITS = 20
+WIPE_GAIN = 64
+REPLICA_AMPLITUDE = 65_536
+PRODUCT_SHIFT = 9
+PRODUCT_EXPONENT = 26
+COHERENT_BITS = 22
 RECORD_SHIFT = 24
 SUPPRESS_MAX = 15
 
@@ -278,10 +279,10 @@ def correlate_segment(snap_i, snap_q, segment, hz, spectrum):
     data_re, data_im, data_exp = fft_forward(*wipe_segment(snap_i, snap_q, segment, hz))
     product_re = data_re * code_re + data_im * code_im
     product_im = data_im * code_re - data_re * code_im
-    z_re = _saturate(_round_shift(product_re, PRODUCT_SHIFT), 16)
-    z_im = _saturate(_round_shift(product_im, PRODUCT_SHIFT), 16)
+    z_re = _saturate(_round_shift(product_re, PRODUCT_SHIFT), WORD_BITS)
+    z_im = _saturate(_round_shift(product_im, PRODUCT_SHIFT), WORD_BITS)
     out_re, out_im, out_exp = fft_inverse(z_re, z_im)
-    return out_re, out_im, data_exp + code_exp + out_exp - 15
+    return out_re, out_im, data_exp + code_exp + out_exp - PRODUCT_EXPONENT
 
 
 def coherent_power(g_re, g_im, exponent, coh):
