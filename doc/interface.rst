@@ -1374,7 +1374,11 @@ entries, including one that is being built at that moment.
 The search of a job starts when it leaves the queue, or when its capture ends. Its frames then
 follow each other with no gap: the spectrum frame on a cache miss, and for every bin b (0 to bins - 1)
 the segments s = 0 to ``coh`` x ``noncoh`` - 1. Zero frames follow until the last segment has left the
-inverse transform. Segment s belongs to coherent group s / ``coh`` (integer division).
+inverse transform. Segment s belongs to coherent group s / ``coh`` (integer division). With F frames
+(bins x ``coh`` x ``noncoh``, plus one on a cache miss), the record leaves about (F + 3) x 8,192 + 40
+cycles after the search starts, plus the cycles that the spectrum pass waits for chips. A 41-bin
+search with ``coh`` 1 and ``noncoh`` 10 on a cache miss took 3,391,615 cycles with a chip latency of
+120 cycles.
 
 Doppler wipe-off
 ----------------
@@ -1390,8 +1394,8 @@ cos_k = round(127 cos(2 pi k / 64)) and sin_k = round(127 sin(2 pi k / 64)), who
 (sin_k for k = 0 to 16) is 0, 12, 25, 37, 49, 60, 71, 81, 90, 98, 106, 112, 117, 122, 125, 126, 127.
 The point entering the forward transform is::
 
-    w_re = 16 (I cos_k + Q sin_k)
-    w_im = 16 (Q cos_k - I sin_k)
+    w_re = 64 (I cos_k + Q sin_k)
+    w_im = 64 (Q cos_k - I sin_k)
 
 The phase steps of 1/64 cycle cost less than 0.01 dB of detection, where the 8-entry table of the
 tracking channels would cost 0.2 dB.
@@ -1400,9 +1404,9 @@ Replica and spectrum
 --------------------
 
 The chips come from pseudo-channel 104 as chip 0, 1, 2 and on of the code, across its periods. Point
-n of the replica is +16384 for chip floor(n x chips per ms / 8192) equal to 0 and -16384 for 1, with
-a zero imaginary part. The forward transform of the replica gives the spectrum C with exponent e_C,
-which is cached in the transform's output order.
+n of the replica is +65536 for chip floor(n x chips per ms / 8192) equal to 0 and -65536 for 1, with
+a zero imaginary part. The forward transform of the replica gives the spectrum C with exponent e_C
+(always 13), which is cached in the transform's output order.
 
 Conjugate multiply
 ------------------
@@ -1411,31 +1415,35 @@ Point q of a segment's forward output X (exponent e_F) meets point q of C::
 
     P_re = X_re C_re + X_im C_im
     P_im = X_im C_re - X_re C_im
-    Z    = saturate(round(P, 16), -32768, 32767)       (each part)
+    Z    = saturate(round(P, 9), -131072, 131071)      (each part)
 
-Z enters the inverse transform, which returns y in natural order with exponent e_I. The segment
-exponent is x = e_F + e_C + e_I - 15, so that y x 2^x approximates the circular correlation
-corr[n] = sum over m of w[m] x c[(m - n) mod 8192] / 16, where c is the replica divided by 16384.
+Because the transform scales a frame by the bound of its input, the words of a noise-like segment and
+of the spectrum sit about 7 bits below full scale, and the shift of 9 leaves Z near 2^10 with a
+sixfold margin. The saturation therefore acts only on strong narrow-band input, which it clips. Z
+enters the inverse transform, which returns y in natural order with exponent e_I. The segment
+exponent is x = e_F + e_C + e_I - 26, so that y x 2^x approximates the circular correlation
+corr[n] = sum over m of w[m] x c[(m - n) mod 8192] / 64, where c is the replica divided by 65536.
 
 Coherent and non-coherent sums
 ------------------------------
 
-Within a coherent group, the sum g (20-bit two's complement parts) and its exponent E start with the
+Within a coherent group, the sum g (22-bit two's complement parts) and its exponent E start with the
 first segment as g = y and E = x. Each later segment aligns both to t = max(E, x)::
 
-    g = saturate(round(g, t - E) + round(y, t - x), -2^19, 2^19 - 1),   E = t
+    g = saturate(round(g, t - E) + round(y, t - x), -2^21, 2^21 - 1),   E = t
 
 After the last segment of the group, with k_c = ceil(log2 coh) (0 for ``coh`` = 1, 4 for 9 to 16)
 and s = 2 (E + k_c) - 24::
 
-    h = round(g, k_c)                                   (16-bit parts)
-    m = h_re^2 + h_im^2                                 (32-bit unsigned)
+    h = round(g, k_c)                                   (18-bit parts)
+    m = h_re^2 + h_im^2                                 (36-bit unsigned)
     p = m x 2^s, saturated to 2^32 - 1                  for s >= 0
     p = round(m, -s)                                    for s < 0
 
 A cell's value is the sum of p over the ``noncoh`` groups, saturated to 2^32 - 1. It is therefore
 the non-coherent sum of |corr|^2 / 2^24. Because |corr| stays below 2^23.5, the largest value at
-``coh`` x ``noncoh`` = 16 is below 2^31, so the saturations never act on a valid transform.
+``coh`` x ``noncoh`` = 16 is below 2^31, so neither the coherent sum nor the cell value can
+saturate.
 
 Peaks and noise floor
 ---------------------
@@ -1485,8 +1493,9 @@ Loop arithmetic
 
 az_loop keeps the state of every channel in its own RAM and changes it only through operations that
 the dispatcher sends in command order, and through the dumps of the correlator. Every operation and
-every dump carries the channel's generation. The engine ignores an operation or a dump whose
-generation differs from that of the channel's last ``START``, or that names a stopped channel.
+every dump carries the channel's generation. Apart from ``START``, the engine ignores an operation
+or a dump whose generation differs from that of the channel's last ``START``, or that names a
+stopped channel.
 
 .. list-table:: Operations
    :header-rows: 1
@@ -1512,8 +1521,9 @@ generation differs from that of the channel's last ``START``, or that names a st
      - Makes the staged set the bound set with the update's tag t, and leaves nothing staged. A
        ``BIND`` with nothing staged since the last ``BIND`` or ``START`` is ignored.
 
-The engine takes operations ahead of dumps that wait in its input queue. This never changes a
-result, because a dump that was queued before an operation carries an older tag or generation.
+The engine takes operations ahead of dumps that wait in its input queue. A dump still queued at a
+``STOP`` is therefore ignored, one queued at a ``START`` carries the old generation, and one queued
+at a ``BIND`` carries an older tag.
 
 Tag rule
 --------
