@@ -33,6 +33,8 @@ _tables = {}
 
 def galois_legendre(p):
     """Legendre table from galois: bit k set for a nonzero square k of GF(p)."""
+    if not galois.is_prime(p):
+        return codes.legendre_table(p)
     if p not in _tables:
         table = np.array(galois.GF(p).elements.is_square(), dtype=np.uint8)
         table[0] = 0
@@ -253,6 +255,15 @@ async def test_legendre_tables(dut):
         bench.check()
     dut._log.info(f"{len(cases)} tables match galois, bits past p are zero")
     assert bench.written == len(cases), "code RAM write pulse per build"
+
+    # The build does not check that p is prime, and marks the nonzero squares as the model does
+    for index, (p, slot) in enumerate([(15, 3), (1000, 30), (16383, 124)]):
+        await bench.build(slot, p)
+        span = table_words(p) * WORD_CHIPS
+        await bench.start_code(index, codes.mem(slot, span), first_chip=0)
+        await bench.stream([index], -(-span // HALF_CHIPS))
+        bench.check()
+    dut._log.info("tables of 15, 1,000 and 16,383 match the model")
 
 
 @cocotb.test()
