@@ -174,31 +174,37 @@ class Bench:
             await ClockCycles(dut.core_clk_i, 2)
             await FallingEdge(dut.core_clk_i)
 
-    # Read ready just before the rising edge, so a combinational ready counts too
+    # Read ready just before the rising edge, so a combinational ready counts too. Callers
+    # drive from a falling edge, which start_drive reaches.
+    async def start_drive(self):
+        await FallingEdge(self.dut.core_clk_i)
+
     async def accepted(self, ready):
         await Timer(CLOCK_PS // 2 - 100, unit="ps")
         taken = int(ready.value)
         await FallingEdge(self.dut.core_clk_i)
         return taken
 
-    # Sample the outputs and drive the ready inputs at every falling edge
+    # Drive the ready inputs at every falling edge and take what moves at the next rising edge
     async def _monitor(self):
         dut = self.dut
         while True:
             await FallingEdge(dut.core_clk_i)
             self.cycle += 1
-            if int(dut.ev_valid_o.value) and int(dut.ev_ready_i.value):
-                event = unpack(EVENT_FIELDS, int(dut.ev_o.value))
-                self.events.append(event)
-            if int(dut.sec_phase_valid_o.value) and int(dut.sec_phase_ready_i.value):
-                self.phase_writes.append(unpack(PHASE_FIELDS, int(dut.sec_phase_o.value)))
             if int(dut.input_lost_o.value):
                 self.lost += 1
-            dut.ev_ready_i.value = int(self.rng.random() < self.ev_ready_probability)
-            dut.sec_phase_ready_i.value = int(self.rng.random() < 0.6)
+            ev_ready = int(self.rng.random() < self.ev_ready_probability)
+            phase_ready = int(self.rng.random() < 0.6)
+            dut.ev_ready_i.value = ev_ready
+            dut.sec_phase_ready_i.value = phase_ready
+            if ev_ready and int(dut.ev_valid_o.value):
+                self.events.append(unpack(EVENT_FIELDS, int(dut.ev_o.value)))
+            if phase_ready and int(dut.sec_phase_valid_o.value):
+                self.phase_writes.append(unpack(PHASE_FIELDS, int(dut.sec_phase_o.value)))
 
     async def command(self, fields_word):
         dut = self.dut
+        await self.start_drive()
         dut.cmd_i.value = fields_word
         dut.cmd_valid_i.value = 1
         while not await self.accepted(dut.cmd_ready_o):
@@ -218,6 +224,7 @@ class Bench:
         dut.dump_i.value = pack(DUMP_FIELDS, dict(channel=channel, gen=gen, seq=seq, periods=1,
                                                   boundary_count=boundary,
                                                   sums=pack_sums(taps)))
+        await self.start_drive()
         dut.dump_valid_i.value = 1
         while not await self.accepted(dut.dump_ready_o):
             self.not_ready += 1
@@ -232,6 +239,7 @@ class Bench:
         words = [0] * 32
         for k, chip in enumerate(chips):
             words[k // 64] |= int(chip) << (k % 64)
+        await self.start_drive()
         for index in range(-(-len(chips) // 64)):
             dut.sec_wr_valid_i.value = 1
             dut.sec_wr_slot_i.value = slot
@@ -251,7 +259,7 @@ class Bench:
         return int(self.dut.running_o.value)
 
 
-async def run_cases(bench, cases, extra_dumps=3, gap=DUMP_GAP):
+async def run_cases(bench, cases, extra_dumps=0, gap=DUMP_GAP):
     """Start every case, feed their dumps round robin, and attach each case's event."""
     log = cocotb.log
     for case in cases:
@@ -385,6 +393,7 @@ async def trellis_equals_exhaustive(dut):
     # Run the cases in batches of slots, one channel each
     problems = []
     checked = 0
+    ties = 0
     for start in range(0, len(cases), NUM_SLOTS):
         batch = []
         for offset, (prompts, tint, ppb) in enumerate(cases[start:start + NUM_SLOTS]):
@@ -400,9 +409,14 @@ async def trellis_equals_exhaustive(dut):
             metrics = [m for m, _ in best]
             alignment = min(range(case.ppb), key=lambda a: (metrics[a], a))
             bits = best[alignment][1]
-            if sorted(metrics)[0] == sorted(metrics)[1]:
-                continue
             got = case.event
+            checked += 1
+            if sorted(metrics)[0] == sorted(metrics)[1]:
+                # Tied alignments never beat each other by more than a zero margin
+                ties += 1
+                if got is None or got["status"] != bsync.UNDECIDED:
+                    problems.append(f"{case.label}: tied alignments decided as {got}")
+                continue
             if got is None or got["status"] != bsync.DECIDED:
                 problems.append(f"{case.label}: no decision, exhaustive search gives {alignment}")
                 continue
@@ -410,10 +424,10 @@ async def trellis_equals_exhaustive(dut):
             if got["edge"] != alignment or signs != bits:
                 problems.append(f"{case.label}: edge {got['edge']} bits {signs}, exhaustive "
                                 f"search gives {alignment} {bits}")
-            checked += 1
-        dut._log.info("%d of %d cases compared with the exhaustive search", checked, len(cases))
+        dut._log.info("%d of %d cases compared with the exhaustive search, %d with tied "
+                      "alignments", checked, len(cases), ties)
     assert not problems, "\n".join(problems)
-    assert checked >= len(cases) - 2
+    assert checked == len(cases) and ties < len(cases) // 3
 
 
 @cocotb.test()
@@ -462,9 +476,11 @@ async def secondary_search(dut):
     bench = Bench(dut, 8)
     await bench.start()
     rng = np.random.default_rng(8)
-    plans = [(0, 25, 17, 100, True), (1, 4, 3, 40, False), (2, 1000, 611, 1500, True)]
-    for slot, length, phase, periods, apply in plans:
-        chips = rng.integers(0, 2, length)
+    # The 4-chip code has one phase of full correlation, unlike a code of period 2
+    plans = [(0, rng.integers(0, 2, 25), 17, 100, True), (1, np.array([0, 0, 0, 1]), 3, 40, False),
+             (2, rng.integers(0, 2, 1000), 611, 1500, True)]
+    for slot, chips, phase, periods, apply in plans:
+        length = len(chips)
         await bench.load_secondary(slot, chips)
         channel = 20 + slot
         gen = 6 + slot

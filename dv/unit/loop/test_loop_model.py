@@ -141,6 +141,7 @@ class Track:
         self.expected_writes = []
         self.writes = []
         self.expected_events = []
+        self.event_counts = []
         self.cn0_true = []
         self.lock_history = []
         self.cn0_history = []
@@ -221,6 +222,7 @@ class Track:
         after = (self.model.phase_locked, self.model.code_locked)
         if after != before:
             self.expected_events.append(after)
+            self.event_counts.append(self.boundary)
         self.lock_history.append(after)
         self.cn0_history.append(self.model.cn0_word)
         return word
@@ -244,6 +246,9 @@ class Bench:
         self.stray_writes = []
         self.lost = 0
         self.not_ready = 0
+
+        # A LOCK event that finds the events queue full is lost, so the queue never fills here
+        self.ev_ready_probability = 1.0
 
     async def start(self):
         # Give the reset a falling edge before the first clock, whatever the start state
@@ -270,20 +275,30 @@ class Bench:
         await FallingEdge(dut.core_clk_i)
         dut.core_rst_ni.value = 1
 
-    # Read ready just before the rising edge, so a combinational ready counts too
+    # Read ready just before the rising edge, so a combinational ready counts too. Callers
+    # drive from a falling edge, which start_drive reaches.
+    async def start_drive(self):
+        await FallingEdge(self.dut.core_clk_i)
+
     async def accepted(self, ready):
         await Timer(CLOCK_PS // 2 - 100, unit="ps")
         taken = int(ready.value)
         await FallingEdge(self.dut.core_clk_i)
         return taken
 
-    # Sample the outputs and drive the ready inputs at every falling edge
+    # Drive the ready inputs at every falling edge and take what moves at the next rising edge
     async def _monitor(self):
         dut = self.dut
         while True:
             await FallingEdge(dut.core_clk_i)
             self.cycle += 1
-            if int(dut.rate_valid_o.value) and int(dut.rate_ready_i.value):
+            if int(dut.input_lost_o.value):
+                self.lost += 1
+            rate_ready = int(self.rng.random() < 0.75)
+            ev_ready = int(self.rng.random() < self.ev_ready_probability)
+            dut.rate_ready_i.value = rate_ready
+            dut.ev_ready_i.value = ev_ready
+            if rate_ready and int(dut.rate_valid_o.value):
                 write = unpack(RATE_FIELDS, int(dut.rate_o.value))
                 track = self.tracks.get(write["channel"])
                 if track is None or write["gen"] != track.gen:
@@ -291,12 +306,8 @@ class Bench:
                 else:
                     track.take_write(write)
                     track.outputs.append(self.channel_outputs(track.channel))
-            if int(dut.ev_valid_o.value) and int(dut.ev_ready_i.value):
+            if ev_ready and int(dut.ev_valid_o.value):
                 self.events.append(unpack(EVENT_FIELDS, int(dut.ev_o.value)))
-            if int(dut.input_lost_o.value):
-                self.lost += 1
-            dut.rate_ready_i.value = int(self.rng.random() < 0.75)
-            dut.ev_ready_i.value = int(self.rng.random() < 0.75)
 
     def channel_outputs(self, channel):
         dut = self.dut
@@ -306,6 +317,7 @@ class Bench:
 
     async def command(self, word):
         dut = self.dut
+        await self.start_drive()
         dut.cmd_i.value = word
         dut.cmd_valid_i.value = 1
         while not await self.accepted(dut.cmd_ready_o):
@@ -314,6 +326,7 @@ class Bench:
 
     async def dump(self, word):
         dut = self.dut
+        await self.start_drive()
         dut.dump_i.value = word
         dut.dump_valid_i.value = 1
         while not await self.accepted(dut.dump_ready_o):
@@ -366,6 +379,10 @@ class Bench:
                   if e["event_type"] == EV_LOCK and e["channel"] == track.channel]
         assert events == track.expected_events, \
             f"{track.scenario.name}: LOCK events {events}, model {track.expected_events}"
+        counts = [e["words23"] for e in self.events
+                  if e["event_type"] == EV_LOCK and e["channel"] == track.channel]
+        assert counts == track.event_counts, \
+            f"{track.scenario.name}: LOCK event counts {counts}, windows ended at {track.event_counts}"
         for e in self.events:
             if e["event_type"] == EV_LOCK and e["channel"] == track.channel:
                 assert (e["word1"] >> 4) & 0xF == track.gen
