@@ -80,12 +80,7 @@ module az_top
 );
 
   // Units wired into this build; each turns to 1 when its instance replaces the idle block below
-  localparam bit WEIL_BUILT = 1'b0;
-  localparam bit LOOP_BUILT = 1'b0;
   localparam bit ACQ_BUILT = 1'b0;
-  localparam bit BSYNC_BUILT = 1'b0;
-  localparam bit WEIL_PRESENT = HAS_WEIL && WEIL_BUILT;
-  localparam bit LOOP_PRESENT = HAS_LOOP && LOOP_BUILT;
 
   // Synchronize the core reset release
   logic core_rst_n;
@@ -197,8 +192,14 @@ module az_top
   );
 
   // Correlator
-  logic unused_rate_write_ready;
-  logic unused_sec_phase_ready;
+  logic rate_write_valid;
+  rate_write_t rate_write;
+  logic rate_write_ready;
+  logic sec_phase_valid;
+  sec_phase_write_t sec_phase;
+  logic sec_phase_ready;
+  logic loop_dump_ready;
+  logic bsync_dump_ready;
   logic chan_cmd_valid;
   chan_cmd_t chan_cmd;
   logic [CMD_NUMBER_W-1:0] chan_cmd_number;
@@ -240,12 +241,12 @@ module az_top
       .chan_cmd_i        (chan_cmd),
       .chan_cmd_number_i (chan_cmd_number),
       .chan_cmd_ready_o  (chan_cmd_ready),
-      .rate_write_valid_i(1'b0),
-      .rate_write_i      ('0),
-      .rate_write_ready_o(unused_rate_write_ready),
-      .sec_phase_valid_i (1'b0),
-      .sec_phase_i       ('0),
-      .sec_phase_ready_o (unused_sec_phase_ready),
+      .rate_write_valid_i(rate_write_valid),
+      .rate_write_i      (rate_write),
+      .rate_write_ready_o(rate_write_ready),
+      .sec_phase_valid_i (sec_phase_valid),
+      .sec_phase_i       (sec_phase),
+      .sec_phase_ready_o (sec_phase_ready),
       .refill_req_valid_o(refill_req_valid),
       .refill_req_o      (refill_req),
       .refill_req_ready_i(refill_req_ready),
@@ -257,9 +258,9 @@ module az_top
       .sec_rsp_valid_i   (sec_rsp_valid),
       .sec_rsp_i         (sec_rsp),
       .loop_dump_valid_o (loop_dump_valid),
-      .loop_dump_ready_i (1'b1),
+      .loop_dump_ready_i (loop_dump_ready),
       .bsync_dump_valid_o(bsync_dump_valid),
-      .bsync_dump_ready_i(1'b1),
+      .bsync_dump_ready_i(bsync_dump_ready),
       .ring_dump_valid_o (ring_dump_valid),
       .ring_dump_ready_i (ring_dump_ready),
       .dump_o            (dump),
@@ -276,8 +277,17 @@ module az_top
   );
 
   // Code engine
-  logic unused_weil_req_valid;
-  az_codeng_pkg::weil_req_t unused_weil_req;
+  logic window_req_valid;
+  az_codeng_pkg::weil_req_t window_req;
+  logic window_req_ready;
+  logic window_rsp_valid;
+  az_codeng_pkg::weil_rsp_t window_rsp;
+  logic window_rsp_ready;
+  logic acq_code_req_valid;
+  acq_code_req_t acq_code_req;
+  logic acq_code_req_ready;
+  logic acq_code_rsp_valid;
+  logic [HALF_CHIPS-1:0] acq_code_rsp;
   logic [15:0] max_refill_latency;
   logic unused_acq_ready;
   logic codeng_cmd_valid;
@@ -310,15 +320,22 @@ module az_top
       .sec_wr_slot_i       (sec_wr_slot),
       .sec_wr_word_i       (sec_wr_word),
       .sec_wr_data_i       (sec_wr_data),
-      .weil_req_valid_o    (unused_weil_req_valid),
-      .weil_req_o          (unused_weil_req),
-      .weil_req_ready_i    (1'b0),
-      .weil_rsp_valid_i    (1'b0),
-      .weil_rsp_i          ('0),
+      .acq_code_req_valid_i(acq_code_req_valid),
+      .acq_code_req_i      (acq_code_req),
+      .acq_code_req_ready_o(acq_code_req_ready),
+      .acq_code_rsp_valid_o(acq_code_rsp_valid),
+      .acq_code_rsp_o      (acq_code_rsp),
+      .weil_req_valid_o    (window_req_valid),
+      .weil_req_o          (window_req),
+      .weil_req_ready_i    (window_req_ready),
+      .weil_rsp_valid_i    (window_rsp_valid),
+      .weil_rsp_i          (window_rsp),
+      .weil_rsp_ready_o    (window_rsp_ready),
       .max_refill_latency_o(max_refill_latency)
   );
 
   // Acquisition engine
+  logic code_ram_written;
   logic acq_job_valid;
   acq_job_t acq_job;
   logic acq_job_ready;
@@ -332,8 +349,11 @@ module az_top
     assign acq_busy = 1'b0;
     assign capture_valid = 1'b0;
     assign capture = '0;
+    assign acq_code_req_valid = 1'b0;
+    assign acq_code_req = '0;
     assign unused_acq = ^{
-        acq_job_valid, acq_job, capture_ready, snap_valid, snap_sample, snap_first, snap_count
+        acq_job_valid, acq_job, capture_ready, snap_valid, snap_sample, snap_first, snap_count,
+        acq_code_req_ready, acq_code_rsp_valid, acq_code_rsp, code_ram_written
     };
   end
 
@@ -349,13 +369,42 @@ module az_top
   logic load_error;
   logic load_ready;
 
-  if (!WEIL_PRESENT) begin : gen_weil_idle
+  if (HAS_WEIL) begin : gen_weil
+    az_weil u_weil (
+        .core_clk_i        (core_clk_i),
+        .core_rst_ni       (core_rst_n),
+        .cmd_valid_i       (weil_cmd_valid),
+        .cmd_i             (weil_cmd),
+        .cmd_ready_o       (weil_cmd_ready),
+        .load_valid_i      (load_valid),
+        .load_data_i       (load_data),
+        .load_last_i       (load_last),
+        .load_error_i      (load_error),
+        .load_ready_o      (load_ready),
+        .done_o            (weil_done),
+        .done_error_o      (weil_done_error),
+        .code_ram_written_o(code_ram_written),
+        .window_req_valid_i(window_req_valid),
+        .window_req_i      (window_req),
+        .window_req_ready_o(window_req_ready),
+        .window_rsp_valid_o(window_rsp_valid),
+        .window_rsp_o      (window_rsp),
+        .window_rsp_ready_i(window_rsp_ready)
+    );
+  end else begin : gen_weil_absent
     logic unused_weil;
     assign weil_cmd_ready = 1'b0;
     assign weil_done = 1'b0;
     assign weil_done_error = 1'b0;
     assign load_ready = 1'b0;
-    assign unused_weil = ^{weil_cmd_valid, weil_cmd, load_valid, load_data, load_last, load_error};
+    assign code_ram_written = 1'b0;
+    assign window_req_ready = 1'b0;
+    assign window_rsp_valid = 1'b0;
+    assign window_rsp = '0;
+    assign unused_weil = ^{
+        weil_cmd_valid, weil_cmd, load_valid, load_data, load_last, load_error, window_req_valid,
+        window_req, window_rsp_ready
+    };
   end
 
   // Loop engine
@@ -367,14 +416,42 @@ module az_top
   logic [NUM_CHANNELS-1:0][15:0] cn0;
   logic loop_input_lost;
 
-  if (!LOOP_PRESENT) begin : gen_loop_idle
+  if (HAS_LOOP) begin : gen_loop
+    az_loop u_loop (
+        .core_clk_i  (core_clk_i),
+        .core_rst_ni (core_rst_n),
+        .cmd_valid_i (loop_cmd_valid),
+        .cmd_i       (loop_cmd),
+        .cmd_ready_o (loop_cmd_ready),
+        .dump_valid_i(loop_dump_valid),
+        .dump_i      (dump),
+        .dump_ready_o(loop_dump_ready),
+        .rate_valid_o(rate_write_valid),
+        .rate_o      (rate_write),
+        .rate_ready_i(rate_write_ready),
+        .phase_lock_o(phase_lock),
+        .code_lock_o (code_lock),
+        .cn0_o       (cn0),
+        .input_lost_o(loop_input_lost),
+        .ev_valid_o  (ev_valid[EVSRC_LOOP]),
+        .ev_o        (ev[EVSRC_LOOP]),
+        .ev_ready_i  (ev_ready[EVSRC_LOOP])
+    );
+  end else begin : gen_loop_absent
+    // Without the loop engine the loop branch takes every dump, and firmware closes the loops
     logic unused_loop;
     assign loop_cmd_ready = 1'b0;
+    assign loop_dump_ready = 1'b1;
+    assign rate_write_valid = 1'b0;
+    assign rate_write = '0;
     assign phase_lock = '0;
     assign code_lock = '0;
     assign cn0 = '0;
     assign loop_input_lost = 1'b0;
-    assign unused_loop = ^{loop_cmd_valid, loop_cmd};
+    assign ev_valid[EVSRC_LOOP] = 1'b0;
+    assign ev[EVSRC_LOOP] = '0;
+    assign unused_loop = ^{loop_cmd_valid, loop_cmd, loop_dump_valid, rate_write_ready,
+                           ev_ready[EVSRC_LOOP]};
   end
 
   // Bit synchronizer
@@ -386,15 +463,30 @@ module az_top
   logic [NUM_CHANNELS-1:0] bsync_running;
   logic bsync_input_lost;
 
-  if (!BSYNC_BUILT) begin : gen_bsync_idle
-    logic unused_bsync;
-    assign bsync_cmd_ready = 1'b0;
-    assign bsync_slots_full = 1'b0;
-    assign bsync_search_busy = 1'b0;
-    assign bsync_running = '0;
-    assign bsync_input_lost = 1'b0;
-    assign unused_bsync = ^{bsync_cmd_valid, bsync_cmd};
-  end
+  az_bsync u_bsync (
+      .core_clk_i       (core_clk_i),
+      .core_rst_ni      (core_rst_n),
+      .cmd_valid_i      (bsync_cmd_valid),
+      .cmd_i            (bsync_cmd),
+      .cmd_ready_o      (bsync_cmd_ready),
+      .slots_full_o     (bsync_slots_full),
+      .search_busy_o    (bsync_search_busy),
+      .dump_valid_i     (bsync_dump_valid),
+      .dump_i           (dump),
+      .dump_ready_o     (bsync_dump_ready),
+      .sec_wr_valid_i   (sec_wr_valid),
+      .sec_wr_slot_i    (sec_wr_slot),
+      .sec_wr_word_i    (sec_wr_word),
+      .sec_wr_data_i    (sec_wr_data),
+      .sec_phase_valid_o(sec_phase_valid),
+      .sec_phase_o      (sec_phase),
+      .sec_phase_ready_i(sec_phase_ready),
+      .running_o        (bsync_running),
+      .input_lost_o     (bsync_input_lost),
+      .ev_valid_o       (ev_valid[EVSRC_BSYNC]),
+      .ev_o             (ev[EVSRC_BSYNC]),
+      .ev_ready_i       (ev_ready[EVSRC_BSYNC])
+  );
 
   // Registers and command FIFO
   logic cmd_valid;
@@ -414,8 +506,8 @@ module az_top
 
   az_regs #(
       .NUM_BANDS(NUM_BANDS),
-      .HAS_WEIL (WEIL_PRESENT),
-      .HAS_LOOP (LOOP_PRESENT)
+      .HAS_WEIL (HAS_WEIL),
+      .HAS_LOOP (HAS_LOOP)
   ) u_regs (
       .core_clk_i        (core_clk_i),
       .core_rst_ni       (core_rst_n),
@@ -490,10 +582,10 @@ module az_top
 
   az_dispatch #(
       .NUM_BANDS(NUM_BANDS),
-      .HAS_WEIL (WEIL_PRESENT),
-      .HAS_LOOP (LOOP_PRESENT),
+      .HAS_WEIL (HAS_WEIL),
+      .HAS_LOOP (HAS_LOOP),
       .HAS_ACQ  (ACQ_BUILT),
-      .HAS_BSYNC(BSYNC_BUILT)
+      .HAS_BSYNC(1'b1)
   ) u_dispatch (
       .core_clk_i         (core_clk_i),
       .core_rst_ni        (core_rst_n),
@@ -561,10 +653,6 @@ module az_top
   // Rings and AXI master
   assign ev_valid[EVSRC_DMA] = 1'b0;
   assign ev[EVSRC_DMA] = '0;
-  assign ev_valid[EVSRC_LOOP] = 1'b0;
-  assign ev[EVSRC_LOOP] = '0;
-  assign ev_valid[EVSRC_BSYNC] = 1'b0;
-  assign ev[EVSRC_BSYNC] = '0;
   assign ev_valid[EVSRC_ACQ] = 1'b0;
   assign ev[EVSRC_ACQ] = '0;
 
@@ -645,16 +733,11 @@ module az_top
   assign unused = ^{
       s_axil_awprot_i,
       s_axil_arprot_i,
-      loop_dump_valid,
-      bsync_dump_valid,
       ring_full,
-      unused_rate_write_ready,
-      unused_sec_phase_ready,
-      unused_weil_req_valid,
-      unused_weil_req,
       max_refill_latency,
       unused_acq_ready,
-      ev_ready[NUM_EVENT_SOURCES-1:EVSRC_DMA]
+      ev_ready[EVSRC_DMA],
+      ev_ready[EVSRC_ACQ]
   };
 
   `AZ_ASSERT(sample_band_in_range, core_clk_i, core_rst_n,
