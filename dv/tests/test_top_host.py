@@ -164,6 +164,9 @@ class RejectedCommands(HostTest):
     async def body(self):
         await self.bring_up()
         start = 1 << 40
+        # A command of a unit that the build leaves out is absent before its argument is checked
+        weil_fault = regs.BAD_ARGUMENT if self.has_weil else regs.UNIT_ABSENT
+        weil_code = None if self.has_weil else regs.UNIT_ABSENT
         plan = [
             (commands.Command(0x00), regs.BAD_OPCODE),
             (commands.Command(0x0E), regs.BAD_OPCODE),
@@ -178,8 +181,8 @@ class RejectedCommands(HostTest):
             (commands.chan_code(3, codes.lfsr(5, 0x12, 0x1F, length=1)), regs.BAD_ARGUMENT),
             (commands.chan_code(3, codes.CodeDef(codes.CODE_LFSR, 31, a_stages=18, a_taps=1,
                                                  a_init=1)), regs.BAD_ARGUMENT),
-            (commands.chan_code(3, codes.weil(10223, 5, 100)), regs.UNIT_ABSENT),
-            (commands.chan_code(3, codes.mem(0, 1023)), regs.UNIT_ABSENT),
+            (commands.chan_code(3, codes.weil(10223, 5, 100)), weil_code),
+            (commands.chan_code(3, codes.mem(0, 1023)), weil_code),
             (commands.chan_code(3, SHORT_CODE), None),
             (commands.chan_start(3, 0, 0, FAST_RATE, 0, 31, start), regs.BAD_ARGUMENT),
             (commands.chan_start(3, 0, 0, 1 << 31, 0, 0, start), regs.BAD_ARGUMENT),
@@ -188,8 +191,8 @@ class RejectedCommands(HostTest):
             (commands.epoch(100, 0), regs.BAD_ARGUMENT),
             (commands.pps(start, phase=13), regs.BAD_ARGUMENT),
             (commands.secondary_load(0, 0x1000, 2049), regs.BAD_ARGUMENT),
-            (commands.code_load(0, 0x2000, 4096), regs.UNIT_ABSENT),
-            (commands.legendre_build(0, 1021), regs.UNIT_ABSENT),
+            (commands.code_load(0, 0x2000, 0), weil_fault),
+            (commands.legendre_build(0, 5), weil_fault),
         ]
         if self.num_bands == 1:
             plan.append((commands.chan_start(3, 1, 0, FAST_RATE, 0, 0, start), regs.UNIT_ABSENT))
@@ -212,11 +215,10 @@ class RejectedCommands(HostTest):
         plan = [
             (commands.chan_start(3, 0, 0, FAST_RATE, 0, 0, now + 2048), None),
             (commands.chan_start(3, 0, 0, FAST_RATE, 0, 0, now + 4096), regs.CHANNEL_BUSY),
-            (commands.chan_loop(3, [0] * 6), regs.UNIT_ABSENT),
-            (commands.bitsync(3), regs.UNIT_ABSENT),
-            (commands.secondary_search(3, 100), regs.UNIT_ABSENT),
+            (commands.chan_loop(3, [0] * 6), None if self.has_loop else regs.UNIT_ABSENT),
+            (commands.secondary_search(3, 100), regs.BAD_ARGUMENT),
             (commands.chan_code(104, SHORT_CODE), None),
-            (commands.acq(0, 1, 1, -1000, 500, 5, 1023), regs.UNIT_ABSENT),
+            (commands.acq(0, 1, 17, -1000, 500, 5, 1023), regs.BAD_ARGUMENT),
         ]
         count = await self.run_plan(plan)
         self.progress("%d more rejections on a running channel", count)

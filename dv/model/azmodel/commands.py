@@ -134,7 +134,7 @@ def chan_loop(ch, coefficients, enable=True, third_order=False, pilot=False, fll
 
 def code_load(slot, src, chips):
     return _command(OP_CODE_LOAD, arg0=slot & 0x7F, arg1=src & M32, arg2=src >> 32,
-                    arg3=chips & 0x7FFFF)
+                    arg3=chips & 0xFFFFF)
 
 
 def secondary_load(slot, src, chips):
@@ -225,7 +225,7 @@ def fields(cmd):
                     coefficients=tuple(a[1:7]), phase_lock=_bits(a[7], 0, 8),
                     code_lock=_bits(a[7], 8, 8), aiding=_bits(a[7], 16, 16))
     if op == OP_CODE_LOAD:
-        return dict(slot=_bits(a[0], 0, 7), src=a[1] | (a[2] << 32), chips=_bits(a[3], 0, 19))
+        return dict(slot=_bits(a[0], 0, 7), src=a[1] | (a[2] << 32), chips=_bits(a[3], 0, 20))
     if op == OP_SECONDARY_LOAD:
         return dict(slot=_bits(a[0], 0, 2), src=a[1] | (a[2] << 32),
                     chips=_bits(a[3], 0, 12) + 1)
