@@ -18,7 +18,7 @@ from azmodel import acq, codes, frontend  # noqa: E402
 CLOCK_PS = 1880
 HALF_CHIPS = 32
 ACQ_JOBS = 8
-SEEDED = 11
+SEEDED = 12
 FS = 40.92e6
 M32 = 0xFFFF_FFFF
 
@@ -497,7 +497,7 @@ async def run_jobs(bench, jobs, first=0):
 
 @cocotb.test()
 async def test_seeded_snapshots(dut):
-    """Eleven seeded captures of Gold and C/A codes, one or two bins each, bit-exact."""
+    """Twelve seeded captures of Gold and C/A codes, one or two bins each, bit-exact."""
     bench = await start_bench(dut, 101)
     rng = random.Random(101)
     for seed in range(SEEDED):
@@ -505,7 +505,7 @@ async def test_seeded_snapshots(dut):
                        (codes.gps_ca(rng.randint(1, 32)), None))
         chips = codes.code_chips(code) if chips is None else chips
         doppler = rng.choice((-4000, -1500, 0, 750, 3250))
-        job = make_job(bench, rng, seed, code, chips, 1023, doppler - 250, 500, 1 + seed % 2,
+        job = make_job(bench, rng, seed, code, chips, 1023, doppler - 250, 500, 1 + seed % 3 // 2,
                        signals=[(chips, doppler + rng.uniform(-100, 100), rng.uniform(0, 1023),
                                  rng.uniform(40, 52))],
                        lo_hz=rng.choice((0.0, 4.092e6, -1.5e6)))
@@ -622,8 +622,8 @@ async def test_rejected_at_start(dut):
 
 @cocotb.test()
 async def test_full_queue(dut):
-    """A capture and nine held-snapshot searches sent at once: eight wait besides the one that
-    runs, and the ninth waits for room."""
+    """A capture and nine more jobs sent at once: eight wait besides the one that runs, and the
+    ninth waits for room. Seven of them ask for the other band, so they end at once."""
     bench = await start_bench(dut, 109)
     rng = random.Random(109)
     code = codes.gps_ca(2)
@@ -631,7 +631,7 @@ async def test_full_queue(dut):
     jobs = [make_job(bench, rng, 90, code, chips, 1023, 0, 500, 1,
                      signals=[(chips, 0.0, 10.0, 47.0)])]
     jobs += [make_job(bench, rng, 91 + k, code, chips, 1023, -1000 + 250 * k, 250, 1,
-                      capture=False) for k in range(ACQ_JOBS + 1)]
+                      band=int(k >= 2), capture=False) for k in range(ACQ_JOBS + 1)]
     for job in jobs:
         bench.submit(job)
     full_seen = 0
