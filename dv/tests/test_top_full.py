@@ -57,7 +57,8 @@ def bitsync_code(channel):
 class FullTest(CodesTest):
     """Shared steps of the full run: channel plan, loop and invariant checks, events, rings."""
 
-    rings_log2 = (12, 8, 4, 8)
+    # The dump ring ends where its write-index copy sits, 0x8000 bytes from the base
+    rings_log2 = (9, 8, 4, 8)
 
     def connect_phase(self):
         super().connect_phase()
@@ -481,6 +482,8 @@ class EverythingAtOnce(FullTest):
             regions[ring.ring] = (low + 8, low + 16, AxiResp.SLVERR)
             self.mem.error_region(*regions[ring.ring])
             ring.failed.add(2)
+        watchers = {ring.ring: cocotb.start_soon(self.clear_after_failure(ring, regions[ring.ring]))
+                    for ring in self.rings}
         for _ in range(3):
             await self.reject_filler()
 
@@ -514,7 +517,7 @@ class EverythingAtOnce(FullTest):
 
         # Each ring moves past its failed record, which is counted, reported and skipped
         for ring in self.rings:
-            await self.pass_failed(ring, regions[ring.ring])
+            await self.pass_failed(ring, watchers[ring.ring])
 
         # Each ring fills while firmware reads nothing, and every record waits for the reader
         for ring in self.rings:
@@ -543,7 +546,13 @@ class EverythingAtOnce(FullTest):
         number = await self.push_numbered(commands.Command(0xEE))
         self.rejections.append(number)
 
-    async def pass_failed(self, ring, region):
+    async def clear_after_failure(self, ring, region):
+        """Lift the error once the ring has moved past the failed record, before it wraps."""
+        while await ring.read_write_index() <= 2:
+            await ClockCycles(self.dut.core_clk, 64)
+        self.mem.ram.error_regions.remove(region)
+
+    async def pass_failed(self, ring, watcher):
         name = regs.RING_NAMES[ring.ring]
         for _ in range(20_000):
             await ring.poll_once()
@@ -554,7 +563,7 @@ class EverythingAtOnce(FullTest):
             await ClockCycles(self.dut.core_clk, 128)
         else:
             raise AssertionError(f"{name} ring stopped at write index {ring.write_index}")
-        self.mem.ram.error_regions.remove(region)
+        await watcher
         count = await self.axil.read(ring.reg(regs.RING_FAIL_COUNT))
         last = await self.axil.read(ring.reg(regs.RING_LAST_FAIL))
         err = await self.axil.read(regs.ERR_STATUS)
