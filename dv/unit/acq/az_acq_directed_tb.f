@@ -1,0 +1,1 @@
+dv/unit/acq/az_acq_directed_tb.sv

@@ -1,0 +1,744 @@
+# Acquisition engine directed tests
+
+import math
+import random
+from collections import deque
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, Event, FallingEdge, First, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+
+CLOCK_PS = 1880
+POINTS = 8192
+SEGMENT_SAMPLES = 8184
+HALF_CHIPS = 32
+ACQ_JOBS = 8
+CODE_LFSR = 0
+CODE_WEIL = 1
+FRAME_SPECTRUM = 1
+FRAME_SEGMENT = 2
+FRAME_KIND_SHIFT = 13
+M32 = 0xFFFF_FFFF
+RATE_FACTOR = 550_293_210
+RECORD_SHIFT = 24
+REACH_MAX = 15
+PRODUCT_SHIFT = 9
+CANDIDATE_W = 32 + 7 + 13
+
+# Packed struct layouts of az_pkg, most significant field first
+CODE_FIELDS = (("code_type", 2), ("boc", 2), ("sec_enable", 1), ("sec_slot", 2),
+               ("a_stages", 5), ("b_stages", 5), ("b_enable", 1), ("length", 17),
+               ("a_taps", 17), ("a_init", 17), ("b_taps", 17), ("b_init", 17), ("a_short", 17),
+               ("b_short", 17))
+CODE_W = sum(width for _, width in CODE_FIELDS)
+JOB_FIELDS = (("number", 16), ("job_id", 8), ("band", 1), ("capture", 1), ("coh_m1", 4),
+              ("noncoh", 8), ("first_bin_hz", 32), ("bin_step_hz", 16), ("bin_count", 7),
+              ("chips_per_ms", 14), ("lo_rate", 32), ("start_count", 64)) + CODE_FIELDS
+CAPTURE_FIELDS = (("band", 1), ("lo_rate", 32), ("start_count", 64), ("ms", 5))
+PEAK_FIELDS = (("value", 32), ("code_point", 13), ("bin", 7))
+RESULT_FIELDS = (("job_id", 8), ("status", 8), ("bin_count", 8), ("coh", 4), ("noncoh", 8),
+                 ("snapshot_count", 64), ("noise_floor", 32)) + tuple(
+    (f"peak{k}_{name}", width) for k in (2, 1, 0) for name, width in PEAK_FIELDS) + (
+    ("first_bin_hz", 32),)
+
+
+def pack(fields, values):
+    word = 0
+    for name, width in fields:
+        word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+def code_chips(cfg, count):
+    """Chips that the testbench's code engine gives a definition, from chip 0."""
+    rng = random.Random(cfg)
+    return [rng.getrandbits(1) for _ in range(count)]
+
+
+def gold_code(taps_b):
+    """A 1,023-chip Gold-like definition: G1 of GPS C/A and a second 10-stage register."""
+    return dict(code_type=CODE_LFSR, a_stages=10, b_stages=10, b_enable=1, length=1023,
+                a_taps=0x204, a_init=0x3FF, b_taps=taps_b, b_init=0x3FF, a_short=1023,
+                b_short=1023)
+
+
+def weil_code(shift):
+    return dict(code_type=CODE_WEIL, length=10230, a_taps=10223, a_init=shift, b_taps=2,
+                b_init=0x34, a_short=0)
+
+
+class Job:
+    def __init__(self, job_id, code, chips_per_ms=1023, bins=1, coh=1, noncoh=1, band=0,
+                 capture=False, first_bin_hz=-1000, step_hz=500):
+        self.job_id = job_id
+        self.code = code
+        self.chips_per_ms = chips_per_ms
+        self.bins = bins
+        self.coh = coh
+        self.noncoh = noncoh
+        self.band = band
+        self.capture = capture
+        self.first_bin_hz = first_bin_hz
+        self.step_hz = step_hz
+
+    @property
+    def ms(self):
+        return self.coh * self.noncoh
+
+    def word(self):
+        fields = dict(job_id=self.job_id, band=self.band, capture=int(self.capture),
+                      coh_m1=self.coh - 1, noncoh=self.noncoh, first_bin_hz=self.first_bin_hz,
+                      bin_step_hz=self.step_hz, bin_count=self.bins,
+                      chips_per_ms=self.chips_per_ms, lo_rate=0x1234_5678,
+                      start_count=1000 + self.job_id)
+        fields.update(self.code)
+        return pack(JOB_FIELDS, fields)
+
+    def frames(self, spectrum):
+        return self.bins * self.ms + int(spectrum)
+
+
+class Bench:
+    """Drives every port of az_acq at the falling edge and records what it sees."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.errors = []
+        self.result_ready_rate = 1.0
+        self.code_ready_rate = 0.7
+        self.code_latency = (4, 300)
+        self.capture_counts = deque()
+        self.released = 0
+        self.wake = Event()
+        self.clear()
+
+    def clear(self):
+        self.jobs = deque()
+        self.offered = None
+        self.accepted = []
+        self.results = []
+        self.requests = []
+        self.frames = []
+        self.gaps = []
+        self.code_rsp = deque()
+        self.code_pos = 0
+        self.code_cfg = None
+        self.snap_queue = deque()
+        self.capture_wait = None
+        self.written_pulse = False
+        self.driving = False
+
+    async def start(self):
+        dut = self.dut
+        self.idle()
+        dut.core_rst_ni.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_PS, unit="ps").start())
+        await ClockCycles(dut.core_clk_i, 4)
+        await FallingEdge(dut.core_clk_i)
+        dut.core_rst_ni.value = 1
+        cocotb.start_soon(self.run())
+        cocotb.start_soon(self.watch_frames())
+        cocotb.start_soon(self.watch_gaps())
+
+    def now(self):
+        return get_sim_time(unit="ps") // CLOCK_PS
+
+    def idle(self):
+        dut = self.dut
+        for name in ("job_valid_i", "job_i", "capture_ready_i", "snap_valid_i", "snap_sample_i",
+                     "snap_first_i", "snap_count_i", "code_req_ready_i", "code_rsp_valid_i",
+                     "code_rsp_i", "code_ram_written_i", "result_ready_i"):
+            getattr(dut, name).value = 0
+
+    async def reset(self, cycles=5):
+        """Assert the core reset between two falling edges and drop everything in flight."""
+        dut = self.dut
+        await FallingEdge(dut.core_clk_i)
+        dut.core_rst_ni.value = 0
+        self.idle()
+        self.clear()
+        for _ in range(cycles):
+            await ReadOnly()
+            for port in ("job_ready_o", "result_valid_o", "capture_valid_o", "code_req_valid_o"):
+                if int(getattr(dut, port).value):
+                    self.error(f"{port} high in reset")
+            await FallingEdge(dut.core_clk_i)
+        dut.core_rst_ni.value = 1
+        self.released = self.now()
+
+    def error(self, message):
+        self.dut._log.error("cycle %d: %s", self.now(), message)
+        self.errors.append(message)
+
+    def submit(self, *jobs):
+        self.jobs.extend(jobs)
+        self.wake.set()
+
+    def pulse_written(self):
+        self.written_pulse = True
+        self.wake.set()
+
+    def quiet(self):
+        """Nothing for the testbench to drive until the unit raises a request or a record."""
+        dut = self.dut
+        return not (self.jobs or self.offered or self.snap_queue or self.code_rsp or
+                    self.written_pulse or self.capture_wait is not None or self.driving or
+                    int(dut.capture_valid_o.value) or int(dut.code_req_valid_o.value) or
+                    int(dut.result_valid_o.value))
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            if int(dut.core_rst_ni.value) and self.quiet():
+                self.wake.clear()
+                await First(RisingEdge(dut.capture_valid_o), RisingEdge(dut.code_req_valid_o),
+                            RisingEdge(dut.result_valid_o), self.wake.wait())
+            await FallingEdge(dut.core_clk_i)
+            self.cycle = self.now()
+            if not int(dut.core_rst_ni.value):
+                continue
+            self.drive()
+            await ReadOnly()
+            self.observe()
+
+    async def watch_frames(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.frame_push)
+            await ReadOnly()
+            if int(dut.core_rst_ni.value):
+                kind = int(dut.frame_in.value) >> FRAME_KIND_SHIFT
+                self.frames.append((self.now(), kind))
+
+    async def watch_gaps(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.fft_in_valid)
+            await ReadOnly()
+            if int(dut.core_rst_ni.value) and int(dut.u_feed.busy_o.value):
+                self.gaps.append(self.now())
+
+    def drive(self):
+        dut = self.dut
+        rng = self.rng
+        if self.offered is None and self.jobs:
+            self.offered = self.jobs.popleft()
+            dut.job_i.value = self.offered.word()
+        dut.job_valid_i.value = int(self.offered is not None)
+        driving = self.offered is not None or self.written_pulse
+
+        if self.capture_wait is not None:
+            self.capture_wait -= 1
+        dut.capture_ready_i.value = int(self.capture_wait is not None and self.capture_wait <= 0)
+
+        if self.snap_queue:
+            first, count, sample = self.snap_queue.popleft()
+            dut.snap_valid_i.value = 1
+            dut.snap_sample_i.value = sample
+            dut.snap_first_i.value = int(first)
+            dut.snap_count_i.value = count if first else rng.getrandbits(64)
+            driving = True
+        else:
+            dut.snap_valid_i.value = 0
+            dut.snap_first_i.value = 0
+
+        dut.code_req_ready_i.value = int(rng.random() < self.code_ready_rate)
+        if self.code_rsp and self.code_rsp[0][0] <= self.cycle:
+            dut.code_rsp_valid_i.value = 1
+            dut.code_rsp_i.value = self.code_rsp.popleft()[1]
+            driving = True
+        else:
+            dut.code_rsp_valid_i.value = 0
+
+        dut.code_ram_written_i.value = int(self.written_pulse)
+        self.written_pulse = False
+        self.driving = driving
+        dut.result_ready_i.value = int(rng.random() < self.result_ready_rate)
+
+    def observe(self):
+        dut = self.dut
+        if self.offered is not None and int(dut.job_ready_o.value):
+            self.accepted.append((self.cycle, self.offered))
+            self.dut._log.info("job %d accepted at cycle %d", self.offered.job_id, self.cycle)
+            self.offered = None
+
+        if int(dut.capture_valid_o.value):
+            if self.capture_wait is None:
+                self.capture_wait = self.rng.randint(1, 20)
+            elif int(dut.capture_ready_i.value):
+                self.start_capture(unpack(CAPTURE_FIELDS, int(dut.capture_o.value)))
+                self.capture_wait = None
+
+        if int(dut.code_req_valid_o.value) and int(dut.code_req_ready_i.value):
+            self.answer(int(dut.code_req_o.value))
+
+        if int(dut.result_valid_o.value) and int(dut.result_ready_i.value):
+            record = unpack(RESULT_FIELDS, int(dut.result_o.value))
+            self.results.append((self.cycle, record))
+            self.dut._log.info("record of job %d at cycle %d, status %d", record["job_id"],
+                               self.cycle, record["status"])
+
+
+    def start_capture(self, fields):
+        count = self.rng.getrandbits(48)
+        self.capture_counts.append(count)
+        self.snapshot = [self.rng.getrandbits(8) for _ in range(SEGMENT_SAMPLES * fields["ms"])]
+        for m, sample in enumerate(self.snapshot):
+            self.snap_queue.append((m == 0, count, sample))
+
+    def answer(self, word):
+        restart = word >> CODE_W
+        cfg = word & ((1 << CODE_W) - 1)
+        if restart:
+            self.code_cfg = cfg
+            self.code_pos = 0
+        elif cfg != self.code_cfg:
+            self.error("a code request changed the definition without restart")
+        chips = code_chips(cfg, self.code_pos + HALF_CHIPS)
+        value = sum(chip << j for j, chip in enumerate(chips[self.code_pos:]))
+        self.code_pos += HALF_CHIPS
+        ready = max(self.cycle + self.rng.randint(*self.code_latency),
+                    self.code_rsp[-1][0] + 1 if self.code_rsp else 0)
+        self.code_rsp.append((ready, value))
+        self.requests.append((self.cycle, restart))
+
+    async def wait_results(self, count, budget):
+        deadline = self.now() + budget
+        while len(self.results) < count:
+            if self.now() >= deadline:
+                raise AssertionError(f"{len(self.results)} of {count} records after {budget} "
+                                     "cycles")
+            await First(RisingEdge(self.dut.result_valid_o), Timer(20_000 * CLOCK_PS, unit="ps"))
+            await ClockCycles(self.dut.core_clk_i, 2)
+
+    def check_clean(self):
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+
+
+async def new_bench(dut, seed):
+    bench = Bench(dut, seed)
+    await bench.start()
+    return bench
+
+
+def frame_budget(job, spectrum):
+    """Upper bound of a search in cycles: its frames, four drain frames and the pipelines."""
+    return (job.frames(spectrum) + 4) * POINTS + 2_000
+
+
+def capture_cycles(job):
+    return SEGMENT_SAMPLES * job.ms + 100 if job.capture else 0
+
+
+def segment_starts(bench, since):
+    return [c for c, kind in bench.frames if c >= since and kind == FRAME_SEGMENT]
+
+
+@cocotb.test()
+async def queue_full_level(dut):
+    """Eight jobs wait besides the running one, then QUEUE_FULL; records leave in order."""
+    bench = await new_bench(dut, 11)
+    bench.result_ready_rate = 0.0
+    code = gold_code(0x3A6)
+    jobs = [Job(k, code) for k in range(ACQ_JOBS + 4)]
+    bench.submit(*jobs)
+    await ClockCycles(dut.core_clk_i, 200)
+    await ReadOnly()
+
+    # One record waits at the output, one job waits to write its record, eight jobs queue
+    dut._log.info("%d jobs accepted with the output held", len(bench.accepted))
+    assert len(bench.accepted) == ACQ_JOBS + 2, f"{len(bench.accepted)} jobs accepted"
+    assert int(dut.queue_full_o.value) == 1, "queue_full_o low with eight jobs waiting"
+    assert int(dut.job_ready_o.value) == 0, "job_ready_o high with eight jobs waiting"
+    assert int(dut.busy_o.value) == 1, "busy_o low with jobs waiting"
+
+    # Let the records go and check their order and status
+    await FallingEdge(dut.core_clk_i)
+    bench.result_ready_rate = 0.6
+    await bench.wait_results(len(jobs), 5_000)
+    ids = [record["job_id"] for _, record in bench.results]
+    assert ids == list(range(len(jobs))), f"records out of order: {ids}"
+    for _, record in bench.results:
+        assert record["status"] == 1 and record["snapshot_count"] == 0, record
+        assert record["peak0_value"] == 0 and record["noise_floor"] == 0, record
+    await ClockCycles(dut.core_clk_i, 4)
+    await ReadOnly()
+    assert int(dut.busy_o.value) == 0, "busy_o high with nothing queued"
+    assert int(dut.queue_full_o.value) == 0
+    assert not bench.requests, "a rejected job requested code chips"
+    bench.check_clean()
+
+
+@cocotb.test()
+async def reject_at_start(dut):
+    """A held snapshot of the wrong band or too few milliseconds rejects a job at start."""
+    bench = await new_bench(dut, 12)
+    code = gold_code(0x3A6)
+    first = Job(1, code, coh=1, noncoh=2, capture=True)
+    wrong_band = Job(2, code, coh=1, noncoh=1, band=1)
+    too_long = Job(3, code, coh=3, noncoh=1)
+    fits = Job(4, code, coh=2, noncoh=1)
+    bench.submit(first, wrong_band, too_long, fits)
+    budget = capture_cycles(first) + frame_budget(first, True) + frame_budget(fits, False)
+    await bench.wait_results(4, budget)
+    count = bench.capture_counts[0]
+    status = {record["job_id"]: record for _, record in bench.results}
+    for job_id, want in ((1, 0), (2, 1), (3, 1), (4, 0)):
+        record = status[job_id]
+        dut._log.info("job %d: status %d, snapshot count %d", job_id, record["status"],
+                      record["snapshot_count"])
+        assert record["status"] == want, f"job {job_id} status {record['status']}"
+        assert record["snapshot_count"] == count, f"job {job_id} names another snapshot"
+    for job_id in (2, 3):
+        record = status[job_id]
+        assert all(record[f"peak{k}_value"] == 0 for k in range(3)) and \
+            record["noise_floor"] == 0, record
+    assert status[1]["noise_floor"] != 0 and status[4]["noise_floor"] != 0
+    bench.check_clean()
+
+
+@cocotb.test()
+async def segment_and_bin_timing(dut):
+    """Segments and bins follow each other exactly 8,192 cycles apart, with no gap."""
+    bench = await new_bench(dut, 13)
+    job = Job(5, gold_code(0x2C4), bins=3, coh=2, noncoh=2, capture=True)
+    bench.submit(job)
+    await bench.wait_results(1, capture_cycles(job) + frame_budget(job, True))
+    starts = segment_starts(bench, 0)
+    steps = sorted(set(b - a for a, b in zip(starts, starts[1:])))
+    dut._log.info("%d segment frames, spacing %s cycles", len(starts), steps)
+    assert len(starts) == job.bins * job.ms, f"{len(starts)} segment frames"
+    assert steps == [POINTS], f"segment spacing {steps}"
+    spectrum = [c for c, kind in bench.frames if kind == FRAME_SPECTRUM]
+    assert len(spectrum) == 1 and starts[0] - spectrum[0] >= POINTS
+    gaps = [c for c in bench.gaps if c > starts[0]]
+    assert not gaps, f"input gaps after the first segment at {gaps[:4]}"
+    search = bench.results[0][0] - spectrum[0]
+    dut._log.info("search from the spectrum frame to the record: %d cycles (%d frames)",
+                  search, job.frames(True))
+    assert search <= frame_budget(job, True)
+    bench.check_clean()
+
+
+@cocotb.test()
+async def back_to_back_and_cache_hit(dut):
+    """A repeated code skips the spectrum pass and requests no chips."""
+    bench = await new_bench(dut, 14)
+    code = gold_code(0x3A6)
+    first = Job(6, code, bins=2, coh=1, noncoh=2, capture=True)
+    again = Job(7, code, bins=2, coh=1, noncoh=2)
+    other = Job(8, gold_code(0x2C4), bins=1, chips_per_ms=2046)
+    bench.submit(first, again, other)
+    budget = capture_cycles(first) + frame_budget(first, True) + frame_budget(again, False) + \
+        frame_budget(other, True)
+    await bench.wait_results(3, budget)
+    (end1, record1), (end2, record2), (end3, _) = bench.results
+    assert [record1["job_id"], record2["job_id"]] == [6, 7]
+    during_second = [c for c, _ in bench.requests if end1 < c <= end2]
+    during_third = [c for c, restart in bench.requests if end2 < c <= end3 and restart]
+    dut._log.info("chip requests: %d in the first job, %d in the second, third restarted %d",
+                  len([c for c, _ in bench.requests if c <= end1]), len(during_second),
+                  len(during_third))
+    assert not during_second, "the repeated code requested chips"
+    assert len(during_third) == 1, "a new chips per ms did not rebuild the spectrum"
+    assert [c for c, kind in bench.frames if end1 < c <= end2 and kind == FRAME_SPECTRUM] == []
+    assert end2 - end1 <= frame_budget(again, False)
+
+    # The same snapshot and code give the same record
+    for name in ("noise_floor", "peak0_value", "peak0_code_point", "peak0_bin"):
+        assert record1[name] == record2[name], f"{name} differs on a cache hit"
+    bench.check_clean()
+
+
+@cocotb.test()
+async def cache_invalidation(dut):
+    """A code RAM write drops Weil spectra, including one being built, but keeps LFSR spectra."""
+    bench = await new_bench(dut, 15)
+    weil = weil_code(17)
+    lfsr = gold_code(0x3A6)
+    bench.submit(Job(9, weil, chips_per_ms=10230, capture=True), Job(10, weil, chips_per_ms=10230))
+    await bench.wait_results(2, capture_cycles(Job(0, weil, capture=True)) + 4 * 6 * POINTS)
+    end = bench.results[-1][0]
+    assert [c for c, _ in bench.requests if c > bench.results[0][0]] == [], "Weil spectrum missed"
+
+    # A write between jobs
+    await FallingEdge(dut.core_clk_i)
+    bench.pulse_written()
+    bench.submit(Job(11, weil, chips_per_ms=10230), Job(12, lfsr), Job(13, lfsr))
+    await bench.wait_results(5, 3 * 6 * POINTS)
+    restarts = [c for c, restart in bench.requests if c > end and restart]
+    dut._log.info("restarts after the write: %d", len(restarts))
+    assert len(restarts) == 2, "the Weil spectrum survived the write or the LFSR one missed twice"
+
+    # A write while another Weil spectrum is being built, then that code again
+    end = bench.results[-1][0]
+    other = weil_code(18)
+    bench.submit(Job(14, other, chips_per_ms=10230))
+    while not [c for c, restart in bench.requests if c > end and restart]:
+        await ClockCycles(dut.core_clk_i, 10)
+    await FallingEdge(dut.core_clk_i)
+    bench.pulse_written()
+    bench.submit(Job(15, other, chips_per_ms=10230), Job(16, lfsr))
+    await bench.wait_results(8, 3 * 6 * POINTS)
+    restarts = [c for c, restart in bench.requests if c > end and restart]
+    assert len(restarts) == 2, f"{len(restarts)} restarts, the spoiled spectrum was kept"
+    bench.check_clean()
+
+
+@cocotb.test()
+async def reset_in_mid_job(dut):
+    """A core reset in mid-search leaves no record, an empty queue and no held snapshot."""
+    bench = await new_bench(dut, 16)
+    code = gold_code(0x3A6)
+    job = Job(17, code, bins=4, coh=1, noncoh=2, capture=True)
+    bench.submit(job, Job(18, code), Job(19, code))
+    while len(segment_starts(bench, 0)) < 3:
+        await ClockCycles(dut.core_clk_i, 100)
+    await ClockCycles(dut.core_clk_i, 1234)
+    dut._log.info("reset in the third segment frame at cycle %d", bench.cycle)
+    await bench.reset()
+
+    # The first cycle after reset
+    await ReadOnly()
+    for port in ("result_valid_o", "busy_o", "queue_full_o", "capture_valid_o",
+                 "code_req_valid_o"):
+        assert int(getattr(dut, port).value) == 0, f"{port} high after reset"
+    await ClockCycles(dut.core_clk_i, 2 * POINTS + 20)
+    assert not bench.results, "a record of the job in flight appeared after reset"
+
+    # An access in the first cycle after reset, then a search of the snapshot held
+    await bench.reset()
+    bench.submit(Job(20, code), Job(21, code, bins=1, coh=1, noncoh=1, capture=True))
+    await bench.wait_results(2, capture_cycles(Job(0, code, capture=True)) + 6 * POINTS)
+    first, second = (record for _, record in bench.results)
+    delay = bench.accepted[0][0] - bench.released
+    assert delay <= 2, f"job accepted {delay} cycles after reset"
+    assert first["status"] == 1 and first["snapshot_count"] == 0, "snapshot held across reset"
+    assert second["status"] == 0, "capture after reset failed"
+    bench.check_clean()
+
+
+# Fixed-point search arithmetic around the transforms, written from the specification
+
+def round_shift(value, amount):
+    return value if amount <= 0 else (value + (1 << (amount - 1))) >> amount
+
+
+def saturate(value, low, high):
+    return max(low, min(high, value))
+
+
+def split_word(word, width):
+    """Real and imaginary parts of a packed complex word, real part in the upper half."""
+    mask = (1 << width) - 1
+
+    def signed(v):
+        return v - (1 << width) if v >> (width - 1) else v
+    return signed((word >> width) & mask), signed(word & mask)
+
+
+def wipe_table():
+    cos = [round(127 * math.cos(2 * math.pi * k / 64)) for k in range(64)]
+    sin = [round(127 * math.sin(2 * math.pi * k / 64)) for k in range(64)]
+    return cos, sin
+
+
+def expected_segment_input(snapshot, segment, hz, width):
+    cos, sin = wipe_table()
+    rate = ((hz * RATE_FACTOR) >> 20) & M32
+    points = []
+    for n in range(POINTS):
+        m = SEGMENT_SAMPLES * segment + (1023 * n) // 1024
+        k = ((m * rate) & M32) >> 26
+        byte = snapshot[m]
+        i = (byte & 0xF) - 16 * ((byte >> 3) & 1)
+        q = (byte >> 4) - 16 * (byte >> 7)
+        points.append(((i * cos[k] + q * sin[k]) << (width - 12),
+                       (q * cos[k] - i * sin[k]) << (width - 12)))
+    return points
+
+
+def expected_replica(chips, chips_per_ms, width):
+    one = 1 << (width - 2)
+    return [(-one if chips[n * chips_per_ms // POINTS] else one, 0) for n in range(POINTS)]
+
+
+def expected_product(data, spectrum, width):
+    top = (1 << (width - 1)) - 1
+    out = []
+    for (xr, xi), (cr, ci) in zip(data, spectrum):
+        out.append((saturate(round_shift(xr * cr + xi * ci, PRODUCT_SHIFT), -top - 1, top),
+                    saturate(round_shift(xi * cr - xr * ci, PRODUCT_SHIFT), -top - 1, top)))
+    return out
+
+
+def expected_cells(segments, coh, noncoh, width):
+    """Cell values of one bin from its inverse outputs, each (points, exponent)."""
+    coh_top = (1 << (width + 3)) - 1
+    coh_shift = math.ceil(math.log2(coh))
+    values = [0] * POINTS
+    for group in range(noncoh):
+        sums = None
+        for k in range(coh):
+            points, x = segments[group * coh + k]
+            if sums is None:
+                sums, exponent = list(points), x
+                continue
+            t = max(exponent, x)
+            sums = [(saturate(round_shift(gr, t - exponent) + round_shift(yr, t - x),
+                              -coh_top - 1, coh_top),
+                     saturate(round_shift(gi, t - exponent) + round_shift(yi, t - x),
+                              -coh_top - 1, coh_top))
+                    for (gr, gi), (yr, yi) in zip(sums, points)]
+            exponent = t
+        scale = 2 * (exponent + coh_shift) - RECORD_SHIFT
+        for n, (gr, gi) in enumerate(sums):
+            power = round_shift(gr, coh_shift) ** 2 + round_shift(gi, coh_shift) ** 2
+            p = power << scale if scale >= 0 else round_shift(power, -scale)
+            values[n] = min(values[n] + min(p, M32), M32)
+    return values
+
+
+def expected_candidates(cells, chips_per_ms):
+    """Cells that no larger cell of their bin within the suppression reach beats, circularly."""
+    near = [d for d in range(1, REACH_MAX + 1) if d * chips_per_ms < POINTS]
+    found = []
+    for b, row in enumerate(cells):
+        for n, value in enumerate(row):
+            if all(row[(n + d) % POINTS] <= value and row[(n - d) % POINTS] <= value
+                   for d in near):
+                found.append((value, b, n))
+    return found
+
+
+def expected_peaks(candidates):
+    ranked = sorted(candidates, key=lambda c: (-c[0], c[1], c[2]))
+    return [(v, n, b) for v, b, n in ranked[:3]]
+
+
+class Probe:
+    """Records the points entering and leaving both transforms."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.forward_in = []
+        self.forward_out = []
+        self.inverse_in = []
+        self.inverse_out = []
+        self.candidates = []
+        self.running = True
+
+    async def run(self):
+        dut = self.dut
+        while self.running:
+            await RisingEdge(dut.core_clk_i)
+            await ReadOnly()
+            if int(dut.fft_in_valid.value):
+                self.forward_in.append(int(dut.fft_in_data.value))
+            if int(dut.fwd_valid.value):
+                if int(dut.fwd_first.value):
+                    self.forward_out.append(([], int(dut.fwd_exponent.value)))
+                if self.forward_out:
+                    self.forward_out[-1][0].append(int(dut.fwd_data.value))
+            if int(dut.inv_in_valid.value):
+                self.inverse_in.append(int(dut.inv_in_data.value))
+            if int(dut.inv_valid.value):
+                if int(dut.inv_first.value):
+                    self.inverse_out.append(([], int(dut.inv_exponent.value)))
+                if self.inverse_out:
+                    self.inverse_out[-1][0].append(int(dut.inv_data.value))
+            candidate = int(dut.u_peak.candidate_q.value)
+            if candidate >> CANDIDATE_W:
+                self.candidates.append((candidate >> 20 & M32, candidate >> 13 & 0x7F,
+                                        candidate & 0x1FFF))
+
+
+async def check_stages(dut, seed, job):
+    """Run one capture job from reset and recompute every stage around the transforms."""
+    bench = await new_bench(dut, seed)
+    width = len(dut.fft_in_data) // 2
+    probe = Probe(dut)
+    cocotb.start_soon(probe.run())
+    bench.submit(job)
+    await bench.wait_results(1, capture_cycles(job) + frame_budget(job, True))
+    probe.running = False
+    record = bench.results[0][1]
+    segments = job.bins * job.ms
+    chips = code_chips(int(dut.code_req_o.value) & ((1 << CODE_W) - 1), 1023)
+    dut._log.info("%d-bit words, %d forward and %d inverse frames recorded", width,
+                  len(probe.forward_out), len(probe.inverse_out))
+
+    def words(flat, frame):
+        return [split_word(w, width) for w in flat[frame * POINTS:(frame + 1) * POINTS]]
+
+    # Transform inputs: the replica, then every segment of every bin
+    assert words(probe.forward_in, 0) == expected_replica(chips, job.chips_per_ms, width), \
+        "replica points differ"
+    for s in range(segments):
+        hz = job.first_bin_hz + job.step_hz * (s // job.ms)
+        want = expected_segment_input(bench.snapshot, s % job.ms, hz, width)
+        got = words(probe.forward_in, s + 1)
+        bad = [n for n in range(POINTS) if got[n] != want[n]]
+        assert not bad, f"segment {s}: {len(bad)} wiped points differ, first at {bad[0]}"
+    dut._log.info("replica and %d wiped segments match", segments)
+
+    # Conjugate multiply of every segment with the spectrum
+    spectrum = [split_word(w, width) for w in probe.forward_out[0][0]]
+    spectrum_exponent = probe.forward_out[0][1]
+    for s in range(segments):
+        data = [split_word(w, width) for w in probe.forward_out[s + 1][0]]
+        want = expected_product(data, spectrum, width)
+        got = words(probe.inverse_in, s)
+        bad = [n for n in range(POINTS) if got[n] != want[n]]
+        assert not bad, f"segment {s}: {len(bad)} products differ, first at {bad[0]}"
+    dut._log.info("products of %d segments match", segments)
+
+    # Accumulation, peaks and noise floor
+    offset = PRODUCT_SHIFT - (width - 12) - (width - 2) - 13
+    cells = []
+    for b in range(job.bins):
+        outputs = []
+        for s in range(b * job.ms, (b + 1) * job.ms):
+            x = probe.forward_out[s + 1][1] + spectrum_exponent + probe.inverse_out[s][1] + offset
+            outputs.append(([split_word(w, width) for w in probe.inverse_out[s][0]], x))
+        cells.append(expected_cells(outputs, job.coh, job.noncoh, width))
+    candidates = expected_candidates(cells, job.chips_per_ms)
+    wrapped = [c for c in candidates if c[2] < REACH_MAX or c[2] >= POINTS - REACH_MAX]
+    dut._log.info("%d candidates, %d of them within the reach of the wrap", len(candidates),
+                  len(wrapped))
+    assert sorted(probe.candidates) == sorted(candidates), "the suppression kept other cells"
+    peaks = expected_peaks(candidates)
+    noise = sum(cells[-1]) >> 13
+    got = [(record[f"peak{k}_value"], record[f"peak{k}_code_point"], record[f"peak{k}_bin"])
+           for k in range(3)]
+    dut._log.info("record peaks %s, noise %d; expected %s, noise %d", got, record["noise_floor"],
+                  peaks, noise)
+    assert got == peaks and record["noise_floor"] == noise
+    bench.check_clean()
+
+
+@cocotb.test()
+async def stage_arithmetic(dut):
+    """Wipe-off, replica, multiply and both sums follow the search arithmetic (coh 2, noncoh 2)."""
+    await check_stages(dut, 18, Job(24, gold_code(0x3A6), bins=2, coh=2, noncoh=2, capture=True,
+                                    first_bin_hz=-2750, step_hz=3125))
+
+
+@cocotb.test()
+async def stage_arithmetic_single(dut):
+    """Bins of one segment each follow each other, and the peak search wraps between them."""
+    await check_stages(dut, 19, Job(25, gold_code(0x2C4), bins=3, coh=1, noncoh=1, capture=True,
+                                    first_bin_hz=4000, step_hz=250))
