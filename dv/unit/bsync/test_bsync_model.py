@@ -248,12 +248,12 @@ class Bench:
             await FallingEdge(dut.core_clk_i)
         dut.sec_wr_valid_i.value = 0
 
-    async def wait_events(self, predicate, count, limit_cycles):
+    async def wait_events(self, predicate, count, limit_cycles, first=0):
         for _ in range(limit_cycles // 16):
-            if sum(1 for e in self.events if predicate(e)) >= count:
+            if sum(1 for e in self.events[first:] if predicate(e)) >= count:
                 return True
             await ClockCycles(self.dut.core_clk_i, 16)
-        return sum(1 for e in self.events if predicate(e)) >= count
+        return sum(1 for e in self.events[first:] if predicate(e)) >= count
 
     def running(self):
         return int(self.dut.running_o.value)
@@ -262,6 +262,7 @@ class Bench:
 async def run_cases(bench, cases, extra_dumps=0, gap=DUMP_GAP):
     """Start every case, feed their dumps round robin, and attach each case's event."""
     log = cocotb.log
+    first_event = len(bench.events)
     for case in cases:
         now = bench.boundary.get((case.channel, case.gen), 1000 + 313 * case.channel)
         now += SAMPLES_PER_MS // 2
@@ -293,9 +294,9 @@ async def run_cases(bench, cases, extra_dumps=0, gap=DUMP_GAP):
     # Collect one BITSYNC event per case
     wanted = {c.channel for c in cases}
     await bench.wait_events(lambda e: e["event_type"] == EV_BITSYNC and e["channel"] in wanted,
-                            len(cases), 20_000)
+                            len(cases), 20_000, first_event)
     by_channel = {}
-    for event in bench.events:
+    for event in bench.events[first_event:]:
         if event["event_type"] == EV_BITSYNC and event["channel"] in wanted:
             by_channel.setdefault(event["channel"], []).append(bitsync_fields(event))
     for case in cases:
