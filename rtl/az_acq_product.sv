@@ -36,7 +36,6 @@ module az_acq_product
   localparam logic signed [SUM_W-1:0] WORD_MAX = SUM_W'((1 << (ACQ_WORD_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] WORD_MIN = -SUM_W'(1 << (ACQ_WORD_W - 1));
 
-  typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
   // Follow the forward output frames
@@ -133,7 +132,12 @@ module az_acq_product
     partial_t low;
   } split_t;
 
-  // Multiply a data part by the high and low halves of a spectrum part
+  typedef struct packed {
+    logic signed [PARTIAL_W:0] high;
+    logic signed [PARTIAL_W:0] low;
+  } split_sum_t;
+
+  // Multiply a data part by the high and low halves of a spectrum part, to be joined after the sums
   function automatic split_t split_multiply(logic signed [ACQ_WORD_W-1:0] data,
                                             logic signed [ACQ_WORD_W-1:0] spectrum);
     logic signed [HIGH_W-1:0] high;
@@ -146,9 +150,6 @@ module az_acq_product
     return result;
   endfunction
 
-  function automatic product_t join_product(split_t value);
-    return (product_t'(value.high) <<< LOW_W) + product_t'(value.low);
-  endfunction
 
   tag_t m1_q;
   acq_cplx_t m1_data_q;
@@ -161,10 +162,8 @@ module az_acq_product
   split_t m3_ir_q;
   split_t m3_ri_q;
   tag_t m4_q;
-  product_t m4_rr_q;
-  product_t m4_ii_q;
-  product_t m4_ir_q;
-  product_t m4_ri_q;
+  split_sum_t m4_re_q;
+  split_sum_t m4_im_q;
   tag_t m5_q;
   sum_t m5_re_q;
   sum_t m5_im_q;
@@ -196,10 +195,8 @@ module az_acq_product
       m3_ir_q <= '0;
       m3_ri_q <= '0;
       m4_q <= '0;
-      m4_rr_q <= '0;
-      m4_ii_q <= '0;
-      m4_ir_q <= '0;
-      m4_ri_q <= '0;
+      m4_re_q <= '0;
+      m4_im_q <= '0;
       m5_q <= '0;
       m5_re_q <= '0;
       m5_im_q <= '0;
@@ -225,14 +222,14 @@ module az_acq_product
       m3_ri_q <= split_multiply(m2_data_q.re, m2_spectrum_q.im);
 
       m4_q <= m3_q;
-      m4_rr_q <= join_product(m3_rr_q);
-      m4_ii_q <= join_product(m3_ii_q);
-      m4_ir_q <= join_product(m3_ir_q);
-      m4_ri_q <= join_product(m3_ri_q);
+      m4_re_q.high <= (PARTIAL_W + 1)'(m3_rr_q.high) + (PARTIAL_W + 1)'(m3_ii_q.high);
+      m4_re_q.low <= (PARTIAL_W + 1)'(m3_rr_q.low) + (PARTIAL_W + 1)'(m3_ii_q.low);
+      m4_im_q.high <= (PARTIAL_W + 1)'(m3_ir_q.high) - (PARTIAL_W + 1)'(m3_ri_q.high);
+      m4_im_q.low <= (PARTIAL_W + 1)'(m3_ir_q.low) - (PARTIAL_W + 1)'(m3_ri_q.low);
 
       m5_q <= m4_q;
-      m5_re_q <= sum_t'(m4_rr_q) + sum_t'(m4_ii_q);
-      m5_im_q <= sum_t'(m4_ir_q) - sum_t'(m4_ri_q);
+      m5_re_q <= (sum_t'(m4_re_q.high) <<< LOW_W) + sum_t'(m4_re_q.low);
+      m5_im_q <= (sum_t'(m4_im_q.high) <<< LOW_W) + sum_t'(m4_im_q.low);
 
       m6_q <= m5_q;
       if (m5_q.frame.kind == FRAME_SEGMENT) begin
