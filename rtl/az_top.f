@@ -6,6 +6,7 @@ rtl/az_pkg.sv
 -f rtl/az_weil.f
 -f rtl/az_loop.f
 -f rtl/az_bsync.f
+-f rtl/az_acq.f
 -f rtl/az_regs.f
 -f rtl/az_dispatch.f
 -f rtl/az_dma.f

@@ -79,9 +79,6 @@ module az_top
     input  logic time_mark_i
 );
 
-  // Units wired into this build; each turns to 1 when its instance replaces the idle block below
-  localparam bit ACQ_BUILT = 1'b0;
-
   // Synchronize the core reset release
   logic core_rst_n;
 
@@ -289,7 +286,6 @@ module az_top
   logic acq_code_rsp_valid;
   logic [HALF_CHIPS-1:0] acq_code_rsp;
   logic [15:0] max_refill_latency;
-  logic unused_acq_ready;
   logic codeng_cmd_valid;
   codeng_cmd_t codeng_cmd;
   logic codeng_cmd_ready;
@@ -342,20 +338,35 @@ module az_top
   logic acq_queue_full;
   logic acq_busy;
 
-  if (!ACQ_BUILT) begin : gen_acq_idle
-    logic unused_acq;
-    assign acq_job_ready = 1'b0;
-    assign acq_queue_full = 1'b0;
-    assign acq_busy = 1'b0;
-    assign capture_valid = 1'b0;
-    assign capture = '0;
-    assign acq_code_req_valid = 1'b0;
-    assign acq_code_req = '0;
-    assign unused_acq = ^{
-        acq_job_valid, acq_job, capture_ready, snap_valid, snap_sample, snap_first, snap_count,
-        acq_code_req_ready, acq_code_rsp_valid, acq_code_rsp, code_ram_written
-    };
-  end
+  logic acq_result_valid;
+  acq_result_t acq_result;
+  logic acq_result_ready;
+
+  az_acq u_acq (
+      .core_clk_i        (core_clk_i),
+      .core_rst_ni       (core_rst_n),
+      .job_valid_i       (acq_job_valid),
+      .job_i             (acq_job),
+      .job_ready_o       (acq_job_ready),
+      .queue_full_o      (acq_queue_full),
+      .busy_o            (acq_busy),
+      .capture_valid_o   (capture_valid),
+      .capture_o         (capture),
+      .capture_ready_i   (capture_ready),
+      .snap_valid_i      (snap_valid),
+      .snap_sample_i     (snap_sample),
+      .snap_first_i      (snap_first),
+      .snap_count_i      (snap_count),
+      .code_req_valid_o  (acq_code_req_valid),
+      .code_req_o        (acq_code_req),
+      .code_req_ready_i  (acq_code_req_ready),
+      .code_rsp_valid_i  (acq_code_rsp_valid),
+      .code_rsp_i        (acq_code_rsp),
+      .code_ram_written_i(code_ram_written),
+      .result_valid_o    (acq_result_valid),
+      .result_o          (acq_result),
+      .result_ready_i    (acq_result_ready)
+  );
 
   // Code RAM
   logic weil_cmd_valid;
@@ -584,7 +595,7 @@ module az_top
       .NUM_BANDS(NUM_BANDS),
       .HAS_WEIL (HAS_WEIL),
       .HAS_LOOP (HAS_LOOP),
-      .HAS_ACQ  (ACQ_BUILT),
+      .HAS_ACQ  (1'b1),
       .HAS_BSYNC(1'b1)
   ) u_dispatch (
       .core_clk_i         (core_clk_i),
@@ -668,9 +679,9 @@ module az_top
       .meas_valid_i   (meas_valid),
       .meas_i         (meas),
       .meas_ready_o   (meas_ready),
-      .acq_valid_i    (1'b0),
-      .acq_i          ('0),
-      .acq_ready_o    (unused_acq_ready),
+      .acq_valid_i    (acq_result_valid),
+      .acq_i          (acq_result),
+      .acq_ready_o    (acq_result_ready),
       .ev_valid_i     (ev_valid),
       .ev_i           (ev),
       .ev_ready_o     (ev_ready),
@@ -735,7 +746,6 @@ module az_top
       s_axil_arprot_i,
       ring_full,
       max_refill_latency,
-      unused_acq_ready,
       ev_ready[EVSRC_DMA],
       ev_ready[EVSRC_ACQ]
   };
