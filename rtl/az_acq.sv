@@ -64,7 +64,7 @@ module az_acq
     logic [COUNT_W-1:0] count;
   } held_t;
 
-  // Bits of rounding that keep a coherent sum of coh terms within 16 bits, ceil(log2(coh))
+  // Bits of rounding that bring a coherent sum of coh terms back to the word, ceil(log2(coh))
   function automatic logic [2:0] coh_shift(logic [3:0] coh_m1);
     if (coh_m1[3]) begin
       return 3'd4;

@@ -275,7 +275,7 @@ module az_acq_accum
     end
   end
 
-  // Round the group sum to 16 bits
+  // Round the group sum back to the word
   stage_t s5_q;
   coh_word_t s5_sum_q;
   scale_t s5_scale_q;

@@ -23,9 +23,9 @@ package az_acq_pkg;
   localparam int unsigned REPLICA_SHIFT = ACQ_WORD_W - 2;
   localparam logic signed [ACQ_WORD_W-1:0] REPLICA_ONE = ACQ_WORD_W'(1) <<< REPLICA_SHIFT;
 
-  // The product keeps 9 fraction bits fewer than the transforms give. The transforms scale each
-  // frame by the bound of its input, so noise-like data sits about 7 bits below full scale, and
-  // this shift leaves the product near 2^10 with a sixfold margin below saturation.
+  // Drop 9 bits from the product. The transforms scale each frame by the bound of its input, so
+  // noise-like data sits about 7 bits below full scale, and this shift leaves the product near
+  // 2^10 with a sixfold margin below saturation.
   localparam int unsigned PRODUCT_SHIFT = 9;
 
   // Exponent of a segment relative to the correlation, less 13 for the unnormalized inverse
