@@ -1367,9 +1367,9 @@ first sample count of the held snapshot, or 0 when none is held.
 
 The unit caches two code spectra, each tagged with the whole code definition and the chips per
 millisecond. A job whose tag matches a valid entry skips the spectrum pass and requests no chips.
-Otherwise the spectrum pass replaces the entry that the previous job did not use, or an invalid
-entry. Every code RAM write (``CODE_LOAD``, ``LEGENDRE_BUILD``) invalidates the Weil and memory
-entries, including one that is being built at that moment.
+Otherwise the spectrum pass replaces an invalid entry, the lower one first, or else the entry that
+the last searched job did not use. Every code RAM write (``CODE_LOAD``, ``LEGENDRE_BUILD``)
+invalidates the Weil and memory entries, including one that is being built at that moment.
 
 The search of a job starts when it leaves the queue, or when its capture ends. Its frames then
 follow each other with no gap: the spectrum frame on a cache miss, and for every bin b (0 to bins - 1)
