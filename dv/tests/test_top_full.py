@@ -26,7 +26,7 @@ ACQ_CODE = codes.gps_ca(5)
 ACQ_BINS = (1250, 500, 2)
 FIRST_ACCEPT_EDGE = 5
 ALL_IRQ = 0x7F
-BITSYNC_SETTINGS = dict(tint_ms=1, periods_per_bit=4, margin=0.5, min_sums=6)
+BITSYNC_SETTINGS = dict(tint_ms=1, periods_per_bit=4, margin=0.5)
 TAPS7 = codes.taps_from_exponents(7, [3])
 TAPS5 = codes.taps_from_exponents(5, [3])
 QUIET_EVENTS = (records.EV_CMD_REJECTED, records.EV_LATE_START, records.EV_DUMP_LOST,
@@ -112,20 +112,21 @@ class FullTest(CodesTest):
         await self.expect_taken()
         return firsts
 
-    async def push_bitsyncs(self, channels, max_sums, start):
+    async def push_bitsyncs(self, channels, min_sums, max_sums, start):
         """BITSYNC right after a common boundary, so that the first summed dump is known."""
         now = await self.sample_count()
         boundary = start + -(-(now + 32 - start) // PERIOD_127) * PERIOD_127
         await self.wait_count(boundary + 16)
         for channel in channels:
             self.numbers.append(await self.push_numbered(commands.bitsync(
-                channel, max_sums=max_sums, **BITSYNC_SETTINGS)))
+                channel, min_sums=min_sums, max_sums=max_sums, **BITSYNC_SETTINGS)))
         await self.expect_taken()
         executed = await self.sample_count()
         assert executed + 16 < boundary + PERIOD_127, \
             f"BITSYNC reached sample {executed}, too near the boundary {boundary + PERIOD_127}"
         for channel in channels:
-            self.bitsync_jobs.append(dict(channel=channel, executed=executed, max_sums=max_sums))
+            self.bitsync_jobs.append(dict(channel=channel, executed=executed, min_sums=min_sums,
+                                          max_sums=max_sums))
         self.progress("BITSYNC on channels %s after sample %d", channels, executed)
 
     def expected_bitsync(self, job):
@@ -135,7 +136,7 @@ class FullTest(CodesTest):
         prompts = [int(d.sums[2][0]) for d in dumps]
         result = bsync.bitsync(prompts, BITSYNC_SETTINGS["tint_ms"],
                                BITSYNC_SETTINGS["periods_per_bit"], BITSYNC_SETTINGS["margin"],
-                               BITSYNC_SETTINGS["min_sums"], job["max_sums"])
+                               job["min_sums"], job["max_sums"])
         if result.status != bsync.DECIDED and len(prompts) < job["max_sums"]:
             return None
         return records.bitsync_event(job["channel"], result.status, result.edge, dumps[0].seq,
@@ -297,11 +298,12 @@ class EverythingAtOnce(FullTest):
         self.progress("%d channels start at sample %d (%d loop, %d bit sync)", len(channels), start,
                       len(self.loop_channels), sum(channel_kind(c) == "bitsync" for c in channels))
 
-        # Bit sync on several channels, two of them still running at the front-end reset
+        # Bit sync on several channels, two of them held running past the front-end reset by a
+        # minimum of 60 sums
         syncing = [c for c in channels if channel_kind(c) == "bitsync"]
         await self.wait_count(start + PERIOD_127)
-        await self.push_bitsyncs(syncing[:2], 12, start)
-        await self.push_bitsyncs(syncing[2:], 60, start)
+        await self.push_bitsyncs(syncing[:2], 6, 12, start)
+        await self.push_bitsyncs(syncing[2:], 60, 60, start)
 
         # Interrupt follows PPS and time-mark bits
         rises = int(self.dut.pps_rises.value)
@@ -418,7 +420,7 @@ class EverythingAtOnce(FullTest):
     async def core_reset_in_flight(self):
         """Core reset with a capture, a code load and bit sync in flight."""
         syncing = [c for c in range(CHANNELS) if channel_kind(c) == "bitsync"]
-        await self.push_bitsyncs(syncing[:1], 60, self.scoreboard.models[syncing[0]].start_count)
+        await self.push_bitsyncs(syncing[:1], 60, 60, self.scoreboard.models[syncing[0]].start_count)
         await self.acq_job(2, 1 if self.num_bands > 1 else 0, *ACQ_BINS, 1023, True,
                            await self.sample_count() + 500)
         await self.wait_samples(600)
@@ -513,7 +515,7 @@ class EverythingAtOnce(FullTest):
         for _ in range(3):
             await self.acq_job(self.next_job(), 0, *ACQ_BINS, 1023, False)
         await self.wait_count(start + PERIOD_127)
-        await self.push_bitsyncs([13], 16, start)
+        await self.push_bitsyncs([13], 6, 16, start)
 
         # Each ring moves past its failed record, which is counted, reported and skipped
         for ring in self.rings:
