@@ -683,7 +683,7 @@ async def check_stages(dut, seed, job):
     probe.running = False
     record = bench.results[0][1]
     segments = job.bins * job.ms
-    chips = code_chips(int(dut.code_req_o.value) & ((1 << CODE_W) - 1), 1023)
+    chips = code_chips(int(dut.code_req_o.value) & ((1 << CODE_W) - 1), job.chips_per_ms)
     dut._log.info("%d-bit words, %d forward and %d inverse frames recorded", width,
                   len(probe.forward_out), len(probe.inverse_out))
 
@@ -738,9 +738,9 @@ async def check_stages(dut, seed, job):
 
 @cocotb.test()
 async def stage_arithmetic(dut):
-    """Wipe-off, replica, multiply and both sums follow the search arithmetic (coh 2, noncoh 2)."""
-    await check_stages(dut, 18, Job(24, gold_code(0x3A6), bins=1, coh=2, noncoh=2, capture=True,
-                                    first_bin_hz=-2750, step_hz=3125))
+    """Two chips a point, multiply and both sums follow the search arithmetic (coh 2, noncoh 2)."""
+    await check_stages(dut, 18, Job(24, weil_code(5), chips_per_ms=10230, bins=1, coh=2, noncoh=2,
+                                    capture=True, first_bin_hz=-2750, step_hz=3125))
 
 
 @cocotb.test()
