@@ -1375,7 +1375,7 @@ The search of a job starts when it leaves the queue, or when its capture ends. I
 follow each other with no gap: the spectrum frame on a cache miss, and for every bin b (0 to bins - 1)
 the segments s = 0 to ``coh`` x ``noncoh`` - 1. Zero frames follow until the last segment has left the
 inverse transform. Segment s belongs to coherent group s / ``coh`` (integer division). With F frames
-(bins x ``coh`` x ``noncoh``, plus one on a cache miss), the record leaves about (F + 3) x 8,192 + 40
+(bins x ``coh`` x ``noncoh``, plus one on a cache miss), the record leaves about (F + 3) x 8,192 + 70
 cycles after the search starts, plus the cycles that the spectrum pass waits for chips. A 41-bin
 search with ``coh`` 1 and ``noncoh`` 10 on a cache miss took 3,391,615 cycles with a chip latency of
 120 cycles.

@@ -134,6 +134,7 @@ module az_acq_feed
   logic [PHASE_W-1:0] phase_q;
   logic [PHASE_W-1:0] bin_rate_q;
   logic drain_done_q;
+  logic point_last_q;
   logic emit;
   logic frame_end;
   logic last_coh;
@@ -146,55 +147,80 @@ module az_acq_feed
   logic [HALF_CHIPS-1:0] window_high_q;
   logic [4:0] chip_pos_q;
   logic [12:0] chip_fraction_q;
+  logic [1:0] chip_advance_q;
 
   assign last_coh = (coh_index_q == cfg_q.coh_m1);
   assign last_group = (group_q == cfg_q.noncoh - 1'b1);
   assign last_bin = (bin_q == cfg_q.bin_count - 1'b1);
   assign emit = (state_q == FEED_RUN) && ((kind_q != FRAME_SPECTRUM) || (window_count_q != '0));
-  assign frame_end = emit && (point_q == LAST_POINT);
+  assign frame_end = emit && point_last_q;
 
-  // Doppler of the next bin, by a serial signed multiply
+  // Doppler of the next bin, by a serial signed multiply whose last step subtracts. Each step takes
+  // two cycles, the low half of the add and then the high half with the carry, because one 33-bit
+  // add does not fit the period, and each step's addend is chosen a step ahead.
   logic [31:0] bin_hz_q;
   logic [31:0] next_hz;
   logic multiply_busy_q;
+  logic multiply_half_q;
   logic [4:0] multiply_step_q;
   logic signed [31:0] multiply_high_q;
   logic [31:0] multiply_low_q;
   logic [31:0] multiply_bits_q;
   logic multiply_start;
   logic [31:0] multiply_input;
-  logic signed [32:0] multiply_addend;
-  logic signed [32:0] multiply_sum;
+  logic signed [32:0] multiply_addend_q;
+  logic [15:0] multiply_sum_low_q;
+  logic multiply_carry_q;
+  logic [16:0] multiply_low_add;
+  logic [16:0] multiply_high_add;
   logic [PHASE_W-1:0] next_rate;
   logic enter_bin;
 
   assign next_hz = bin_hz_q + {16'h0000, cfg_q.bin_step_hz};
-  assign multiply_addend = multiply_bits_q[0] ? 33'(RATE_FACTOR) : '0;
-  assign multiply_sum = (multiply_step_q == 5'd31) ? 33'(multiply_high_q) - multiply_addend :
-      33'(multiply_high_q) + multiply_addend;
+  assign multiply_low_add = {1'b0, multiply_high_q[15:0]} + {1'b0, multiply_addend_q[15:0]};
+  assign multiply_high_add = {multiply_high_q[31], multiply_high_q[31:16]} +
+      multiply_addend_q[32:16] + 17'(multiply_carry_q);
   assign next_rate = PHASE_W'({multiply_high_q, multiply_low_q} >> RATE_SHIFT);
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
       bin_hz_q <= '0;
       multiply_busy_q <= 1'b0;
+      multiply_half_q <= 1'b0;
       multiply_step_q <= '0;
       multiply_high_q <= '0;
       multiply_low_q <= '0;
       multiply_bits_q <= '0;
+      multiply_addend_q <= '0;
+      multiply_sum_low_q <= '0;
+      multiply_carry_q <= 1'b0;
     end else begin
       if (multiply_start) begin
         bin_hz_q <= multiply_input;
         multiply_busy_q <= 1'b1;
+        multiply_half_q <= 1'b0;
         multiply_step_q <= '0;
         multiply_high_q <= '0;
         multiply_low_q <= '0;
-        multiply_bits_q <= multiply_input;
+        multiply_bits_q <= {1'b0, multiply_input[31:1]};
+        multiply_addend_q <= multiply_input[0] ? 33'(RATE_FACTOR) : '0;
+      end else if (multiply_busy_q && !multiply_half_q) begin
+        multiply_sum_low_q <= multiply_low_add[15:0];
+        multiply_carry_q <= multiply_low_add[16];
+        multiply_half_q <= 1'b1;
       end else if (multiply_busy_q) begin
-        multiply_high_q <= 32'(multiply_sum >>> 1);
-        multiply_low_q  <= {multiply_sum[0], multiply_low_q[31:1]};
+        multiply_high_q <= {multiply_high_add, multiply_sum_low_q[15:1]};
+        multiply_low_q  <= {multiply_sum_low_q[0], multiply_low_q[31:1]};
         multiply_bits_q <= {1'b0, multiply_bits_q[31:1]};
         multiply_step_q <= multiply_step_q + 1'b1;
+        multiply_half_q <= 1'b0;
+        if (!multiply_bits_q[0]) begin
+          multiply_addend_q <= '0;
+        end else if (multiply_step_q == 5'd30) begin
+          multiply_addend_q <= -33'(RATE_FACTOR);
+        end else begin
+          multiply_addend_q <= 33'(RATE_FACTOR);
+        end
         if (multiply_step_q == 5'd31) begin
           multiply_busy_q <= 1'b0;
         end
@@ -225,6 +251,7 @@ module az_acq_feed
       phase_q <= '0;
       bin_rate_q <= '0;
       drain_done_q <= 1'b0;
+      point_last_q <= 1'b0;
     end else begin
       if (drain_done_i) begin
         drain_done_q <= 1'b1;
@@ -247,6 +274,7 @@ module az_acq_feed
       // Step the point and the snapshot sample
       if (emit) begin
         point_q <= point_q + 1'b1;
+        point_last_q <= (point_q == LAST_POINT - 1'b1);
         if ((kind_q == FRAME_SEGMENT) && (point_q[9:0] != '0)) begin
           sample_q <= sample_q + 1'b1;
           phase_q  <= phase_q + bin_rate_q;
@@ -363,14 +391,15 @@ module az_acq_feed
       .level_o    (unused_chip_level)
   );
 
-  // Step through the chips at chips per ms / 8192 chips per point
+  // Step through the chips at chips per ms / 8192 chips per point, with each point's advance
+  // worked out a point ahead to keep the adder off the window update
   logic [14:0] fraction_sum;
   logic [5:0] next_pos;
   logic consume;
   logic [1:0] kept_count;
 
   assign fraction_sum = 15'(chip_fraction_q) + 15'(cfg_q.chips_per_ms);
-  assign next_pos = 6'(chip_pos_q) + 6'(fraction_sum[14:13]);
+  assign next_pos = 6'(chip_pos_q) + 6'(chip_advance_q);
   assign consume = emit && (kind_q == FRAME_SPECTRUM) && next_pos[5];
   assign kept_count = window_count_q - 2'(consume);
   assign chip_pop = chip_fifo_valid && (kept_count != 2'd2);
@@ -382,15 +411,18 @@ module az_acq_feed
       window_high_q <= '0;
       chip_pos_q <= '0;
       chip_fraction_q <= '0;
+      chip_advance_q <= '0;
     end else begin
       if (start_i || (frame_end && (kind_q == FRAME_SPECTRUM))) begin
         window_count_q <= '0;
         chip_pos_q <= '0;
-        chip_fraction_q <= '0;
+        chip_fraction_q <= cfg_i.chips_per_ms[12:0];
+        chip_advance_q <= 2'(cfg_i.chips_per_ms[13]);
       end else begin
         if (emit && (kind_q == FRAME_SPECTRUM)) begin
           chip_pos_q <= next_pos[4:0];
           chip_fraction_q <= fraction_sum[12:0];
+          chip_advance_q <= fraction_sum[14:13];
         end
         if (consume) begin
           window_low_q <= window_high_q;
@@ -531,6 +563,9 @@ module az_acq_feed
              capturing_q && snap_valid_i |-> (snap_first_i == (capture_index_q == '0)))
 
   `AZ_ASSERT(no_sample_outside_capture, core_clk_i, core_rst_ni, snap_valid_i |-> capturing_q)
+
+  `AZ_ASSERT(last_point_flag, core_clk_i, core_rst_ni,
+             (state_q == FEED_RUN) |-> (point_last_q == (point_q == LAST_POINT)))
 
   `AZ_ASSERT(rate_ready_at_bin, core_clk_i, core_rst_ni, enter_bin |-> !multiply_busy_q)
 
