@@ -1422,7 +1422,7 @@ of the spectrum sit about 7 bits below full scale, and the shift of 9 leaves Z n
 sixfold margin. The saturation therefore acts only on strong narrow-band input, which it clips. Z
 enters the inverse transform, which returns y in natural order with exponent e_I. The segment
 exponent is x = e_F + e_C + e_I - 26, so that y x 2^x approximates the circular correlation
-corr[n] = sum over m of w[m] x c[(m - n) mod 8192] / 64, where c is the replica divided by 65536.
+corr[n] = sum over p of w[p] x c[(p - n) mod 8192] / 64, where c is the replica divided by 65536.
 
 Coherent and non-coherent sums
 ------------------------------
