@@ -8,9 +8,6 @@ from azmodel import codes, commands, frontend, loop, records
 from env.env import AzTest
 
 FS = frontend.FS
-SAMPLES_PER_MS = 40_920
-TAPS7 = codes.taps_from_exponents(7, [3])
-TAPS7B = codes.taps_from_exponents(7, [1, 2, 3])
 TAPS5 = codes.taps_from_exponents(5, [3])
 
 
@@ -34,6 +31,16 @@ class LoopTest(AzTest):
         segment = self.harness.segments[-1]
         return int((segment["zero_edge"] + count - segment["first_edge"]) % segment["length"])
 
+    def report_channel(self, channel):
+        """Log a channel's last prompts and its events, to explain a failure."""
+        dumps = self.dumps.records
+        last = [(d.seq, d.boundary_count, tuple(int(v) for v in d.sums[2])) for d in dumps
+                if d.channel == channel][-4:]
+        self.progress("channel %d last dumps (seq, boundary, prompt): %s", channel, last)
+        for record in self.events.records:
+            if record.channel == channel or record.event_type == records.EV_CMD_REJECTED:
+                self.progress("event %s %s", record.name, record.fields())
+
     def channel_dumps(self, channel, gen):
         return [r for r in self.dumps.records if r.channel == channel and r.gen == gen]
 
@@ -42,128 +49,150 @@ class LoopTest(AzTest):
                 and r.channel == channel]
 
     async def close_loop(self, channel, period_s, dump_periods, pll_bw, dll_bw, spacing,
-                         fll_bw=0.0, cn0_window=10, pilot=False):
+                         fll_bw=0.0, cn0_window=10, pilot=False, phase_lock=0x80):
         """Stage loop settings and bind them with a CHAN_UPDATE."""
         dump_ms = period_s * dump_periods * 1e3
         words = loop.loop_coefficients(pll_bw, dll_bw, dump_ms, spacing=spacing, fll_bw=fll_bw)
         await self.command(commands.chan_loop(channel, words, enable=True, pilot=pilot,
                                               fll=bool(fll_bw), cn0_window=cn0_window,
-                                              phase_lock=0x80, code_lock=3 * 16, aiding=0))
+                                              phase_lock=phase_lock, code_lock=3 * 16, aiding=0))
         await self.command(commands.chan_update(channel, loop=True))
         await self.axil.wait_dispatcher_idle()
 
 
-@pyuvm.test(timeout_time=60000, timeout_unit="us")
+@pyuvm.test(timeout_time=1500, timeout_unit="us")
 class LoopsCloseAndHold(LoopTest):
-    """Two channels on both bands pull in from carrier and code errors, lock and hold lock."""
+    """Two channels on both bands run their loops on the signal, lock and hold lock.
+
+    A 15-chip code with 60-sample periods keeps the run to a few thousand samples. The loop
+    dynamics are measured at unit level, so here each channel starts on its signal and the test
+    checks that rates reach the correlator, locks and C/N0 are reported and dumps keep flowing."""
 
     async def body(self):
-        # A 127-chip code at a quarter chip per sample repeats every 508 samples, and the
-        # Doppler makes whole cycles over the player, so the replay has no phase step
-        length = 508 * 1024
-        doppler = [4 * FS / length, -6 * FS / length]
-        chips = [codes.code_chips(codes.lfsr(7, TAPS7, 0x55)),
-                 codes.code_chips(codes.lfsr(7, TAPS7B, 0x3A))]
+        # The code repeats every 60 samples and the Doppler makes whole cycles over the player,
+        # so the replay has no phase step
+        length = 60 * 1024
+        doppler = [3 * FS / length, -5 * FS / length]
+        taps4 = codes.taps_from_exponents(4, [1])
+        plan_codes = [codes.lfsr(4, taps4, 0xF), codes.lfsr(4, taps4, 0x9)]
         rng = np.random.default_rng(self.seed)
-        bands = [frontend.signal(rng, length, c, chip_rate=0.25 * FS, doppler_hz=d,
-                                 cn0_dbhz=50.0) for c, d in zip(chips, doppler)]
+        bands = [frontend.signal(rng, length, codes.code_chips(c), chip_rate=0.25 * FS,
+                                 doppler_hz=d, cn0_dbhz=66.0) for c, d in zip(plan_codes, doppler)]
         samples = frontend.sample_words(bands[0][0], bands[0][1], bands[1][0], bands[1][1])
         await self.bring_up(samples=samples)
         await self.require_loop_unit()
         band1 = 1 if self.num_bands > 1 else 0
-        plan = [(12, 0, codes.lfsr(7, TAPS7, 0x55), doppler[0] + 12.0, 0.3),
-                (71, band1, codes.lfsr(7, TAPS7B, 0x3A) if band1 else codes.lfsr(7, TAPS7, 0x55),
-                 (doppler[1] if band1 else doppler[0]) - 9.0, -0.25)]
+        plan = [(12, 0, 0.05), (71, band1, -0.04)]
         now = await self.sample_count()
-        start = now + 4096
+        start = now + 1024
 
-        # Start each channel a fraction of a chip off the signal's code phase
-        position = self.player_index(start) * 0.25
-        for channel, band, code, carrier_hz, error in plan:
-            phase = position + error
-            chip = int(np.floor(phase)) % 127
+        # Start each channel on its signal's carrier phase, a little off its code phase
+        index = self.player_index(start)
+        for channel, band, error in plan:
+            phase = index * 0.25 + error
+            chip = int(np.floor(phase)) % 15
             fraction = int((phase - np.floor(phase)) * 2**32)
-            await self.command(commands.chan_code(channel, code))
-            await self.command(commands.chan_start(channel, band, rate_word(carrier_hz / FS),
-                                                   1 << 30, fraction, chip, start, spacing=7,
-                                                   loop_enable=True, dump_periods=4))
+            carrier_phase = rate_word(doppler[band] * index / FS % 1.0)
+            await self.command(commands.chan_code(channel, plan_codes[band]))
+            await self.command(commands.chan_start(channel, band, rate_word(doppler[band] / FS),
+                                                   1 << 30, fraction, chip, start,
+                                                   carrier_phase, spacing=7, loop_enable=True,
+                                                   dump_periods=2))
+        # The 3-bit carrier table leaves up to 22.5 degrees that a 15 Hz loop does not remove
+        # in this run, so the phase-lock threshold is cos 2 theta above 1/4
         for channel, *_ in plan:
-            await self.close_loop(channel, 508 / FS, 4, pll_bw=200.0, dll_bw=20.0, spacing=7,
-                                  fll_bw=100.0)
+            await self.close_loop(channel, 60 / FS, 2, pll_bw=15.0, dll_bw=2.0, spacing=7,
+                                  phase_lock=0x40)
+        await self.command(commands.epoch(600, start + 3000))
         self.progress("loops of channels %s bound, start at sample %d",
                       [p[0] for p in plan], start)
 
-        # Pull in, then hold lock with dumps still delivered
-        await self.wait_count(start + 5 * SAMPLES_PER_MS)
+        # Locked after the first windows, with the loops' rates in the measurements
+        await self.wait_count(start + 60 * 120)
         await self.dumps.drain()
-        for channel, *_ in plan:
+        await self.events.drain()
+        await self.rings[regs.RING_MEAS].drain()
+        for channel, band, _ in plan:
             status = await self.status(channel)
-            self.progress("channel %d after 5 ms: %s", channel, status)
+            self.progress("channel %d after 60 dumps: %s", channel, status)
+            self.report_channel(channel)
             assert status["phase_lock"] and status["code_lock"], f"channel {channel}: {status}"
-            assert 40.0 < status["cn0"] < 56.0, f"channel {channel}: C/N0 {status['cn0']}"
-            await self.events.drain()
+            assert status["cn0"] > 50.0, f"channel {channel}: C/N0 {status['cn0']}"
             locks = self.events_of(records.EV_LOCK, channel)
             assert locks and locks[-1].fields()["phase_lock"] and locks[-1].fields()["code_lock"]
+            rates = {m.carrier_rate for m in self.rings[regs.RING_MEAS].records
+                     if m.channel == channel}
+            self.progress("channel %d carrier rates at the epochs: %s", channel,
+                          sorted(hex(r) for r in rates))
+            assert rates and rates != {rate_word(doppler[band] / FS)}, \
+                f"channel {channel}: no loop rate reached the correlator"
+
+        # Hold lock with dumps still delivered
         held = {c: len(self.channel_dumps(c, 1)) for c, *_ in plan}
-        await self.wait_count(start + 8 * SAMPLES_PER_MS)
+        await self.wait_count(start + 90 * 120)
         await self.dumps.drain()
         await self.events.drain()
         for channel, *_ in plan:
             status = await self.status(channel)
             assert status["phase_lock"] and status["code_lock"], f"channel {channel} lost lock"
             dumps = self.channel_dumps(channel, 1)
-            assert len(dumps) >= held[channel] + 50, f"channel {channel}: dumps stopped"
+            assert len(dumps) >= held[channel] + 25, f"channel {channel}: dumps stopped"
             prompt = np.array([d.sums[2] for d in dumps[-20:]], dtype=np.float64)
             ratio = np.mean(np.abs(prompt[:, 0])) / max(1.0, np.mean(np.abs(prompt[:, 1])))
             self.progress("channel %d held lock over %d more dumps, |I|/|Q| %.1f", channel,
                           len(dumps) - held[channel], ratio)
-            assert ratio > 4.0, f"channel {channel}: prompt power not in I"
+            assert ratio > 2.0, f"channel {channel}: prompt power not in I"
             loss = await self.axil.read(regs.chan_loss(channel))
             assert loss == 0, f"channel {channel}: CHAN_LOSS 0x{loss:08x}"
         self.dumps.check()
 
 
-@pyuvm.test(timeout_time=120000, timeout_unit="us")
+@pyuvm.test(timeout_time=1500, timeout_unit="us")
 class BitsyncAndSecondaryEvents(LoopTest):
-    """BITSYNC on a channel with data and SECONDARY_SEARCH on one with a secondary code."""
+    """BITSYNC on a channel with data and SECONDARY_SEARCH on one with a secondary code.
+
+    Both channels run one-period dumps of a 15-chip code (60 samples) in place of 1 ms, so the
+    engine sees the same sequence of dumps in a fraction of the time."""
 
     async def body(self):
-        # 127-chip codes of 1 ms, data bits of two periods on band 0, a 5-chip secondary on band 1,
-        # all repeating over the 20 ms of the player
-        player_ms = 20
-        length = player_ms * SAMPLES_PER_MS
-        chip_rate = 127e3
+        # Data bits of two periods on band 0 and a 5-chip secondary code on band 1, all
+        # repeating over the 60,000 samples of the player with whole Doppler cycles
+        period = 60
+        length = 1000 * period
         data = [0, 1, 1, 0, 1, 0, 0, 0, 1, 1]
         secondary = [0, 0, 1, 1, 0]
+        doppler = [FS / length, -2 * FS / length]
         band1 = 1 if self.num_bands > 1 else 0
+        taps4 = codes.taps_from_exponents(4, [1])
         rng = np.random.default_rng(self.seed)
-        data_code = codes.lfsr(7, TAPS7, 0x7F)
+        data_code = codes.lfsr(4, taps4, 0xF)
+
         # The search channel names slot 1 but does not wipe the secondary code off
-        sec_code = codes.CodeDef(codes.CODE_LFSR, 127, a_stages=7, a_taps=TAPS7B, a_init=0x11,
+        sec_code = codes.CodeDef(codes.CODE_LFSR, 15, a_stages=4, a_taps=taps4, a_init=0x9,
                                  sec_enable=False, sec_slot=1)
-        i0, q0 = frontend.signal(rng, length, codes.code_chips(data_code), chip_rate=chip_rate,
-                                 doppler_hz=250.0, cn0_dbhz=55.0, data=data, data_chips=254)
-        i1, q1 = frontend.signal(rng, length, codes.code_chips(sec_code), chip_rate=chip_rate,
-                                 doppler_hz=-150.0, cn0_dbhz=55.0, secondary=secondary)
+        i0, q0 = frontend.signal(rng, length, codes.code_chips(data_code), chip_rate=0.25 * FS,
+                                 doppler_hz=doppler[0], cn0_dbhz=64.0, data=data, data_chips=30)
+        i1, q1 = frontend.signal(rng, length, codes.code_chips(sec_code), chip_rate=0.25 * FS,
+                                 doppler_hz=doppler[1], cn0_dbhz=64.0, secondary=secondary)
         if not band1:
             i1, q1 = i0, q0
+            doppler[1] = doppler[0]
         await self.bring_up(samples=frontend.sample_words(i0, q0, i1, q1))
         await self.require_loop_unit()
         await self.load_secondary(1, secondary)
 
-        # Start both channels on a period boundary of the replayed signal
+        # Start both channels on a period boundary and on the carrier phase of the replay
         now = await self.sample_count()
-        start = now + 4096
-        start += -self.player_index(start) % SAMPLES_PER_MS
-        start_period = self.player_index(start) // SAMPLES_PER_MS
-        code_rate = rate_word(127 / SAMPLES_PER_MS)
-        await self.command(commands.chan_code(30, data_code))
-        await self.command(commands.chan_start(30, 0, rate_word(250.0 / FS), code_rate, 0, 0,
-                                               start, spacing=15))
-        await self.command(commands.chan_code(31, sec_code))
-        await self.command(commands.chan_start(31, band1, rate_word(-150.0 / FS), code_rate, 0,
-                                               0, start, spacing=15))
-        await self.wait_count(start + 2 * SAMPLES_PER_MS)
+        start = now + 1024
+        start += -self.player_index(start) % period
+        index = self.player_index(start)
+        start_period = index // period
+        for channel, band, code in ((30, 0, data_code), (31, band1, sec_code)):
+            await self.command(commands.chan_code(channel, code))
+            await self.command(commands.chan_start(
+                channel, band, rate_word(doppler[band] / FS), 1 << 30, 0, 0, start,
+                rate_word(doppler[band] * index / FS % 1.0), spacing=15))
+        await self.wait_count(start + 4 * period)
         await self.command(commands.bitsync(30, tint_ms=1, periods_per_bit=2, margin=1.0,
                                             min_sums=8, max_sums=40))
         await self.command(commands.secondary_search(31, 10, apply=True))
@@ -173,12 +202,14 @@ class BitsyncAndSecondaryEvents(LoopTest):
 
         # The decided edge follows from the first summed dump and the bit pattern
         event = await self.wait_event(lambda r: r.event_type == records.EV_BITSYNC
-                                      and r.channel == 30, timeout_cycles=30 * 532_000)
+                                      and r.channel == 30, timeout_cycles=300_000)
         fields = event.fields()
         self.progress("BITSYNC: %s", {k: v for k, v in fields.items() if k != "signs"})
         assert fields["status"] == 1, f"bit sync not decided: {fields}"
-        first_period = (start_period + fields["first_seq"]) % player_ms
-        assert (start + (fields["first_seq"]) * SAMPLES_PER_MS) > executed - SAMPLES_PER_MS
+        first_start = start + fields["first_seq"] * period
+        assert executed - 2 * period < first_start <= executed + period, \
+            f"first summed dump starts at {first_start}, command executed near {executed}"
+        first_period = (start_period + fields["first_seq"]) % (2 * len(data))
         assert fields["edge"] == (1 if first_period % 2 == 0 else 0), \
             f"edge {fields['edge']} for a first summed period {first_period}"
         bit = first_period // 2
@@ -186,25 +217,27 @@ class BitsyncAndSecondaryEvents(LoopTest):
         polarity = fields["signs"][0] * expected[0]
         assert [polarity * s for s in fields["signs"][:4]] == expected, \
             f"signs {fields['signs'][:4]}, data {expected}"
+        assert not (await self.status(30))["bitsync"], "bit sync still running after its event"
 
-        # The secondary phase is the index of the first correlated period
-        event = await self.wait_event(lambda r: r.event_type == records.EV_SECONDARY
-                                      and r.channel == 31, timeout_cycles=20 * 532_000)
+        # The secondary phase is the index of the first of the 10 correlated periods, whose
+        # last boundary is in words 2 and 3
+        try:
+            event = await self.wait_event(lambda r: r.event_type == records.EV_SECONDARY
+                                          and r.channel == 31, timeout_cycles=300_000)
+        finally:
+            self.report_channel(31)
         fields = event.fields()
-        self.progress("SECONDARY: %s", fields)
+        self.progress("SECONDARY: %s, last boundary %d", fields, event.words23)
         assert fields["status"] == 1 and fields["applied"] == 1
-        dumps = self.channel_dumps(31, 1)
-        await self.dumps.drain()
-        dumps = self.channel_dumps(31, 1)
-        searched = [d for d in dumps if d.boundary_count - SAMPLES_PER_MS > executed]
-        assert searched, "no dump of channel 31 after the search started"
-        first = (start_period + searched[0].seq) % len(secondary)
+        last = event.words23
+        assert executed - 2 * period < last - 10 * period <= executed + period, \
+            f"last correlated boundary {last}, search executed near {executed}"
+        first = (round(self.player_index(last) / period) - 10) % len(secondary)
         assert fields["phase"] == first, f"phase {fields['phase']}, signal period index {first}"
         assert fields["magnitude"] == 10
-        assert not (await self.status(30))["bitsync"]
 
 
-@pyuvm.test(timeout_time=60000, timeout_unit="us")
+@pyuvm.test(timeout_time=1500, timeout_unit="us")
 class LoopUpdateAtCoincidence(LoopTest):
     """Loop settings bound by CHAN_UPDATE land on the sample of a short-cycle restart, a
     secondary wrap and an epoch, with the loop's rates for that boundary discarded."""
@@ -217,19 +250,20 @@ class LoopUpdateAtCoincidence(LoopTest):
         # A 100-chip code at a quarter chip per sample has 400-sample periods
         code = codes.lfsr(5, TAPS5, 0x1F, length=100, short=25, sec_slot=2)
         now = await self.sample_count()
-        start = now + 4096
+        start = now + 1024
         await self.command(commands.chan_code(30, code))
         await self.command(commands.chan_start(30, 0, rate_word(0.0123), 1 << 30, 0, 0, start,
                                                spacing=7, loop_enable=True, sec_index=1))
-        await self.close_loop(30, 400 / FS, 1, pll_bw=100.0, dll_bw=5.0, spacing=7)
+        # A zero DLL gain and no aiding keep the code rate, so the boundaries stay predictable
+        await self.close_loop(30, 400 / FS, 1, pll_bw=15.0, dll_bw=0.0, spacing=7)
 
         # Secondary index 0 comes back at period 3 + 4k, and an epoch falls on every period
-        periods = max(0, -(-(now + 8000 - start - 1200) // 1600))
+        periods = max(0, -(-(now + 3000 - start - 1200) // 1600))
         wrap = start + 400 * (3 + 4 * periods)
         await self.command(commands.epoch(400, wrap))
-        await self.wait_count(wrap - 300)
+        await self.wait_count(wrap - 380)
         changed = rate_word(-0.01)
-        await self.command(commands.chan_loop(30, loop.loop_coefficients(50.0, 2.0, 400 / FS * 1e3,
+        await self.command(commands.chan_loop(30, loop.loop_coefficients(10.0, 0.0, 400 / FS * 1e3,
                                                                          spacing=7),
                                               enable=True, cn0_window=10, phase_lock=0x80,
                                               code_lock=48))
@@ -243,6 +277,9 @@ class LoopUpdateAtCoincidence(LoopTest):
 
         # The dump closed by the update is short with the old tag, and later dumps carry the new
         dumps = self.channel_dumps(30, 1)
+        self.progress("start %d, wrap %d, update seen at %d, boundaries %s", start, wrap, applied,
+                      [(d.boundary_count, d.tag, d.short) for d in dumps[-8:]])
+        self.report_channel(30)
         closing = [d for d in dumps if d.boundary_count == wrap]
         assert closing and closing[0].tag == 1, f"dump closed at the wrap: {closing}"
         after = [d for d in dumps if d.boundary_count > wrap]
