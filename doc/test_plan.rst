@@ -51,6 +51,48 @@ Unit tests
        windows at the insertion and the Legendre wrap, the bit-sync worked sequence, the all-ones
        stream, trellis against exhaustive search for up to 10 bits, the 27 dB-Hz bit-sync target,
        the thermal-noise PLL jitter, and acquisition detection against the noncentral chi-square law
+   * - ``acqfft_forward``, ``acqfft_inverse``
+     - The transform in both directions against NumPy's FFT and bit-exact against a model of the
+       transform arithmetic: random, tone, impulse, constant full-scale and small inputs, seven frames
+       back to back from the first frame after reset, idle cycles between points, and a reset in
+       mid-frame. Every frame's quantization SNR is printed and must reach 55 dB
+   * - ``acq_model``
+     - 20 captured snapshots searched bit-exact against the model in every record field, a 1,023-chip
+       code at 8 samples per chip, coh 2 at -9,500 Hz, coh x noncoh = 16, a peak at the circular
+       wrap, two signals in one bin, the held snapshot (other band, too few milliseconds), a job
+       rejected at start, the full queue, a reset in mid-job and the spectrum cache refetch after a
+       code RAM write
+   * - ``acq_directed``, ``acq_directed_budget``
+     - Queue level and ``QUEUE_FULL``, rejection at start, segments and bins exactly 8,192 cycles
+       apart, back-to-back jobs, cache hit and invalidation, reset in mid-job, each stage's arithmetic,
+       and the 41-bin, coh 1, noncoh 10 search time in an SV harness
+   * - ``weil``
+     - Legendre tables against galois at the lowest and highest slots (10,223 and 16,381 among
+       them), Weil windows of prime 10,223 across the insertion, both Legendre wraps and the code
+       wrap, memory codes under load backpressure, read errors, the acquisition code port for LFSR,
+       Weil and memory codes, a restart with a Weil refill in flight, 104 Weil channels at 10.23 Mcps
+       during a build and a load with the worst refill latency, and a reset in mid-build
+   * - ``loop_directed``
+     - Rates before settings, short dumps skipped, the tag rule, generation discard, lock events and
+       C/N0, every dump taken at full rate, queue-full losses, reset in mid-traffic and rate-port
+       backpressure
+   * - ``loop_model``
+     - The engine closed against the model's correlators and bit-exact against the model's loop: PLL
+       jitter at 35 dB-Hz, 15 Hz and 1 ms dumps against the thermal-noise formula, FLL pull-in, a
+       third-order loop on a Doppler ramp, the DLL on a code-rate offset, C/N0 and lock events,
+       tags, generations, stops, bursts and reset
+   * - ``bsync_directed``, ``bsync_model``
+     - The worked sequence, constant streams undecided, the trellis against exhaustive search for up
+       to 10 bits, seeded 27 dB-Hz trials bit-exact against the model (all 500 under ``make
+       bsync-trials``), stops, sequence gaps, the 32 slots, the first-dump rule, the secondary search
+       and its apply, a dump every cycle, and reset in traffic
+   * - ``host_units``, ``host_units_nb1``
+     - The dispatcher's loop, code RAM, acquisition and bit-sync commands against testbench models
+       of the units: checks in order, waits, slot in use, the remainder check of ACQ, and a reset in
+       mid-command
+   * - ``fe_capture``
+     - The snapshot capture bit-exact against the model from the next sample, a future start, a past
+       start, two requests back to back and a reset in mid-capture
 
 Top-level tests
 ===============
@@ -79,40 +121,25 @@ Top-level tests
    * - ``test_top_load``
      - 104 channels on 1,023-chip codes at 10.23 Mcps with a dump every period and AXI write-ready
        held at 25%: no sample skipped and every dump delivered
-
-Planned tests
-=============
-
-These depend on units that are not built yet. Each rule is already in ``doc/interface.rst``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Unit
-     - Test
-   * - az_weil
-     - Legendre tables for primes up to 16,383 against galois, Weil windows with the inserted chips
-       across a window boundary and the Legendre wrap, memory codes loaded by DMA, a code load
-       rejected on a slot in use, refills at 10.23 Mcps for 104 channels with table builds running
-   * - az_acqfft, az_acq
-     - The FFT against NumPy to 55 dB quantization SNR, the model bit-exact on 20 seeded snapshots,
-       detection probability within 1 dB of the noncentral chi-square law, the 41-bin 10 ms search
-       within 3.5 M cycles under the tracking load, cached spectra invalidated by a code load, a job
-       above 16 ms rejected, the snapshot's first sample count in the result, peaks of 1,023-chip
-       codes at 8 samples per chip without splitting
-   * - az_loop
-     - Discriminators and filters against the model, PLL jitter within 20% of the thermal-noise
-       formula at 35 dB-Hz with 15 Hz and 1 ms dumps, short dumps skipped, coefficients switching on
-       the update tag, lock events
-   * - az_bsync
-     - The worked sequence, the all-ones stream undecided, trellis against exhaustive search for up
-       to 10 bits, 99% correct edges in 500 seeded trials at 27 dB-Hz with misses printed, the first
-       summed dump in the event, the secondary-code search
-   * - formal
-     - Context rotation and window refill at 2 slices by 2 contexts
-   * - coverage
-     - 90% of lines and branches in Verilator, with the cover points below
+   * - ``test_top_acq``
+     - Two captures through the front end and three searches end to end against the model, a core
+       reset in mid-job, and rejected ACQ commands
+   * - ``test_top_acq_time``
+     - A short search while 104 channels track 10.23 Mcps codes at 25% write-ready, checking the
+       cycles per segment and per bin. The 41-bin search against 3.5 M cycles runs under ``make
+       acq-time``
+   * - ``test_top_codes``
+     - Weil codes built by ``LEGENDRE_BUILD`` on both bands with the insertion across a window
+       boundary and the Legendre wrap, memory codes loaded under read backpressure, a read error,
+       slots in use, a reload between two searches, and ``UNIT_ABSENT`` without az_weil
+   * - ``test_top_loop``
+     - Loops closing on a synthetic signal and holding lock, bit sync and the secondary search on a
+       tracked channel, and a loop update at the coincidence of a short-cycle wrap, a secondary wrap
+       and an epoch
+   * - ``test_top_full``
+     - Every unit at once: channels with LFSR, Weil and memory codes on both bands, loops, bit sync,
+       an acquisition job, a code load, epochs, PPS and time marks at 25% write-ready, both
+       invariants, each reset alone in that traffic, and every ring full and failing in turn
 
 Cover points
 ============

@@ -37,8 +37,10 @@ timing. The reports go to ``build/synth/<unit>/``:
 Results
 =======
 
-You can reproduce these figures with the commands in the table. Both units meet the core clock after
-the estimated repair. The slice's netlist is 7 ps short before repair, on the accumulate.
+You can reproduce these figures with the commands in the table. Every unit meets the core clock
+after the estimated repair. Where the netlist is short before repair, the failing paths are high
+fanouts that the repair buffers: address decode of flop-based RAMs, write data fanning out to many
+macros, and counters that synthesis merged across pipeline stages.
 
 .. list-table::
    :header-rows: 1
@@ -56,17 +58,56 @@ the estimated repair. The slice's netlist is 7 ps short before repair, on the ac
      - 70,174 (19,526)
    * - ``az_codeng``
      - ``make synth-unit UNIT=az_codeng``
-     - +6 ps
-     - +62 ps
-     - 20,639 (3,586)
+     - -26 ps
+     - +24 ps
+     - 22,608
+   * - ``az_weil``
+     - ``make synth-unit UNIT=az_weil``
+     - -1,037 ps
+     - +90 ps
+     - 28,196
+   * - ``az_acqfft``, forward
+     - ``make synth-unit UNIT=az_acqfft PARAMS="INVERSE=0"``
+     - -138 ps
+     - +13 ps
+     - 85,742 (16,799)
+   * - ``az_acqfft``, inverse
+     - ``make synth-unit UNIT=az_acqfft PARAMS="INVERSE=1"``
+     - -804 ps
+     - +52 ps
+     - 89,430 (16,788)
+   * - ``az_acq`` with both transforms
+     - ``make synth-unit UNIT=az_acq``
+     - -268 ps
+     - +38 ps
+     - 209,764 (42,656)
+   * - ``az_loop``
+     - ``make synth-unit UNIT=az_loop``
+     - -100 ps
+     - +11 ps
+     - 69,229 (21,333)
+   * - ``az_bsync``
+     - ``make synth-unit UNIT=az_bsync``
+     - -941 ps
+     - +23 ps
+     - 137,249 (30,820)
+
+The dispatcher and the front end meet the clock in the netlist before repair, by 66 ps (``make
+synth-unit UNIT=az_dispatch``) and 65 ps (``make synth-unit UNIT=az_fe``).
 
 Synthesis spends spare time on area, so the slack of a unit that meets the clock ends close to zero.
 The figures show that every path fits the period, not how much margin the logic leaves. In the slice
 the closest paths are the 32-bit adds of the carrier phase and the carrier cycle count, and the 28-bit
-accumulate. In the code engine they are the restart counters of the 32-step LFSR jump.
+accumulate. In the code engine they are the restart counters of the 32-step LFSR jump. In the
+transform it is a twiddle multiply, in the loop engine the lock monitor's 24 by 24 square, and in the
+bit synchronizer the 38-bit margin subtraction and a 29 by 11 multiply, each in a stage of its own.
+
+The macros of the acquisition units and the bit synchronizer are large. The transform's delay lines
+keep one bit of growth per stage and six fraction bits, 356 kbit forward and 606 kbit inverse. The
+bit synchronizer buffers the first sums of every slot for the amplitude estimate (480 kbit).
 
 These figures come from synthesis alone. Place and route, hold timing and the fast corner were not
-run for these units, and no other unit was synthesized on its own.
+run for these units.
 
 Full design
 ===========
