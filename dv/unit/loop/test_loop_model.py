@@ -104,6 +104,15 @@ class Scenario:
         self.seed = seed
 
 
+def settings_word(s):
+    k1, k2, k3, f1, f2, d1 = s.coefficients
+    return pack(SETTINGS_FIELDS, dict(enable=1, third_order=int(s.third_order),
+                                      pilot=int(s.pilot), fll=int(s.fll),
+                                      cn0_window=s.cn0_window, k1=k1, k2=k2, k3=k3, f1=f1,
+                                      f2=f2, d1=d1, phase_lock_threshold=s.phase_lock,
+                                      code_lock_threshold=s.code_lock, aiding_ratio=s.aiding))
+
+
 class Track:
     """One channel: signal state, applied NCO rates, the model's loop and what the engine wrote."""
 
@@ -142,20 +151,18 @@ class Track:
         self.writes = []
         self.expected_events = []
         self.event_counts = []
+        self.bound = None
         self.cn0_true = []
         self.lock_history = []
         self.cn0_history = []
         self.outputs = []
 
     def settings_word(self):
-        s = self.settings
-        k1, k2, k3, f1, f2, d1 = s.coefficients
-        return pack(SETTINGS_FIELDS, dict(enable=1, third_order=int(s.third_order),
-                                          pilot=int(s.pilot), fll=int(s.fll),
-                                          cn0_window=s.cn0_window, k1=k1, k2=k2, k3=k3, f1=f1,
-                                          f2=f2, d1=d1, phase_lock_threshold=s.phase_lock,
-                                          code_lock_threshold=s.code_lock,
-                                          aiding_ratio=s.aiding))
+        return settings_word(self.settings)
+
+    def bind(self, tag, settings):
+        """A set bound to tag applies from the first dump whose tag is at or after it."""
+        self.bound = (tag, settings)
 
     def commands(self):
         start = dict(op=OP_START, channel=self.channel, gen=self.gen, loop_enable=1,
@@ -216,6 +223,9 @@ class Track:
                                boundary_count=self.boundary, tap=lambda name: named[name])
 
         # The model's loop sees the same dump
+        if self.bound is not None and (self.tag - self.bound[0]) % 256 < 128:
+            self.model.apply_settings(self.bound[1])
+            self.bound = None
         before = (self.model.phase_locked, self.model.code_locked)
         rates = self.model.step(view)
         self.expected_writes.append(rates)
@@ -331,6 +341,17 @@ class Bench:
         dut.dump_valid_i.value = 1
         while not await self.accepted(dut.dump_ready_o):
             self.not_ready += 1
+        dut.dump_valid_i.value = 0
+
+    # Offer dumps back to back, one a cycle while ready is high
+    async def burst(self, words):
+        dut = self.dut
+        await self.start_drive()
+        for word in words:
+            dut.dump_i.value = word
+            dut.dump_valid_i.value = 1
+            while not await self.accepted(dut.dump_ready_o):
+                self.not_ready += 1
         dut.dump_valid_i.value = 0
 
     async def add(self, channel, gen, scenario):
@@ -516,6 +537,25 @@ async def tags_generations_and_stop(dut):
     bench.check_exact(track)
     dut._log.info("tag 1 bound: %d rate writes equal the model's", len(track.writes))
 
+    # A third-order set bound to tag 3 waits through tag 1 and applies at tag 4
+    second = loop.LoopSettings(loop.loop_coefficients(10.0, 0.5, 1, spacing=7, order=3),
+                               third_order=True, cn0_window=7, phase_lock=0x60, code_lock=40,
+                               aiding=track.aiding)
+    await bench.command(pack(CMD_FIELDS, dict(op=OP_STAGE, channel=60, gen=2,
+                                              settings=settings_word(second))))
+    await bench.command(pack(CMD_FIELDS, dict(op=OP_BIND, channel=60, gen=2, tag=3)))
+    track.bind(3, second)
+    for index in range(300):
+        track.tag = 1 if index < 5 else 4
+        await bench._wait_write(track, track.dumps - 2)
+        await bench.dump(track.next_dump())
+        await ClockCycles(dut.core_clk_i, 63)
+    await bench._wait_write(track, track.dumps - 1)
+    assert track.bound is None and track.model.settings is second
+    bench.check_exact(track)
+    dut._log.info("third-order set bound to tag 3 applied at tag 4: %d rate writes equal the "
+                  "model's", len(track.writes))
+
     # A stop ends the run, and a restart without loop enable writes nothing
     await bench.command(pack(CMD_FIELDS, dict(op=OP_STOP, channel=60, gen=2)))
     written = len(track.writes)
@@ -537,22 +577,37 @@ async def tags_generations_and_stop(dut):
 
 @cocotb.test()
 async def burst_and_reset(dut):
-    """An aligned burst of 104 dumps is queued or counted lost, and a reset in mid-traffic recovers."""
+    """An aligned burst of 104 dumps is queued, an overload is counted lost, and a reset in
+    mid-traffic recovers."""
     bench = Bench(dut, 39)
     await bench.start()
     tracks = [await bench.add(c, 1, Scenario(f"burst {c}", cn0_dbhz=45.0, seed=50 + c))
               for c in range(0, 104, 13)]
 
-    # Every channel's dump at once, back to back: ready stays high and nothing stalls
-    for track in tracks:
-        await bench.dump(track.next_dump())
-    burst = len(tracks)
-    await ClockCycles(dut.core_clk_i, 64 * burst)
+    # Every channel's dump at once, back to back: the queue takes all 104 and loses none
+    def idle_dump(channel):
+        return pack(DUMP_FIELDS, dict(channel=channel, gen=0, periods=1,
+                                      boundary_count=1000 + channel,
+                                      sums=pack_sums([complex(500, -500)] * 5)))
+
+    tracked = {t.channel: t for t in tracks}
+    await bench.burst([tracked[c].next_dump() if c in tracked else idle_dump(c)
+                       for c in range(104)])
+    await ClockCycles(dut.core_clk_i, 64 * 104)
     written = sum(len(t.writes) for t in tracks)
-    dut._log.info("burst of %d dumps: %d written, %d counted lost, %d cycles not ready", burst,
-                  written, bench.lost, bench.not_ready)
-    assert written + bench.lost == burst
+    dut._log.info("burst of 104 dumps: %d rate writes for %d loop channels, %d lost, %d cycles "
+                  "not ready", written, len(tracks), bench.lost, bench.not_ready)
+    assert bench.lost == 0 and written == len(tracks)
     assert bench.not_ready == 0, "dump_ready_o dropped during the burst"
+    for track in tracks:
+        bench.check_exact(track)
+
+    # Three bursts back to back overflow the queue: losses are counted and ready stays high
+    await bench.burst([idle_dump(c) for _ in range(3) for c in range(104)])
+    await ClockCycles(dut.core_clk_i, 64 * 104)
+    dut._log.info("312 dumps back to back: %d counted lost, %d cycles not ready", bench.lost,
+                  bench.not_ready)
+    assert 0 < bench.lost < 312 - 128 and bench.not_ready == 0
 
     # Reset with dumps in flight, then start again in the first cycle after it
     cocotb.start_soon(bench.dump(tracks[0].next_dump()))
