@@ -283,7 +283,7 @@ class EverythingAtOnce(FullTest):
 
         # Acquisition job, capturing while everything else starts
         await self.expect(commands.chan_code(regs.ACQ_CHANNEL, ACQ_CODE), TAKEN)
-        capture = await self.sample_count() + 3000
+        capture = await self.sample_count() + 1500
         await self.acq_job(1, 0, *ACQ_BINS, 1023, True, capture)
 
         # Channels, epochs and PPS
@@ -375,7 +375,7 @@ class EverythingAtOnce(FullTest):
                                                 1023, 0))
         now = await self.sample_count()
         await self.wait_count(max(firsts.values()) + 500)
-        compared = await self.check_dumps(margin_samples=2500)
+        compared = await self.check_dumps(margin_samples=1500)
         await self.rings[regs.RING_MEAS].drain()
         await self.events.drain()
         plain = [c for c in self.scoreboard.models if c not in self.loop_channels]
@@ -475,7 +475,8 @@ class EverythingAtOnce(FullTest):
         self.job_id = 10
         self.rejections = []
         self.dumps.allow_seq_gaps = True
-        await self.setup_rings((3, 2, 1, 3))
+        # Keep the failed index 2 below each ring's depth, so that no other record shares its slot
+        await self.setup_rings((3, 2, 2, 3))
 
         # Fail the third record of every ring
         regions = {}
@@ -604,7 +605,7 @@ class EverythingAtOnce(FullTest):
         written = await ring.read_write_index()
         assert written == read + depth, f"{name} ring full at write index {written}, read index {read}"
         self.progress("%s ring full at write index %d", name, written)
-        await self.wait_samples(300)
+        await self.wait_samples(200)
         ring.consume = True
         await ring.drain()
         await self.events.drain()
