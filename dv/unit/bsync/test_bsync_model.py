@@ -259,7 +259,7 @@ class Bench:
         return int(self.dut.running_o.value)
 
 
-async def run_cases(bench, cases, extra_dumps=0, gap=DUMP_GAP):
+async def run_cases(bench, cases, extra_dumps=0, gap=DUMP_GAP, skip_aborted=False):
     """Start every case, feed their dumps round robin, and attach each case's event."""
     log = cocotb.log
     first_event = len(bench.events)
@@ -293,11 +293,15 @@ async def run_cases(bench, cases, extra_dumps=0, gap=DUMP_GAP):
 
     # Collect one BITSYNC event per case
     wanted = {c.channel for c in cases}
-    await bench.wait_events(lambda e: e["event_type"] == EV_BITSYNC and e["channel"] in wanted,
-                            len(cases), 20_000, first_event)
+
+    def matches(e):
+        return (e["event_type"] == EV_BITSYNC and e["channel"] in wanted
+                and not (skip_aborted and e["word1"] & 3 == bsync.ABORTED))
+
+    await bench.wait_events(matches, len(cases), 20_000, first_event)
     by_channel = {}
     for event in bench.events[first_event:]:
-        if event["event_type"] == EV_BITSYNC and event["channel"] in wanted:
+        if matches(event):
             by_channel.setdefault(event["channel"], []).append(bitsync_fields(event))
     for case in cases:
         got = by_channel.get(case.channel, [])
@@ -611,3 +615,57 @@ async def sequence_gap_aborts(dut):
     event = next(bitsync_fields(e) for e in bench.events if e["event_type"] == EV_BITSYNC)
     dut._log.info("sequence gap: %s", event)
     assert event == dict(status=bsync.ABORTED, edge=0, first_seq=first, signs=0), event
+
+
+@cocotb.test()
+async def new_generation_and_stopped_search(dut):
+    """A BITSYNC of a new generation aborts the old slot, and a stop aborts a running search."""
+    bench = Bench(dut, 12)
+    await bench.start()
+
+    # The slot of generation 1 aborts when generation 2 starts a bit sync on the channel
+    old = Case(70, 1, [5000] * 30, margin=0, min_sums=400, max_sums=2000, label="old")
+    await bench.command(old.command(1000 + 313 * 70 + SAMPLES_PER_MS // 2))
+    await bench.dump(70, 1, 0)
+    first_old = bench.seq[(70, 1)]
+    for _ in range(5):
+        await bench.dump(70, 1, 5000)
+        await ClockCycles(dut.core_clk_i, DUMP_GAP)
+    amplitude = 12_000
+    worked = [amplitude * s for s in [1] * 8 + [-1] * 20 + [1] * 11]
+    case = Case(70, 2, worked, margin=256, label="new generation")
+    start_events = len(bench.events)
+    await run_cases(bench, [case], skip_aborted=True)
+    aborted = [bitsync_fields(e) for e in bench.events[start_events:]
+               if e["event_type"] == EV_BITSYNC and e["channel"] == 70
+               and e["word1"] & 3 == bsync.ABORTED]
+    assert aborted == [dict(status=bsync.ABORTED, edge=0, first_seq=first_old, signs=0)], \
+        f"events of the old slot: {aborted}"
+    assert not check_case(case), check_case(case)
+    dut._log.info("generation 2 aborted the slot of generation 1 and decided edge %d",
+                  case.event["edge"])
+
+    # A stop ends a running search with status aborted and the last boundary taken
+    chips = np.random.default_rng(12).integers(0, 2, 25)
+    await bench.load_secondary(0, chips)
+    now = 1000 + 313 * 71 + SAMPLES_PER_MS // 2
+    await bench.command(pack(CMD_FIELDS, dict(op=OP_SEARCH, channel=71, gen=3, sample_count=now,
+                                              apply=1, periods=100, sec_slot=0,
+                                              sec_length_m1=24)))
+    await bench.dump(71, 3, 100)
+    for _ in range(6):
+        await bench.dump(71, 3, -3000)
+        await ClockCycles(dut.core_clk_i, DUMP_GAP)
+    last = bench.boundary[(71, 3)]
+    first = len(bench.events)
+    await bench.command(pack(CMD_FIELDS, dict(op=OP_STOP, channel=71, gen=3)))
+    arrived = await bench.wait_events(lambda e: e["event_type"] == EV_SECONDARY, 1, 10_000,
+                                      first)
+    assert arrived, "no SECONDARY event after the stop"
+    raw = next(e for e in bench.events[first:] if e["event_type"] == EV_SECONDARY)
+    event = secondary_fields(raw)
+    dut._log.info("stopped search: %s, words 2 and 3 %d", event, raw["words23"])
+    assert event["status"] == 3 and raw["words23"] == last, f"{event}, {raw['words23']}"
+    await ClockCycles(dut.core_clk_i, 50)
+    assert not int(dut.search_busy_o.value), "search_busy_o high after the stop"
+    assert not [w for w in bench.phase_writes if w["channel"] == 71], "phase written after a stop"
