@@ -113,10 +113,9 @@ Full design
 ===========
 
 ``make synth`` synthesizes the full build flat at the slow corner against ``syn/constraints.sdc``.
-The first run gave 621,673 cells and missed by 50 ps after the estimated repair, on the correlator's
-28-bit accumulate, because the clear of a closing dump fanned out to 126 loads ahead of a carry chain
-that synthesis built as a ripple adder in the flat run. The clear now selects after the adder. The
-second run gives 619,627 cells. Its netlist is 256 ps short before repair, and after the estimated
-repair (``build/synth/estimate.txt``) the worst path meets the clock by 10 ps, on the same
-accumulate, with the code engine's LFSR jump next at 11 ps. These are estimates from synthesis only.
-Place and route, hold timing and the fast corner were not run.
+The feature-complete build gives 1,131,255 cells, 281,312 of them registers. Its netlist is 936 ps
+short before repair, and after the estimated repair (``build/synth/estimate.txt``) the worst path
+meets the clock by 6 ps, on a twiddle rotation adder of the inverse transform. The tracking path
+alone had earlier given 619,627 cells and +10 ps, on the correlator's 28-bit accumulate, after the
+clear of a closing dump was moved behind the adder. These are estimates from synthesis only. Place
+and route, hold timing and the fast corner were not run.
