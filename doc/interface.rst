@@ -942,9 +942,10 @@ SECONDARY_SEARCH
 
 Searches channel c's secondary-code phase. ARG0 [6:0] c, ARG0 [8] apply the phase found at the next
 code-period boundary, ARG1 [11:0] periods to correlate (1 to 4,095). The search uses the secondary
-slot and length that the channel started with. One search runs at a time, and another is rejected
-with ``QUEUE_FULL``. Rejections: ``BAD_CHANNEL``, ``UNIT_ABSENT``, ``BAD_ARGUMENT`` (0 periods),
-``CHANNEL_IDLE``, ``BAD_ARGUMENT`` (the channel runs without a secondary code), ``QUEUE_FULL``.
+slot that the channel's code names and the length loaded into it. One search runs at a time, and
+another is rejected with ``QUEUE_FULL``. Rejections: ``BAD_CHANNEL``, ``UNIT_ABSENT``,
+``BAD_ARGUMENT`` (0 periods), ``CHANNEL_IDLE``, ``BAD_ARGUMENT`` (the channel already applies its
+secondary code, or its slot holds no loaded code), ``QUEUE_FULL``.
 
 EPOCH
 =====
@@ -1694,11 +1695,15 @@ first sum starts) and the dump sequence number of the first summed dump. An all-
 status undecided at the maximum number of sums. For the reference method's worked sequence of 3 ms
 sums +3, +3, +1, -3 (six times), +1, +3, +3, +3 the edges are 7 and 27 ms and the bits +1, -1, +1.
 
-The secondary-code search correlates the channel's 1 ms prompt signs against its secondary code at
-every phase and reports the phase with the largest correlation magnitude (the data sign is ignored) in
-a ``SECONDARY`` event, as the secondary index of the first correlated period. With apply set, the
-index that phase implies for the period starting at the next boundary enters the channel's pending
-set.
+The secondary-code search runs on a channel that tracks without its secondary code: its code names
+a secondary slot (``CHAN_CODE`` ARG0 [19:18]) but leaves the secondary enable (ARG0 [16]) clear, so
+the prompts still carry the secondary chips. The search correlates the channel's 1 ms prompt signs
+against the slot's code at every phase and reports the phase with the largest correlation magnitude
+(the data sign is ignored) in a ``SECONDARY`` event, as the secondary index of the first correlated
+period. With apply set, the index that phase implies for the period starting at the next boundary
+enters the channel's pending set, and from the boundary at which it applies the channel applies its
+secondary code from that slot, exactly as if it had started with the secondary enabled and that
+index. The channel keeps the secondary code until it stops.
 
 Bit-sync arithmetic
 ===================
