@@ -1130,7 +1130,8 @@ milliseconds of its band into the snapshot and then searches it. A job without i
 snapshot held. The held snapshot keeps its band, its first sample count and its length in
 milliseconds until the next capture or a core reset. A job that finds no snapshot held, a held
 snapshot of the other band or fewer captured milliseconds than ``coh`` x ``noncoh`` is not searched.
-Its record reports status 1 (rejected at start) with the peaks and noise floor 0. ``STATUS[12]`` is
+Its record reports status 1 (rejected at start) with the peaks and noise floor 0. The acquisition
+engine raises no events, because the record of every job is its outcome. ``STATUS[12]`` is
 set while a job is queued or running, and ``CHAN_CODE`` of pseudo-channel 104 is rejected with
 ``CHANNEL_BUSY`` during that time, so every queued job searches the code staged when it was queued.
 

@@ -662,6 +662,8 @@ module az_top
   );
 
   // Rings and AXI master
+  // The ring writer merges its own events inside, and a job's outcome, a rejection at start
+  // included, is its acquisition record, so these two event sources stay idle.
   assign ev_valid[EVSRC_DMA] = 1'b0;
   assign ev[EVSRC_DMA] = '0;
   assign ev_valid[EVSRC_ACQ] = 1'b0;
