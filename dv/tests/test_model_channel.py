@@ -36,6 +36,7 @@ def reference(chips, i, q, first, start, events, epochs, stop=None):
     dump_periods = start["dump_periods"]
     boc = start.get("boc", 0)
     sec = start.get("secondary")
+    sec_on = sec is not None and start.get("sec_enable", True)
     s = start.get("sec_index", 0)
     tag = 0
     next_tag = 0
@@ -96,6 +97,10 @@ def reference(chips, i, q, first, start, events, epochs, stop=None):
                     spacing = fields["spacing"]
                 if fields.get("dump_periods") is not None:
                     dump_periods = fields["dump_periods"]
+                if fields.get("secondary") is not None:
+                    sec = fields["secondary"]
+                if src == "secondary":
+                    sec_on = True
                 if fields.get("sec_index") is not None:
                     s = fields["sec_index"]
                 if fields.get("tag") is not None:
@@ -112,7 +117,7 @@ def reference(chips, i, q, first, start, events, epochs, stop=None):
         for t, j in enumerate((2, 1, 0, -1, -2)):
             pos = prompt + j * (spacing + 1)
             bit = int(chips[(pos // 16) % L])
-            if sec is not None:
+            if sec_on:
                 nb = -1 if pos < 0 else (1 if pos >= 16 * L else 0)
                 bit ^= int(sec[(s + nb) % len(sec)])
             if boc:
@@ -146,14 +151,15 @@ def model_run(chips, i, q, first, start, events, epochs, stop=None, chunks=None,
              code_rate=start["code_rate"], carrier_rate=start["carrier_rate"] & M32,
              carrier_phase=start["carrier_phase"], spacing=start["spacing"],
              dump_periods=start["dump_periods"], secondary=start.get("secondary"),
-             sec_index=start.get("sec_index", 0), boc=start.get("boc", 0))
+             sec_index=start.get("sec_index", 0), boc=start.get("boc", 0),
+             sec_enable=start.get("sec_enable", True))
     for at, kind, fields in events:
         if kind == "update":
             ch.update(at, **fields)
         elif kind == "loop":
             ch.rate_write(at, fields["carrier_rate"], fields["code_rate"])
         else:
-            ch.secondary_phase(at, fields["sec_index"])
+            ch.secondary_phase(at, fields["sec_index"], secondary=fields.get("secondary"))
     if stop is not None:
         ch.stop(stop)
     collected = []
@@ -224,6 +230,46 @@ def test_secondary_boc_negative_rate_and_chunks():
     for chunks, on_dump in (([], False), ([1, 999, 4000, 4001], False), ([2500], True)):
         ref = compare(chips, i, q, 0, start, events, epochs, chunks=chunks, on_dump=on_dump)
     print(f"secondary and BOC: {len(ref[0])} dumps agree in three feeding patterns")
+
+
+def test_secondary_applied_by_a_search():
+    rng = np.random.default_rng(7)
+    chips = codes.code_chips(codes.lfsr(5, codes.taps_from_exponents(5, [3]), 0b10011,
+                                        length=31))
+    sec = np.array([0, 1, 1, 0, 1, 0, 0, 0, 1], dtype=np.uint8)
+    n = 8000
+    i, q = random_samples(rng, n)
+    events = [(2345, "secondary", dict(sec_index=4)),
+              (5000, "update", dict(sec_index=2, spacing=3))]
+
+    # Slot chips known at the start with the enable clear, or handed over with the phase
+    known = base_start(count=60, chip=3, secondary=sec, sec_enable=False, sec_index=0,
+                       dump_periods=1)
+    ref = compare(chips, i, q, 0, known, events, [61, 2400, 7000])
+    late = base_start(count=60, chip=3, dump_periods=1)
+    handed = [(events[0][0], "secondary", dict(sec_index=4, secondary=sec))] + events[1:]
+    assert compare(chips, i, q, 0, late, handed, [61, 2400, 7000]) == ref
+    plain = compare(chips, i, q, 0, late, events[1:], [])
+
+    # Before the apply boundary the prompts carry no secondary chip
+    applied = min(d[5] for d in ref[0] if d[5] >= events[0][0])
+    before = [d for d in ref[0] if d[5] < applied]
+    assert before and before == [d for d in plain[0] if d[5] < applied]
+    assert any(d[5] == applied for d in ref[0]), "the applied phase closed no dump"
+
+    # From it on the dumps equal a run that started with the secondary enabled and whose
+    # index reaches 4 at the apply boundary
+    period = int(len(chips) * 2**32 // known["code_rate"])
+    probe = Channel(0)
+    probe.start(chips, 60, chip=3, fraction=known["fraction"], code_rate=known["code_rate"])
+    probe.run(i[:applied + 1], q[:applied + 1], 0)
+    s0 = (4 - probe.period_count) % len(sec)
+    as_if = compare(chips, i, q, 0, base_start(count=60, chip=3, secondary=sec, sec_index=s0,
+                                               dump_periods=1), events[1:], [])
+    after = [d[5:] for d in ref[0] if d[6] >= applied]
+    assert after and after == [d[5:] for d in as_if[0] if d[6] >= applied]
+    print(f"secondary applied at sample {applied} (periods of about {period} samples): "
+          f"{len(before)} dumps without it, {len(after)} with it, as if started with index {s0}")
 
 
 def test_update_on_coinciding_boundary():

@@ -98,6 +98,7 @@ class Pending:
     tag: int = None
     loop: object = None
     anchor: int = None
+    sec_code: object = None
 
 
 @dataclass
@@ -122,7 +123,7 @@ class Channel:
 
     def start(self, code, start_count, chip=0, fraction=0, code_rate=0, carrier_rate=0,
               carrier_phase=0, spacing=15, dump_periods=1, secondary=None, sec_index=0,
-              boc=None, band=0, ram=None, gen=None):
+              boc=None, band=0, ram=None, gen=None, sec_enable=True):
         if isinstance(code, codes.CodeDef):
             chips = codes.code_chips(code, ram)
             boc = code.boc if boc is None else boc
@@ -135,7 +136,9 @@ class Channel:
         if not 0 <= code_rate < (1 << 31):
             raise ValueError("code rate must be below half a chip per sample")
         self.boc = boc or 0
+        # A channel can name a slot without applying it until a search applies its phase
         self.secondary = None if secondary is None else np.asarray(secondary, dtype=np.uint8)
+        self.sec_enabled = self.secondary is not None and sec_enable
         self.sec_ref = (sec_index, 0)
         self.band = band
         self.gen = (self.gen + 1) & GEN_MASK if gen is None else gen & GEN_MASK
@@ -171,9 +174,12 @@ class Channel:
     def rate_write(self, at_count, carrier_rate, code_rate):
         self.pending.append(Pending(at_count, "loop", carrier_rate, code_rate))
 
-    def secondary_phase(self, at_count, sec_index, anchor_period=None):
+    def secondary_phase(self, at_count, sec_index, anchor_period=None, secondary=None):
+        code = None if secondary is None else np.asarray(secondary, dtype=np.uint8)
+        if code is None and self.secondary is None:
+            raise ValueError("a secondary phase needs the slot's chips")
         self.pending.append(Pending(at_count, "secondary", sec_index=sec_index,
-                                    anchor=anchor_period))
+                                    anchor=anchor_period, sec_code=code))
 
     # Observers
 
@@ -285,6 +291,10 @@ class Channel:
                 self.spacing = p.spacing
             if p.dump_periods is not None:
                 self.dump_periods = p.dump_periods
+            if p.sec_code is not None:
+                self.secondary = p.sec_code
+            if p.source == "secondary":
+                self.sec_enabled = True
             if p.sec_index is not None:
                 index = p.sec_index
                 if p.anchor is not None:
@@ -338,9 +348,10 @@ class Channel:
         # Correlate the five taps
         position = chip_count * 16 + ((phase & MASK32) >> 28)
         step = self.spacing + 1
+        secondary = self.secondary if self.sec_enabled else None
         products = np.empty((10, count), dtype=np.int32)
         for t, j in enumerate(TAP_OFFSETS):
-            bit = tap_bit(self.chips, position + j * step, self.secondary, self.sec_ref, self.boc)
+            bit = tap_bit(self.chips, position + j * step, secondary, self.sec_ref, self.boc)
             negate = bit.astype(bool)
             products[2 * t] = np.where(negate, -wiped_i, wiped_i)
             products[2 * t + 1] = np.where(negate, -wiped_q, wiped_q)
