@@ -337,7 +337,16 @@ module az_weil_window
   assign seq_free   = seq_reads_q == '0 || seq_last;
   assign seq_load   = p4_valid_q && seq_free;
   assign rd_valid_o = seq_reads_q != '0;
-  assign rd_addr_o  = seq_addr_q[role];
+
+  // Select the address by the one-hot pick, so that no read can pass the end of the array
+  always_comb begin
+    rd_addr_o = '0;
+    for (int r = 0; r < READ_ROLES; r++) begin
+      if (seq_pick[r]) begin
+        rd_addr_o = seq_addr_q[r];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
