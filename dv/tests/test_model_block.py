@@ -7,7 +7,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from azmodel import codes, commands, frontend, records
+from azmodel import codes, commands, frontend, loop, records
 from azmodel.block import Block
 from azmodel.channel import Channel
 
@@ -155,3 +155,202 @@ def test_chunking_does_not_change_results():
             [r.key() for r in second.measurement_records(ch)]
     assert [e.key() for e in first.events] == [e.key() for e in second.events]
     print("results do not depend on how the samples are fed")
+
+
+# Secondary search, bit sync and loop settings on short codes
+
+TAPS4 = codes.taps_from_exponents(4, [1])
+PERIOD = 60
+QUARTER = 1 << 30
+
+
+def short_block(signal0, plan, **kwargs):
+    memory = Memory()
+    memory.put(0x1000, codes.pack_chips(SEC_CODE))
+    block = Block(memory=memory, **kwargs)
+    numbers = [block.command(at, cmd) for at, cmd in plan]
+    block.run(signal0[0], signal0[1])
+    return block, numbers
+
+
+def rejections(block):
+    return [(e.fields()["number"], e.fields()["cause"]) for e in block.events
+            if e.event_type == records.EV_CMD_REJECTED]
+
+
+def test_secondary_search_rejections():
+    rng = np.random.default_rng(21)
+    named = codes.CodeDef(codes.CODE_LFSR, 15, a_stages=4, a_taps=TAPS4, a_init=0x9, sec_slot=1)
+    applied = codes.CodeDef(codes.CODE_LFSR, 15, a_stages=4, a_taps=TAPS4, a_init=0x9,
+                            sec_enable=True, sec_slot=1)
+    empty = codes.CodeDef(codes.CODE_LFSR, 15, a_stages=4, a_taps=TAPS4, a_init=0x9, sec_slot=2)
+    plan = [
+        (0, commands.secondary_load(1, 0x1000, len(SEC_CODE))),
+        (0, commands.secondary_search(3, 0)),
+        (0, commands.secondary_search(3, 10)),
+        (0, commands.chan_code(3, named)),
+        (0, commands.chan_start(3, 0, 0, QUARTER, 0, 0, 600)),
+        (0, commands.chan_code(4, applied)),
+        (0, commands.chan_start(4, 0, 0, QUARTER, 0, 0, 600)),
+        (0, commands.chan_code(5, empty)),
+        (0, commands.chan_start(5, 0, 0, QUARTER, 0, 0, 600)),
+        (100, commands.secondary_search(104, 10)),
+        (100, commands.secondary_search(4, 10)),
+        (100, commands.secondary_search(5, 10)),
+        (100, commands.secondary_search(3, 10)),
+        (100, commands.secondary_search(3, 10)),
+    ]
+    block, numbers = short_block(frontend.noise(rng, 3000), plan)
+    assert rejections(block) == [
+        (numbers[1], commands.REJ_BAD_ARGUMENT), (numbers[2], commands.REJ_CHANNEL_IDLE),
+        (numbers[9], commands.REJ_BAD_CHANNEL), (numbers[10], commands.REJ_BAD_ARGUMENT),
+        (numbers[11], commands.REJ_BAD_ARGUMENT), (numbers[13], commands.REJ_QUEUE_FULL)]
+    found = block.event_records({records.EV_SECONDARY})
+    assert [e.channel for e in found] == [3]
+    print("SECONDARY_SEARCH rejects 0 periods, an idle channel, a code already applied, an "
+          "unloaded slot and a second search")
+
+
+def test_secondary_search_applies_the_code():
+    rng = np.random.default_rng(22)
+    length = 400 * PERIOD
+    code = codes.CodeDef(codes.CODE_LFSR, 15, a_stages=4, a_taps=TAPS4, a_init=0x9, sec_slot=1)
+    chips = codes.code_chips(code)
+    signal0 = frontend.signal(rng, length, chips, chip_rate=0.25 * frontend.FS, cn0_dbhz=75.0,
+                              secondary=SEC_CODE)
+    start = 17 * PERIOD
+    executed = 40 * PERIOD + 23
+    periods = 10
+    plan = [(0, commands.secondary_load(1, 0x1000, len(SEC_CODE))),
+            (0, commands.chan_code(7, code)),
+            (0, commands.chan_start(7, 0, 0, QUARTER, 0, 0, start)),
+            (executed, commands.secondary_search(7, periods, apply=True))]
+    block, _ = short_block(signal0, plan)
+
+    # Work out the search from the dump boundaries, which fall every 60 samples
+    closing = start + PERIOD * -(-(executed + 1 - start) // PERIOD)
+    first = closing // PERIOD
+    last = closing + periods * PERIOD
+    m = len(SEC_CODE)
+    events = block.event_records({records.EV_SECONDARY})
+    assert len(events) == 1, events
+    fields = events[0].fields()
+    assert fields == dict(phase=first % m, applied=1, status=1, magnitude=periods), fields
+    assert events[0].words23 == last
+
+    # The code applies from the boundary after the last correlated one
+    dumps = block.dumps[7]
+    prompts = {d.start_count: int(d.sums[2][0]) for d in dumps}
+    before = [np.sign(prompts[b]) * (1 - 2 * int(SEC_CODE[(b // PERIOD) % m]))
+              for b in range(start, last + PERIOD, PERIOD)]
+    after = [np.sign(prompts[b]) for b in range(last + PERIOD, dumps[-1].start_count, PERIOD)]
+    assert set(before) == {1} and set(after) == {1} and len(after) > 300
+    assert block.channels[7].sec_index_of(last // PERIOD + 1 - start // PERIOD) == \
+        (first + periods + 1) % m
+
+    # From there on the dumps equal a run that started with its secondary code enabled
+    reference = Channel(7)
+    reference.start(chips, start, code_rate=QUARTER, secondary=SEC_CODE,
+                    sec_index=(start // PERIOD) % m)
+    expected, _ = reference.run(signal0[0], signal0[1], 0)
+    tail = [d.sums.tolist() for d in dumps if d.start_count > last]
+    assert tail == [d.sums.tolist() for d in expected if d.start_count > last]
+    print(f"phase {fields['phase']} found over periods {first} to {first + periods - 1}, "
+          f"{len(tail)} dumps after sample {last + PERIOD} carry the secondary code")
+
+
+def test_secondary_search_aborted_by_stop():
+    rng = np.random.default_rng(23)
+    code = codes.CodeDef(codes.CODE_LFSR, 15, a_stages=4, a_taps=TAPS4, a_init=0x9, sec_slot=1)
+    plan = [(0, commands.secondary_load(1, 0x1000, len(SEC_CODE))),
+            (0, commands.chan_code(7, code)),
+            (0, commands.chan_start(7, 0, 0, QUARTER, 0, 0, 600)),
+            (1000, commands.secondary_search(7, 100, apply=True)),
+            (1500, commands.chan_stop(7))]
+    block, _ = short_block(frontend.noise(rng, 3000), plan)
+    events = block.event_records({records.EV_SECONDARY})
+    assert [e.fields()["status"] for e in events] == [3]
+    assert events[0].words23 == 1440
+    assert not block.channels[7].sec_enabled
+    print("a stop aborts the search with its last boundary")
+
+
+def test_bitsync_first_dump_and_gap():
+    rng = np.random.default_rng(24)
+    plan = [(0, commands.chan_code(9, GOLD31)),
+            (0, commands.chan_start(9, 0, 0, QUARTER, 0, 0, 600)),
+            (10, commands.bitsync(9, tint_ms=1, periods_per_bit=2, margin=0.0, min_sums=1,
+                                  max_sums=5)),
+            (10, commands.chan_code(10, GOLD31)),
+            (10, commands.chan_start(10, 0, 0, QUARTER, 0, 0, 600)),
+            (1000, commands.bitsync(10, tint_ms=1, periods_per_bit=2, margin=1000.0,
+                                    min_sums=1, max_sums=50))]
+    memory = Memory()
+    block = Block(memory=memory)
+    numbers = [block.command(at, cmd) for at, cmd in plan]
+    block.lose_dump(10, 1, 6)
+    i, q = frontend.noise(rng, 5000)
+    block.run(i, q)
+
+    # The run's first dump is skipped although the command came before it
+    events = {e.channel: e.fields() for e in block.event_records({records.EV_BITSYNC})}
+    assert events[9]["first_seq"] == 1 and events[9]["status"] in (1, 2)
+
+    # Channel 10 closes dumps every 124 samples, so dump 3 runs at sample 1000 and the
+    # gap after dump 5 aborts the slot
+    assert [d.boundary_count for d in block.dumps[10][:4]] == [724, 848, 972, 1096]
+    assert events[10]["status"] == 3 and events[10]["first_seq"] == 4
+    assert [d.seq for d in block.dumps[10][:7]] == [0, 1, 2, 3, 4, 5, 7]
+    assert block.dumps[10][6].lost_before and not block.dumps[10][5].lost_before
+    assert not rejections(block), numbers
+    print(f"first summed dumps {events[9]['first_seq']} and {events[10]['first_seq']}, "
+          f"a lost dump aborts")
+
+
+def test_bitsync_rejections():
+    rng = np.random.default_rng(25)
+    plan = [(0, commands.chan_code(9, GOLD31)),
+            (0, commands.chan_start(9, 0, 0, QUARTER, 0, 0, 600)),
+            (10, commands.bitsync(9, tint_ms=1, periods_per_bit=21)),
+            (10, commands.bitsync(9, tint_ms=3, periods_per_bit=2)),
+            (10, commands.bitsync(9, min_sums=0)),
+            (10, commands.bitsync(9, min_sums=10, max_sums=9)),
+            (10, commands.bitsync(8)),
+            (10, commands.bitsync(9, tint_ms=1, periods_per_bit=1, min_sums=3, max_sums=3))]
+    block, numbers = short_block(frontend.noise(rng, 200), plan)
+    assert rejections(block) == [(n, c) for n, c in zip(numbers[2:7], [
+        commands.REJ_BAD_ARGUMENT] * 4 + [commands.REJ_CHANNEL_IDLE])]
+    print("BITSYNC rejects its stated argument faults")
+
+
+def test_loop_set_by_tag_rule_from_start_rates():
+    rng = np.random.default_rng(26)
+    start_rate, commanded = 3_000_000, -5_000_000
+    settings = loop.LoopSettings(loop.loop_coefficients(15.0, 2.0, 124 / 40.92e3, spacing=7),
+                                 cn0_window=4, aiding=0x4000)
+    plan = [(0, commands.chan_code(20, GOLD31)),
+            (0, commands.chan_start(20, 0, start_rate, QUARTER, 0, 0, 600, spacing=7,
+                                    loop_enable=True)),
+            (1000, commands.chan_loop(20, settings.coefficients, cn0_window=4, aiding=0x4000)),
+            (1000, commands.chan_update(20, loop=True)),
+            (1000, commands.chan_update(20, carrier_rate=commanded)),
+            (1500, commands.chan_update(20, loop=True))]
+    block, numbers = short_block(frontend.noise(rng, 4000), plan)
+    assert not rejections(block)
+
+    # The bound tag 1 never reaches a dump, the set applies at the first dump of tag 2, and
+    # a bind with nothing staged changes nothing
+    dumps = block.dumps[20]
+    assert [t for t in (0, 1, 2, 3) if any(d.tag == t for d in dumps)] == [0, 2, 3]
+    reference = loop.LoopChannel(loop.LoopSettings(None), start_rate, QUARTER)
+    expected = []
+    for dump in dumps:
+        if dump.tag == 2 and reference.settings.coefficients is None:
+            reference.apply_settings(settings)
+        rates = reference.step(dump)
+        if rates is not None:
+            expected.append(rates)
+    seen = [(p.carrier_rate, p.code_rate) for _, pending in block.channels[20].applied
+            for p in pending if p.source == "loop"]
+    assert len(expected) > 20 and seen == expected[: len(seen)] and len(seen) >= len(expected) - 1
+    print(f"{len(seen)} loop rate writes from the start rates, the set applied at tag 2")

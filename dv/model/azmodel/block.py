@@ -37,28 +37,43 @@ def _check(condition, cause):
 
 
 @dataclass
-class BitSyncJob:
+class DumpFollower:
     ch: int
     gen: int
-    tint: int
-    ppb: int
-    margin: float
-    min_sums: int
-    max_sums: int
     after: int
     prompts: list = field(default_factory=list)
     first_seq: int = None
+    skipping: bool = True
+    next_seq: int = None
+    last_boundary: int = 0
+
+    # Skip up to the first dump that closes after the command, then take consecutive dumps
+    def take(self, dump):
+        if dump.gen != self.gen:
+            return None
+        if self.skipping:
+            self.skipping = dump.boundary_count <= self.after
+            return None
+        if self.first_seq is None:
+            self.first_seq = dump.seq
+        elif dump.seq != self.next_seq:
+            return False
+        self.next_seq = (dump.seq + 1) & 0xFFFF
+        self.last_boundary = dump.boundary_count
+        self.prompts.append(int(dump.sums[2][0]))
+        return True
 
 
 @dataclass
-class SecondaryJob:
-    ch: int
-    gen: int
-    periods: int
-    apply: bool
-    after: int
-    prompts: list = field(default_factory=list)
-    first_period: int = None
+class BitSyncJob(DumpFollower):
+    engine: bsync.BitSyncJob = None
+
+
+@dataclass
+class SecondaryJob(DumpFollower):
+    periods: int = 0
+    apply: bool = False
+    chips: np.ndarray = None
 
 
 class Block:
@@ -74,6 +89,8 @@ class Block:
         self.started_code = {}
         self.staged_loop = {}
         self.loops = {}
+        self.lost = set()
+        self.lost_pending = set()
         self.secondary = {}
         self.code_ram = codes.CodeRam()
         self.dc = [DcRemoval() for _ in range(2)]
@@ -144,14 +161,19 @@ class Block:
 
     def chan_status(self, ch):
         channel = self.channels[ch]
-        state = self.loops.get(ch, {}).get("current")
+        route = self.loops.get(ch)
         word = int(channel.active) | (self.gen[ch] << 1) | ((channel.tag if channel.active else 0) << 8)
-        if state is not None:
+        if route is not None:
+            state = route["state"]
             word |= (int(state.phase_locked) << 5) | (int(state.code_locked) << 6)
-            word |= (max(0, int(state.cn0 * 256)) & 0xFFFF) << 16
+            word |= (state.cn0_word & 0xFFFF) << 16
         if any(job.ch == ch for job in self.bitsync_jobs):
             word |= 1 << 7
         return word
+
+    # Declare a dump lost in the correlator, so no unit and no ring receives it
+    def lose_dump(self, ch, gen, seq):
+        self.lost.add((ch, gen & 0xF, seq & 0xFFFF))
 
     # Sample side
 
@@ -204,75 +226,113 @@ class Block:
             if not channel.active:
                 continue
             i, q = samples[channel.band]
-            callback = self._loop_callback(ch) if ch in self.loops else None
+            callback = self._dump_callback(ch) if self._follows(ch) else None
             dumps, meas = channel.run(i[a - base : b - base], q[a - base : b - base], a,
                                       epochs=counts, on_dump=callback)
+            dumps = self._deliver(ch, dumps)
             self.dumps[ch] += dumps
             for m in meas:
                 m.epoch_number = numbers[m.count] & 0xFFFF
                 self.measurements[ch].append(m)
-            self._feed_jobs(ch, dumps)
         for e, number in epochs:
             self.events.append(records.epoch_event(number, e))
 
-    # Loop settings switch on the first dump that carries their update tag
-    def _loop_callback(self, ch):
-        channel = self.channels[ch]
-        route = self.loops[ch]
+    # Mark the dump after a lost one and keep lost dumps from every consumer
+    def _deliver(self, ch, dumps):
+        delivered = []
+        for dump in dumps:
+            if (ch, dump.gen, dump.seq) in self.lost:
+                self.lost_pending.add(ch)
+                continue
+            if ch in self.lost_pending:
+                dump.lost_before = True
+                self.lost_pending.discard(ch)
+            delivered.append(dump)
+        return delivered
 
+    def _follows(self, ch):
+        job = self.secondary_job
+        return (ch in self.loops or any(j.ch == ch for j in self.bitsync_jobs)
+                or (job is not None and job.ch == ch))
+
+    # Hand each dump to the loop and the jobs at its boundary, so their writes land in time
+    def _dump_callback(self, ch):
         def on_dump(dump):
-            if route["next"] is not None and dump.tag == route["next"][0]:
-                route["current"] = route["next"][1]
-                route["next"] = None
-            state = route["current"]
-            if state is None:
+            if (ch, dump.gen, dump.seq) in self.lost:
                 return
-            rates = state.step(dump)
-            if rates is not None:
-                channel.rate_write(dump.boundary_count + LOOP_WRITE_DELAY, *rates)
+            if ch in self.loops:
+                self._loop_dump(ch, dump)
+            self._feed_jobs(ch, [dump])
 
         return on_dump
+
+    # A bound set applies at the first dump whose tag has reached the bound tag
+    def _loop_dump(self, ch, dump):
+        channel = self.channels[ch]
+        route = self.loops[ch]
+        if dump.gen != route["gen"]:
+            return
+        bound = route["bound"]
+        if bound is not None and (dump.tag - bound[0]) & 0xFF < 128:
+            settings = bound[1]
+            route["bound"] = None
+            route["state"].apply_settings(settings, enabled=settings.coefficients is not None)
+        state = route["state"]
+        locks = len(state.events)
+        rates = state.step(dump)
+        if rates is not None:
+            channel.rate_write(dump.boundary_count + LOOP_WRITE_DELAY, *rates)
+        for phase, code in state.events[locks:]:
+            self.events.append(records.EventRecord(
+                0, records.EV_LOCK, ch, int(phase) | (int(code) << 1) | (dump.gen << 4),
+                dump.boundary_count))
 
     # Long jobs fed from dumps
 
     def _feed_jobs(self, ch, dumps):
         for job in [j for j in self.bitsync_jobs if j.ch == ch]:
             for dump in dumps:
-                if dump.start_count <= job.after:
-                    continue
-                if job.first_seq is None:
-                    job.first_seq = dump.seq
-                job.prompts.append(int(dump.sums[2][0]))
-            self._try_bitsync(job, dumps[-1].boundary_count if dumps else self.count)
+                taken = job.take(dump)
+                if taken is False:
+                    self._abort_bitsync(job)
+                    break
+                result = job.engine.push(job.prompts[-1]) if taken else None
+                if result is not None:
+                    self.events.append(records.bitsync_event(job.ch, result.status, result.edge,
+                                                             job.first_seq, result.bits))
+                    self.bitsync_jobs.remove(job)
+                    break
         job = self.secondary_job
         if job is not None and job.ch == ch:
             for dump in dumps:
-                if dump.start_count > job.after and len(job.prompts) < job.periods:
-                    if job.first_period is None:
-                        job.first_period = dump.first_period
-                    job.prompts.append(int(dump.sums[2][0]))
-            if len(job.prompts) >= job.periods:
-                self._finish_secondary(job, dumps[-1].boundary_count)
+                taken = job.take(dump)
+                if taken is False:
+                    self._abort_secondary(job)
+                    break
+                if taken and len(job.prompts) == job.periods:
+                    self._finish_secondary(job)
+                    break
 
-    def _try_bitsync(self, job, count):
-        sums = len(job.prompts) // job.tint
-        if sums < max(job.min_sums, 1):
-            return
-        x = np.array(job.prompts[: sums * job.tint], dtype=np.float64)
-        x = x.reshape(sums, job.tint).sum(axis=1)
-        result = bsync.bitsync(x, job.tint, job.ppb, job.margin, job.min_sums, job.max_sums)
-        if result.status == bsync.DECIDED or sums >= job.max_sums:
-            self.events.append(records.bitsync_event(job.ch, result.status, result.edge,
-                                                     job.first_seq or 0, result.bits))
-            self.bitsync_jobs.remove(job)
+    def _abort_bitsync(self, job):
+        self.events.append(records.bitsync_event(job.ch, bsync.ABORTED, 0, job.first_seq or 0, []))
+        self.bitsync_jobs.remove(job)
 
-    # The phase found is the secondary index of the first correlated period
-    def _finish_secondary(self, job, count):
-        chips = self.secondary[self.started_code[job.ch].sec_slot]
-        phase, magnitude = bsync.secondary_search(job.prompts[: job.periods], chips)
+    def _abort_secondary(self, job):
+        self.events.append(records.secondary_event(job.ch, 0, False, 0, job.last_boundary,
+                                                   status=bsync.ABORTED))
+        self.secondary_job = None
+
+    # Report the index of the first correlated period, and apply the index of the period
+    # after the one that starts at the last correlated boundary
+    def _finish_secondary(self, job):
+        phase, magnitude = bsync.secondary_search(job.prompts, job.chips)
         if job.apply:
-            self.channels[job.ch].secondary_phase(count + 1, phase, anchor_period=job.first_period)
-        self.events.append(records.secondary_event(job.ch, phase, job.apply, magnitude, count))
+            slot = self.started_code[job.ch].sec_slot
+            index = (phase + job.periods + 1) % len(job.chips)
+            self.channels[job.ch].secondary_phase(job.last_boundary + 1, index,
+                                                  secondary=self.secondary[slot])
+        self.events.append(records.secondary_event(job.ch, phase, job.apply, magnitude,
+                                                   job.last_boundary))
         self.secondary_job = None
 
     # Dispatcher
@@ -341,7 +401,13 @@ class Block:
                                 gen=self.gen[ch])
         self.started_code[ch] = code
         self.loop_enable[ch] = bool(f["loop_enable"])
+        self.lost_pending.discard(ch)
+        self.staged_loop.pop(ch, None)
         self.loops.pop(ch, None)
+        if self.has_loop:
+            state = loop.LoopChannel(loop.LoopSettings(None), f["carrier_rate"], f["code_rate"],
+                                     enabled=bool(f["loop_enable"]))
+            self.loops[ch] = dict(gen=self.gen[ch], state=state, bound=None)
 
     def _chan_stop(self, t, number, f):
         ch = f["ch"]
@@ -352,11 +418,16 @@ class Block:
         channel.stop(t)
         channel.active = False
         self.loops.pop(ch, None)
-        for job in [j for j in self.bitsync_jobs if j.ch == ch]:
-            self.events.append(records.bitsync_event(ch, bsync.ABORTED, 0, job.first_seq or 0, []))
-            self.bitsync_jobs.remove(job)
-        if self.secondary_job is not None and self.secondary_job.ch == ch:
-            self.secondary_job = None
+        self.staged_loop.pop(ch, None)
+        self._abort_jobs(ch)
+
+    # Abort the bit syncs and the search of a channel, or those of its older runs
+    def _abort_jobs(self, ch, keep_gen=None):
+        for job in [j for j in self.bitsync_jobs if j.ch == ch and j.gen != keep_gen]:
+            self._abort_bitsync(job)
+        job = self.secondary_job
+        if job is not None and job.ch == ch and job.gen != keep_gen:
+            self._abort_secondary(job)
 
     def _chan_update(self, t, number, f):
         ch = f["ch"]
@@ -365,20 +436,15 @@ class Block:
         _check(f["dump_periods"] is None or f["dump_periods"] >= 1, REJ_BAD_ARGUMENT)
         channel = self.channels[ch]
         _check(channel.active, REJ_CHANNEL_IDLE)
-        if f["sec_index"] is not None and channel.secondary is not None:
+        if f["sec_index"] is not None and channel.sec_enabled:
             _check(f["sec_index"] < len(channel.secondary), REJ_BAD_ARGUMENT)
         tag = channel.update(t, carrier_rate=f["carrier_rate"], code_rate=f["code_rate"],
                              spacing=f["spacing"], dump_periods=f["dump_periods"],
                              sec_index=f["sec_index"])
-        if f["loop"] and ch in self.staged_loop and self.loop_enable[ch]:
-            settings = self.staged_loop[ch]
-            route = self.loops.setdefault(ch, dict(current=None, next=None))
-            state = None
-            if settings.coefficients is not None:
-                state = loop.LoopChannel(settings, channel.carrier_rate, channel.code_rate)
-                if route["current"] is not None:
-                    state.v, state.a = route["current"].v, route["current"].a
-            route["next"] = (tag, state)
+
+        # Bind the staged set to this tag, replacing a set that still waits
+        if f["loop"] and ch in self.staged_loop and ch in self.loops:
+            self.loops[ch]["bound"] = (tag, self.staged_loop.pop(ch))
 
     def _chan_loop(self, t, number, f):
         ch = f["ch"]
@@ -416,7 +482,7 @@ class Block:
     def _secondary_load(self, t, number, f):
         slot = f["slot"]
         _check(f["src"] % 8 == 0, REJ_BAD_ARGUMENT)
-        busy = any(ch.active and ch.secondary is not None
+        busy = any(ch.active and ch.sec_enabled
                    and self.started_code[n].sec_slot == slot
                    for n, ch in enumerate(self.channels))
         _check(not busy, REJ_SLOT_IN_USE)
@@ -446,19 +512,30 @@ class Block:
     def _bitsync(self, t, number, f):
         ch = f["ch"]
         self._channel(ch)
-        _check(f["max_sums"] >= max(f["min_sums"], 1), REJ_BAD_ARGUMENT)
+        ppb = f["periods_per_bit"]
+        _check(ppb <= 20 and (f["tint_ms"] == 1 or ppb >= 3), REJ_BAD_ARGUMENT)
+        _check(f["min_sums"] >= 1 and f["max_sums"] >= f["min_sums"], REJ_BAD_ARGUMENT)
         _check(self.channels[ch].active, REJ_CHANNEL_IDLE)
         _check(len(self.bitsync_jobs) < BITSYNC_SLOTS, REJ_QUEUE_FULL)
-        self.bitsync_jobs.append(BitSyncJob(ch, self.gen[ch], f["tint_ms"], f["periods_per_bit"],
-                                            f["margin"], f["min_sums"], f["max_sums"], t))
+        self._abort_jobs(ch, keep_gen=self.gen[ch])
+        engine = bsync.BitSyncJob(f["tint_ms"], ppb, round(f["margin"] * 256), f["min_sums"],
+                                  f["max_sums"])
+        self.bitsync_jobs.append(BitSyncJob(ch, self.gen[ch], t, engine=engine))
 
     def _secondary_search(self, t, number, f):
         ch = f["ch"]
         self._channel(ch)
         _check(1 <= f["periods"], REJ_BAD_ARGUMENT)
-        _check(self.channels[ch].active, REJ_CHANNEL_IDLE)
+        channel = self.channels[ch]
+        _check(channel.active, REJ_CHANNEL_IDLE)
+        chips = self.secondary.get(self.started_code[ch].sec_slot)
+        _check(not channel.sec_enabled and chips is not None, REJ_BAD_ARGUMENT)
         _check(self.secondary_job is None, REJ_QUEUE_FULL)
-        self.secondary_job = SecondaryJob(ch, self.gen[ch], f["periods"], bool(f["apply"]), t)
+        for job in [j for j in self.bitsync_jobs if j.ch == ch and j.gen != self.gen[ch]]:
+            self._abort_bitsync(job)
+        self.secondary_job = SecondaryJob(ch, self.gen[ch], t, periods=f["periods"],
+                                          apply=bool(f["apply"]),
+                                          chips=np.array(chips, dtype=np.uint8))
 
     def _epoch(self, t, number, f):
         _check(f["period"] == 0 or f["first"] > t, REJ_BAD_ARGUMENT)
