@@ -149,10 +149,12 @@ class LoopsCloseAndHold(LoopTest):
 
 @pyuvm.test(timeout_time=1500, timeout_unit="us")
 class BitsyncAndSecondaryEvents(LoopTest):
-    """BITSYNC on a channel with data and SECONDARY_SEARCH on one with a secondary code.
+    """BITSYNC on a channel with data, and SECONDARY_SEARCH with apply on a channel that names
+    a secondary slot but tracks without it.
 
     Both channels run one-period dumps of a 15-chip code (60 samples) in place of 1 ms, so the
-    engine sees the same sequence of dumps in a fraction of the time."""
+    engine sees the same sequence of dumps in a fraction of the time. The search channel's
+    dumps are compared with the model before and after the applied phase."""
 
     async def body(self):
         # Data bits of two periods on band 0 and a 5-chip secondary code on band 1, all
@@ -192,6 +194,10 @@ class BitsyncAndSecondaryEvents(LoopTest):
             await self.command(commands.chan_start(
                 channel, band, rate_word(doppler[band] / FS), 1 << 30, 0, 0, start,
                 rate_word(doppler[band] * index / FS % 1.0), spacing=15))
+        model = self.scoreboard.start(31, sec_code, start, band=band1, code_rate=1 << 30,
+                                      carrier_rate=rate_word(doppler[band1] / FS),
+                                      carrier_phase=rate_word(doppler[band1] * index / FS % 1.0),
+                                      spacing=15, secondary=secondary, sec_enable=False)
         await self.wait_count(start + 4 * period)
         await self.command(commands.bitsync(30, tint_ms=1, periods_per_bit=2, margin=1.0,
                                             min_sums=8, max_sums=40))
@@ -235,6 +241,24 @@ class BitsyncAndSecondaryEvents(LoopTest):
         first = (round(self.player_index(last) / period) - 10) % len(secondary)
         assert fields["phase"] == first, f"phase {fields['phase']}, signal period index {first}"
         assert fields["magnitude"] == 10
+
+        # The phase applies at the boundary after the last correlated one, with the index of
+        # the signal's period there, and the code stays on
+        applied = (first + 10 + 1) % len(secondary)
+        model.secondary_phase(last + 1, applied)
+        await self.wait_count(last + 40 * period)
+        compared = await self.check_dumps(margin_samples=4 * period)
+        dumps = self.channel_dumps(31, 1)
+        prompts = {d.boundary_count - period: int(d.sums[2][0]) for d in dumps}
+        after = [prompts[b] for b in range(last + period, last + 38 * period, period)]
+        self.progress("channel 31: %d dumps match the model, prompts after the apply %s",
+                      compared, after[:6])
+        assert all(np.sign(p) == np.sign(after[0]) for p in after), \
+            f"prompts after the applied phase still carry the secondary code: {after}"
+        before = [prompts[b] * (1 - 2 * secondary[(round(self.player_index(b) / period))
+                                                  % len(secondary)])
+                  for b in range(last - 10 * period, last + period, period)]
+        assert len({np.sign(p) for p in before}) == 1, f"prompts before the apply {before}"
 
 
 @pyuvm.test(timeout_time=1500, timeout_unit="us")
