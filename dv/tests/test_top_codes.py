@@ -332,7 +332,7 @@ class MemoryCodes(CodesTest):
         await self.load_secondary(0, [1, 0, 0, 1, 1])
         self.read_backpressure(0)
 
-        # Track them, two channels on the 1,023-chip code
+        # Track them, with two channels on the 1,023-chip code
         band1 = 1 if self.num_bands > 1 else 0
         start = await self.sample_count() + 4096
         plan = [
@@ -380,7 +380,7 @@ class LoadsDuringSearch(CodesTest):
                 (commands.acq(0, 1, 1, 750, 500, 2, 1023), "NO_CODE")]):
             return
 
-        # First search of code A in slot 20, capturing one millisecond
+        # Search code A in slot 20 over a one-millisecond capture
         await self.load_code(20, CODE_BASE, code_a)
         await self.load_code(30, CODE_BASE + 0x1000, code_c)
         await self.expect(commands.chan_code(regs.ACQ_CHANNEL, searched), TAKEN)
@@ -392,7 +392,7 @@ class LoadsDuringSearch(CodesTest):
                               chip=100, spacing=7)
         await self.expect_taken()
 
-        # Slots in use by the queued job and by the running channel
+        # Refuse slots that the queued job or the running channel uses
         rejected = [
             (commands.code_load(20, CODE_BASE, 1023), "SLOT_IN_USE"),
             (commands.legendre_build(18, PRIME), "SLOT_IN_USE"),
@@ -409,7 +409,7 @@ class LoadsDuringSearch(CodesTest):
         assert status >> 12 & 1, f"STATUS 0x{status:x}: the search ended before the loads"
         self.progress("%d loads and builds refused with SLOT_IN_USE, slot 31 loaded", len(rejected))
 
-        # Read errors end a load with LOAD_ERROR, and a clean reload works
+        # End loads with LOAD_ERROR on read errors, then reload cleanly
         for slot, word, resp in ((40, 5, AxiResp.SLVERR), (41, 0, AxiResp.DECERR)):
             src = CODE_BASE + 0x3000 + 0x400 * (slot - 40)
             self.read_errors = [(src + 8 * word, src + 8 * word + 8, resp)]
@@ -426,7 +426,7 @@ class LoadsDuringSearch(CodesTest):
         await self.start_code(46, codes.mem(40, 1023), restart, code_rate=rate(0.25), chip=3)
         await self.expect_taken()
 
-        # The first record searched code A
+        # Compare the first record with code A
         i, q = self.harness.samples(capture, INPUT_PER_MS, 0)
         self.acq_model.capture(0, capture, i, q, 0, 1)
         got = await self.wait_acq(1, INPUT_PER_MS * regs.FE_RATIO + 600_000)
@@ -445,7 +445,7 @@ class LoadsDuringSearch(CodesTest):
         assert got.peaks != stale.peaks, "the second search used the spectrum of the old code"
         self.compare_acq(got, fresh)
 
-        # The channels kept their codes through the refused loads
+        # Check that the channels kept their codes through the refused loads
         compared = await self.check_dumps()
         for channel in (33, 46):
             assert len(self.scoreboard.dumps[(channel, 1)]) >= 2, f"channel {channel} has no dumps"

@@ -11,7 +11,8 @@ from azmodel import bsync, codes, commands, frontend, loop, records
 from test_top_codes import (CODE_BASE, DONE, INPUT_PER_MS, PRIME, TAKEN, WEIL_LENGTH, CodesTest,
                             rate)
 
-# Reduce to shorten the run; the log states the count in use
+# Halving the channel count shortens the run by only about a tenth, because the simulator steps
+# every context whether it runs or not, so the run keeps all 104
 CHANNELS = 104
 CHIP_RATE = rate(0.25)
 PERIOD_1023 = 4092
@@ -275,18 +276,18 @@ class EverythingAtOnce(FullTest):
         await self.rings_under_fault(rng)
 
     async def traffic(self, channels, rng):
-        # Codes: a secondary code, a Legendre table and a memory code
+        # Load a secondary code, a Legendre table and a memory code
         await self.load_secondary(1, [0, 1, 1, 0, 1, 0, 0])
         await self.build_table(TABLE_SLOT)
         memory = rng.integers(0, 2, 1023, dtype=np.uint8)
         await self.load_code(MEMORY_SLOT, CODE_BASE, memory)
 
-        # Acquisition job, capturing while everything else starts
+        # Queue an acquisition job that captures while everything else starts
         await self.expect(commands.chan_code(regs.ACQ_CHANNEL, ACQ_CODE), TAKEN)
         capture = await self.sample_count() + 1500
         await self.acq_job(1, 0, *ACQ_BINS, 1023, True, capture)
 
-        # Channels, epochs and PPS
+        # Start epochs, PPS and the channels
         start = await self.sample_count() + 9000
         self.epoch_first = start + 1000
         await self.expect(commands.epoch(EPOCH_PERIOD, self.epoch_first), TAKEN)
@@ -298,14 +299,14 @@ class EverythingAtOnce(FullTest):
         self.progress("%d channels start at sample %d (%d loop, %d bit sync)", len(channels), start,
                       len(self.loop_channels), sum(channel_kind(c) == "bitsync" for c in channels))
 
-        # Bit sync on several channels, two of them held running past the front-end reset by a
+        # Start bit sync on several channels, two of them held past the front-end reset by a
         # minimum of 60 sums
         syncing = [c for c in channels if channel_kind(c) == "bitsync"]
         await self.wait_count(start + PERIOD_127)
         await self.push_bitsyncs(syncing[:2], 6, 12, start)
         await self.push_bitsyncs(syncing[2:], 60, 60, start)
 
-        # Interrupt follows PPS and time-mark bits
+        # Follow the interrupt through PPS and time-mark bits
         rises = int(self.dut.pps_rises.value)
 
         async def pps_edge():
@@ -323,7 +324,7 @@ class EverythingAtOnce(FullTest):
         mark_count = await self.axil.read64(regs.TIME_MARK_LO)
         self.progress("PPS and time-mark interrupts seen, mark at sample %d", mark_count)
 
-        # Front-end reset in mid-capture, with a code load and bit sync in flight
+        # Reset the front end in mid-capture, with a code load and bit sync in flight
         await self.wait_count(capture + INPUT_PER_MS // 2)
         status = await self.axil.read(regs.STATUS)
         assert status >> 12 & 1, f"STATUS 0x{status:x}: the acquisition job is not running"
@@ -367,7 +368,7 @@ class EverythingAtOnce(FullTest):
                                               chip=BIG_LOAD_CHIPS - 500, spacing=3)
         await self.expect_taken()
 
-        # The search record, then every check of the run
+        # Compare the search record, then every record of the run
         i, q = self.harness.samples(capture, INPUT_PER_MS, 0)
         self.acq_model.capture(0, capture, i, q, 0, 1)
         got = await self.wait_acq(1, INPUT_PER_MS * regs.FE_RATIO + 800_000)
@@ -386,7 +387,7 @@ class EverythingAtOnce(FullTest):
                       "syncs as the model", compared, measured, loops, syncs)
         assert syncs >= 2, f"only {syncs} bit-sync results to compare"
 
-        # Events of the run
+        # Check the events of the run
         self.check_quiet()
         lost = self.events_of(records.EV_SAMPLE_DISCONTINUITY)
         assert len(lost) == 1 and lost[0].fields()["fe_reset"] == 1, \
@@ -403,7 +404,7 @@ class EverythingAtOnce(FullTest):
         assert done == {commands.OP_SECONDARY_LOAD, commands.OP_LEGENDRE_BUILD,
                         commands.OP_CODE_LOAD}, f"CMD_DONE opcodes {done}"
 
-        # Invariants under load and the error interrupt of the reset
+        # Check losses, error bits and the interrupt
         losses = [c for c in range(CHANNELS) if await self.axil.read(regs.chan_loss(c))]
         assert not losses, f"channels with lost dumps or copies: {losses}"
         err = await self.axil.read(regs.ERR_STATUS)
@@ -445,7 +446,7 @@ class EverythingAtOnce(FullTest):
         assert issue <= release or issue - release >= 3, f"AXI4 request {issue - release} cycles after release"
         self.read_backpressure(0)
 
-        # Nothing of the old run survives
+        # Check that nothing of the old run survives
         wrong = []
         for address in (regs.STATUS, regs.ERR_STATUS, regs.IRQ_STATUS, regs.CMD_STATUS,
                         regs.EPOCH_COUNT_LO):
@@ -490,7 +491,7 @@ class EverythingAtOnce(FullTest):
         for _ in range(3):
             await self.reject_filler()
 
-        # Units running again: a table, a memory code, five channels, bit sync, epochs and jobs
+        # Run the units again with a table, a memory code, five channels, bit sync, epochs and jobs
         await self.build_table(TABLE_SLOT)
         await self.load_code(MEMORY_SLOT, CODE_BASE, rng.integers(0, 2, 255, dtype=np.uint8))
         await self.expect(commands.chan_code(regs.ACQ_CHANNEL, ACQ_CODE), TAKEN)
@@ -518,15 +519,15 @@ class EverythingAtOnce(FullTest):
         await self.wait_count(start + PERIOD_127)
         await self.push_bitsyncs([13], 6, 16, start)
 
-        # Each ring moves past its failed record, which is counted, reported and skipped
+        # Move each ring past its failed record, which is counted, reported and skipped
         for ring in self.rings:
             await self.pass_failed(ring, watchers[ring.ring])
 
-        # Each ring fills while firmware reads nothing, and every record waits for the reader
+        # Fill each ring while firmware reads nothing, so that every record waits
         for ring in self.rings:
             await self.fill_ring(ring)
 
-        # Every record arrived, failed once or was counted as lost
+        # Account for every record as arrived, failed once or counted as lost
         await self.wait_samples(2500)
         upto = await self.sample_count() - 2000
         for ring in self.rings:
