@@ -8,8 +8,7 @@ DR-13 come from the first review. Rows SR-1 to SR-6 come from a second reading o
 of them held against the plan as it then stood.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
-test. "Not built" means the unit is not in the design yet. Its rule is in ``doc/interface.rst`` and
-its test is planned in ``doc/test_plan.rst``.
+test. A test listed in ``dv/known_issues.txt`` is named as failing.
 
 .. list-table::
    :header-rows: 1
@@ -27,8 +26,9 @@ its test is planned in ``doc/test_plan.rst``.
      - The dump stream forks. The ring branch holds the collector only for AXI backpressure. Ring
        copies that find the ring full are dropped, counted per channel and reported.
      - ``dma`` test_dump_copy_dropped, ``test_top_host`` RingFullAndRecovery, ``corr_2x2``
-       test_dump_fifo_full. The loop and bit-sync branches are not built, so that they keep
-       receiving every dump is not yet shown.
+       test_dump_fifo_full; ``loop_directed`` every_dump_taken_at_full_rate, ``bsync_directed``
+       dump_every_cycle (each branch takes aligned bursts of 104 dumps and one every cycle);
+       ``test_top_full`` EverythingAtOnce (every ring full in turn while the units run)
    * - DR-02
      - Record 40 of the dump ring gets SLVERR while 41 to 47 get OKAY. The index stalls, or a torn
        record looks valid. With the events ring full nothing says which slot failed, and a rejected
@@ -54,22 +54,25 @@ its test is planned in ``doc/test_plan.rst``.
      - high
      - Windows hold primary chips only. The correlator applies each tap's own secondary chip.
        Coefficients travel in order with the dumps, selected by the update tag.
-     - ``corr_2x2`` test_boc_and_secondary, test_secondary_phase; ``test_top_track`` LfsrCodes. The
-       coefficient path to the loop engine is not built.
+     - ``corr_2x2`` test_boc_and_secondary, test_secondary_phase; ``test_top_track`` LfsrCodes;
+       ``loop_directed`` tag_rule_picks_the_settings (settings bound to a tag apply from the first
+       dump that carries it); ``test_top_loop`` LoopUpdateAtCoincidence
    * - DR-05
      - A memory code's spectrum is cached, the slot is reloaded, and the next search uses the old
        spectrum without an error.
      - medium
      - Every write into the code RAM invalidates the cached spectra of memory and Weil codes.
-     - Not built (code RAM and acquisition).
+     - ``acq_directed`` cache_invalidation, ``acq_model``
+       test_code_ram_write_invalidates_spectrum; ``test_top_codes`` LoadsDuringSearch (a reload
+       between two searches of one memory code)
    * - DR-06
      - A 1,023-chip code at 8 samples per chip, zero-padded from 8,184 to 8,192 points, splits the
        peak over two lags and loses up to 6 dB.
      - high
      - Each segment and the replica are resampled to 8,192 points per millisecond by a fractional
        read address.
-     - Model: ``model`` test_model_acq checks detection against the noncentral chi-square law.
-       RTL not built.
+     - ``acq_model`` test_ca_eight_samples_per_chip (bit-exact against the model); ``model``
+       test_model_acq (detection within 1 dB of the noncentral chi-square law)
    * - DR-07
      - At 1-chip spacing the wrong tap freed a half, so a refill overwrote chips still in use, and
        after a slew the trailing tap sat outside the window.
@@ -83,12 +86,15 @@ its test is planned in ``doc/test_plan.rst``.
        segment, and ``coh_ms`` = 2 with ``noncoh`` = 10 reads past the snapshot.
      - medium
      - The wipe-off phase comes from the absolute snapshot index. A job above 16 ms is rejected.
-     - Model only (``model`` test_model_block rejects the job). RTL not built.
+     - ``acq_model`` test_coherent_pair_at_minus_9500, test_sixteen_milliseconds; ``host_units``
+       test_acq and ``test_top_acq`` AcqRejected (coh x noncoh above 16 rejected)
    * - DR-09
      - A separate peak-search pass after each bin costs 335,872 cycles and misses 3.5 M.
      - medium
      - Peak, second peak and noise are updated during the last segment's write.
-     - Not built.
+     - ``acq_directed`` segment_and_bin_timing, ``acq_directed_budget`` (41 bins, coh 1, noncoh
+       10 in 3,391,615 cycles at unit level); ``test_top_acq_time`` AcqCyclesUnderLoad;
+       ``make acq-time`` for the full search under load
    * - DR-10
      - The delay from a sample to its slot varies by 13 or more cycles after each reset, so PPS and
        time marks cannot be placed to one cycle.
@@ -102,12 +108,13 @@ its test is planned in ``doc/test_plan.rst``.
      - medium
      - Sums are scaled to the reference method's scale by an amplitude estimate, and the margin is
        in those units.
-     - Model: ``model`` test_model_bsync (500 trials). RTL not built.
+     - ``bsync_model`` edge_rate_at_27_dbhz (seeded trials bit-exact against the model; all 500
+       under ``make bsync-trials``); ``model`` test_model_bsync
    * - DR-12
      - The worked sequence gives edges at 8 and 28 ms with the natural convention.
      - low
      - An edge is the index of the last millisecond of the old bit.
-     - Model: ``model`` test_model_bsync worked sequence. RTL not built.
+     - ``bsync_directed`` worked_sequence, ``bsync_model`` worked_sequence
    * - DR-13
      - The 26.9-kbit code-context array is a single-port macro and cannot take a request every
        cycle.
@@ -134,14 +141,16 @@ its test is planned in ``doc/test_plan.rst``.
      - medium
      - The running dump closes at that boundary with its old tag, its periods and the short flag.
        The loop engine skips short dumps.
-     - ``corr_2x2`` test_update_and_loop_rates; ``test_top_track`` ChanUpdateAtBoundary
+     - ``corr_2x2`` test_update_and_loop_rates; ``test_top_track`` ChanUpdateAtBoundary;
+       ``loop_directed`` rates_follow_settings_and_skip_short_dumps
    * - SR-4
      - Acquisition results and bit-sync events have no time origin, so firmware cannot place a
        channel or match an edge to a dump.
      - medium
      - The acquisition record carries the snapshot's first sample count, and the bit-sync event the
        sequence number of the first summed dump.
-     - Specified. Not built.
+     - ``acq_model`` test_seeded_snapshots and ``test_top_acq`` AcqTwoSearches (snapshot count
+       in every record); ``bsync_directed`` first_dump_rule (first summed dump's sequence)
    * - SR-5
      - A core reset in the middle of a write burst leaves the interconnect expecting beats, so later
        data lands at the wrong address.

@@ -19,6 +19,7 @@ from .scoreboard import Scoreboard
 
 # Default ring layout in system memory
 RING_BASES = (0x0010_0000, 0x0020_0000, 0x0030_0000, 0x0040_0000)
+DUMP_COPY_OFFSET = 0x8000
 SECONDARY_BASE = 0x0080_0000
 
 
@@ -112,8 +113,11 @@ class AzTest(uvm_test):
 
     async def setup_rings(self, sizes=None):
         sizes = sizes or self.rings_log2
+        # Put the dump ring's write-index copy behind its records while the 16-bit offset can reach
         for ring, size in zip(self.rings, sizes):
-            await ring.setup(RING_BASES[ring.ring], size, copy_offset=0x8000 if ring.ring == 0 else 0)
+            copy = ring.ring == 0 and (regs.RECORD_BYTES[0] << size) <= DUMP_COPY_OFFSET
+            await ring.setup(RING_BASES[ring.ring], size,
+                             copy_offset=DUMP_COPY_OFFSET if copy else 0)
 
     def noise_words(self, n, bands=2):
         gen = self.rng

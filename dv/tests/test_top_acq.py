@@ -163,6 +163,7 @@ class AcqCoreResetMidJob(AcqTopTest):
             each.enabled = False
         self.dut.player_enable.value = 0
         await self.harness.core_reset(hold_cycles=10)
+        self.axil.forget()
         await ClockCycles(self.dut.core_clk, 8)
         status = await self.axil.read(regs.STATUS)
         assert not status & 1 << 12, f"STATUS 0x{status:x} shows the acquisition busy after reset"
