@@ -84,7 +84,6 @@ module az_corr_control
   logic             [         TAG_W-1:0] tag_q             [CONTEXTS];
   logic             [      CONTEXTS-1:0] band_q;
   logic             [               1:0] boc_q             [CONTEXTS];
-  logic             [      CONTEXTS-1:0] sec_enable_q;
   logic             [        CHIP_W-1:0] length_m1_q       [CONTEXTS];
 
   // Pending sets
@@ -128,6 +127,7 @@ module az_corr_control
 
   // Secondary chips
   logic                                  sec_busy;
+  logic             [      CONTEXTS-1:0] sec_enable;
   logic             [      CONTEXTS-1:0] sec_outstanding;
   logic             [      CONTEXTS-1:0] sec_run_ready;
   logic                                  sec_fetch_done;
@@ -378,9 +378,11 @@ module az_corr_control
       .stop_i           (cmd_stop),
       .stop_context_i   (cmd_context_q),
       .fetch_i          ((cmd_update && cmd_needs_fetch) || phase_fetch),
+      .fetch_enable_i   (phase_fetch),
       .fetch_context_i  (cmd_valid_q ? cmd_context_q : phase_context_q),
       .fetch_index_i    (cmd_valid_q ? cmd_q.sec_index : phase_q.sec_index),
       .busy_o           (sec_busy),
+      .enable_o         (sec_enable),
       .outstanding_o    (sec_outstanding),
       .run_ready_o      (sec_run_ready),
       .fetch_done_o     (sec_fetch_done),
@@ -676,7 +678,6 @@ module az_corr_control
       if (cmd_start && cmd_select_q[c]) begin
         band_q[c] <= cmd_q.band;
         boc_q[c] <= cmd_q.boc;
-        sec_enable_q[c] <= cmd_q.sec_enable;
         length_m1_q[c] <= cmd_q.length - 1'b1;
       end
     end
@@ -695,7 +696,7 @@ module az_corr_control
   assign armed_o = armed_q;
   assign active_o = active_q;
   assign band_o = band_q;
-  assign sec_enable_o = sec_enable_q;
+  assign sec_enable_o = sec_enable;
 
   `AZ_ASSERT(start_is_idle, clk_i, rst_ni,
              cmd_start |-> !armed_q[cmd_context_q] && !active_q[cmd_context_q])

@@ -21,10 +21,12 @@ module az_corr_secondary
     input logic                   stop_i,
     input logic [  CONTEXT_W-1:0] stop_context_i,
     input logic                   fetch_i,
+    input logic                   fetch_enable_i,
     input logic [  CONTEXT_W-1:0] fetch_context_i,
     input logic [SEC_INDEX_W-1:0] fetch_index_i,
 
     output logic                busy_o,
+    output logic [CONTEXTS-1:0] enable_o,
     output logic [CONTEXTS-1:0] outstanding_o,
     output logic [CONTEXTS-1:0] run_ready_o,
     output logic                fetch_done_o,
@@ -59,6 +61,7 @@ module az_corr_secondary
   chip_set_t                    run_chip_q         [CONTEXTS];
   chip_set_t                    run_valid_q        [CONTEXTS];
   logic       [   CONTEXTS-1:0] pending_q;
+  logic       [   CONTEXTS-1:0] pending_enable_q;
   logic       [SEC_INDEX_W-1:0] pending_index_q    [CONTEXTS];
   chip_set_t                    pending_chip_q     [CONTEXTS];
   logic       [   CONTEXTS-1:0] need_q;
@@ -66,6 +69,7 @@ module az_corr_secondary
 
   logic                         engine_busy_q;
   logic                         engine_to_run_q;
+  logic                         engine_enable_q;
   logic                         engine_prepare_q;
   logic       [SEC_INDEX_W-1:0] engine_length_m1_q;
   logic       [  CONTEXT_W-1:0] engine_context_q;
@@ -122,6 +126,7 @@ module az_corr_secondary
     if (!rst_ni) begin
       engine_busy_q <= 1'b0;
       engine_to_run_q <= 1'b0;
+      engine_enable_q <= 1'b0;
       engine_prepare_q <= 1'b0;
       engine_issued_q <= '0;
       engine_received_q <= '0;
@@ -130,6 +135,7 @@ module az_corr_secondary
       if (engine_begin) begin
         engine_busy_q <= 1'b1;
         engine_to_run_q <= start_i;
+        engine_enable_q <= !start_i && fetch_enable_i;
         engine_prepare_q <= 1'b1;
         engine_issued_q <= '0;
         engine_received_q <= '0;
@@ -156,12 +162,14 @@ module az_corr_secondary
 
   // Pad the context reads with zeros, so that an index past the last context reads a known value
   // instead of one that synthesis may choose freely
-  logic      [                1:0] slot_padded        [CONTEXT_ENTRIES];
-  logic      [    SEC_INDEX_W-1:0] length_m1_padded   [CONTEXT_ENTRIES];
-  logic      [    SEC_INDEX_W-1:0] run_index_padded   [CONTEXT_ENTRIES];
-  chip_set_t                       run_chip_padded    [CONTEXT_ENTRIES];
-  chip_set_t                       pending_chip_padded[CONTEXT_ENTRIES];
+  logic      [                1:0] slot_padded           [CONTEXT_ENTRIES];
+  logic      [    SEC_INDEX_W-1:0] length_m1_padded      [CONTEXT_ENTRIES];
+  logic      [    SEC_INDEX_W-1:0] run_index_padded      [CONTEXT_ENTRIES];
+  chip_set_t                       run_chip_padded       [CONTEXT_ENTRIES];
+  chip_set_t                       pending_chip_padded   [CONTEXT_ENTRIES];
   logic      [CONTEXT_ENTRIES-1:0] pending_padded;
+  logic      [CONTEXT_ENTRIES-1:0] pending_enable_padded;
+  logic      [CONTEXT_ENTRIES-1:0] enable_padded;
   logic      [    SEC_INDEX_W-1:0] prefetch_run_index;
   logic      [    SEC_INDEX_W-1:0] prefetch_length_m1;
 
@@ -174,6 +182,8 @@ module az_corr_secondary
         run_chip_padded[c] = run_chip_q[c];
         pending_chip_padded[c] = pending_chip_q[c];
         pending_padded[c] = pending_q[c];
+        pending_enable_padded[c] = pending_enable_q[c];
+        enable_padded[c] = enable_q[c];
       end else begin
         slot_padded[c] = '0;
         length_m1_padded[c] = '0;
@@ -181,6 +191,8 @@ module az_corr_secondary
         run_chip_padded[c] = '0;
         pending_chip_padded[c] = '0;
         pending_padded[c] = 1'b0;
+        pending_enable_padded[c] = 1'b0;
+        enable_padded[c] = 1'b0;
       end
     end
   end
@@ -278,10 +290,11 @@ module az_corr_secondary
   // Update the per-context state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q      <= '0;
-      pending_q     <= '0;
-      need_q        <= '0;
-      outstanding_q <= '0;
+      enable_q         <= '0;
+      pending_q        <= '0;
+      pending_enable_q <= '0;
+      need_q           <= '0;
+      outstanding_q    <= '0;
       for (int unsigned c = 0; c < CONTEXTS; c++) begin
         run_valid_q[c] <= '0;
       end
@@ -289,8 +302,13 @@ module az_corr_secondary
       for (int unsigned c = 0; c < CONTEXTS; c++) begin
         if (p2_write_i && p2_context_i == CONTEXT_W'(c)) begin
           if (p2_apply) begin
-            pending_q[c]   <= 1'b0;
-            run_valid_q[c] <= '1;
+            pending_q[c]        <= 1'b0;
+            pending_enable_q[c] <= 1'b0;
+            run_valid_q[c]      <= '1;
+            // Turn the code on for a phase from a search
+            if (pending_enable_q[c]) begin
+              enable_q[c] <= 1'b1;
+            end
           end else if (p2_advance && enable_q[c]) begin
             run_valid_q[c] <= {1'b0, run_valid_q[c][3:1]};
             need_q[c] <= 1'b1;
@@ -308,20 +326,25 @@ module az_corr_secondary
           if (engine_to_run_q) begin
             run_valid_q[c] <= '1;
           end else begin
+            // A later index replaces a search's index, but the search still turns the code on
             pending_q[c] <= 1'b1;
+            pending_enable_q[c] <= engine_enable_q || (pending_enable_q[c] &&
+                !(p2_write_i && p2_apply && p2_context_i == CONTEXT_W'(c)));
           end
         end
         if (start_i && start_context_i == CONTEXT_W'(c)) begin
-          enable_q[c]    <= start_enable_i;
-          run_valid_q[c] <= start_enable_i ? '0 : '1;
-          pending_q[c]   <= 1'b0;
-          need_q[c]      <= 1'b0;
+          enable_q[c]         <= start_enable_i;
+          run_valid_q[c]      <= start_enable_i ? '0 : '1;
+          pending_q[c]        <= 1'b0;
+          pending_enable_q[c] <= 1'b0;
+          need_q[c]           <= 1'b0;
         end
         if (stop_i && stop_context_i == CONTEXT_W'(c)) begin
-          enable_q[c]    <= 1'b0;
-          run_valid_q[c] <= '0;
-          pending_q[c]   <= 1'b0;
-          need_q[c]      <= 1'b0;
+          enable_q[c]         <= 1'b0;
+          run_valid_q[c]      <= '0;
+          pending_q[c]        <= 1'b0;
+          pending_enable_q[c] <= 1'b0;
+          need_q[c]           <= 1'b0;
         end
       end
     end
@@ -358,6 +381,7 @@ module az_corr_secondary
   end
 
   assign busy_o = engine_busy_q;
+  assign enable_o = enable_q;
   assign outstanding_o = outstanding_q;
   assign fetch_done_o = engine_done && !engine_to_run_q;
 
@@ -392,6 +416,12 @@ module az_corr_secondary
       response_routed, clk_i, rst_ni,
       sec_rsp_valid_i |-> sec_rsp_i.channel == CHANNEL_W'(CHANNEL_BASE) + CHANNEL_W'(sec_rsp_context_i))
 
+  `AZ_ASSERT(enable_only_pending, clk_i, rst_ni, (pending_enable_q & ~pending_q) == '0)
+
   `AZ_COVER(apply_phase, clk_i, rst_ni, p2_write_i && p2_apply)
+
+  `AZ_COVER(
+      apply_turns_on, clk_i, rst_ni,
+      p2_write_i && p2_apply && pending_enable_padded[p2_context_i] && !enable_padded[p2_context_i])
 
 endmodule

@@ -160,18 +160,20 @@ class Bench:
 
     def start(self, channel, chips, start_count, lead=60, chip=0, fraction=0, code_rate=0x6000_0000,
               carrier_rate=0, carrier_phase=0, spacing=15, dump_periods=1, boc=0, band=0,
-              sec_slot=None, sec_index=0):
+              sec_slot=None, sec_index=0, sec_enable=True):
         chips = np.asarray(chips, dtype=np.uint8)
         self.gen[channel] = (self.gen[channel] + 1) & 0xF
         gen = self.gen[channel]
         secondary = None if sec_slot is None else self.secondary[sec_slot]
         kwargs = dict(chip=chip, fraction=fraction, code_rate=code_rate, carrier_rate=carrier_rate,
                       carrier_phase=carrier_phase, spacing=spacing, dump_periods=dump_periods,
-                      secondary=secondary, sec_index=sec_index, boc=boc, band=band, gen=gen)
+                      secondary=secondary, sec_index=sec_index, boc=boc, band=band, gen=gen,
+                      sec_enable=sec_enable)
         run = Run((chips, start_count, kwargs))
         self.runs.setdefault(channel, []).append(run)
         word = CMD.pack(op=OP_START, channel=channel, gen=gen, band=band, spacing=spacing,
-                        dump_periods=dump_periods, boc=boc, sec_enable=sec_slot is not None,
+                        dump_periods=dump_periods, boc=boc,
+                        sec_enable=sec_slot is not None and sec_enable,
                         sec_slot=sec_slot or 0,
                         sec_length_m1=0 if secondary is None else len(secondary) - 1,
                         sec_index=sec_index, length=len(chips), start_chip=chip,

@@ -147,6 +147,59 @@ async def test_secondary_phase(dut):
 
 
 @cocotb.test()
+async def test_secondary_from_search(dut):
+    """A channel started without its secondary enable applies the code from the boundary at which a
+    searched phase applies, and a restart without the enable runs without it again"""
+    bench = make_bench(dut, 21, 4400)
+    await bench.reset()
+    bench.secondary[2] = np.array([1, 0, 0, 1, 1, 0, 1, 0, 0, 0, 1, 1, 1], dtype=np.uint8)
+    chips = m_sequence(5, [3])
+    target = bench.channels - 1
+    for c in channel_list(bench):
+        random_start(bench, c, chips, 70 + 3 * c, dump_periods=2, sec_slot=2, sec_index=c % 13,
+                     sec_enable=False)
+
+    # Write a searched phase, then update the index of the applied code
+    for c in channel_list(bench):
+        period = int(len(chips) * 2**32 / (RATE + 0x11_0000 * c))
+        n = bench.quiet(c, 70 + 5 * period)
+        bench.phase_write(c, n, (3 * c + 4) % 13)
+        n = bench.quiet(c, n + 6 * period)
+        bench.update(c, n, tag=1, sec_index=(5 * c + 2) % 13, dump_periods=3)
+        if c == target:
+            stop = bench.quiet(c, n + 8 * period)
+
+    # Restart one channel without the enable
+    bench.stop(target, stop)
+    random_start(bench, target, chips, stop + 200, lead=120, dump_periods=2, sec_slot=2,
+                 sec_index=4, sec_enable=False)
+    dut._log.info(f"running {bench.total} samples, channel {target} restarts at {stop + 200}")
+    await bench.run()
+    bench.check_branches()
+    for c in channel_list(bench):
+        got, ch = bench.check_channel(c)
+        assert any(d["tag"] == 1 for d in got), f"channel {c}: the update never applied"
+        assert ch.sec_enabled == (c != target)
+        assert bench.status(c)["active"] == 1
+
+    # Check against an all-zero code, which closes the same dumps, that the applied code changes
+    # the sums, so that the comparison above can fail
+    for c in channel_list(bench):
+        kwargs = bench.runs[c][0].start[2]
+        code = kwargs["secondary"]
+        kwargs["secondary"] = np.zeros_like(code)
+        plain = bench.model(c)
+        kwargs["secondary"] = code
+        plain_sums = {d.boundary_count: [tuple(int(x) for x in row) for row in d.sums]
+                      for d in plain.dumps if d.gen == kwargs["gen"]}
+        changed = [d for d in bench.dumps_of(c)
+                   if d["gen"] == kwargs["gen"] and d["sums"] != plain_sums[d["boundary_count"]]]
+        assert changed, f"channel {c}: the applied code changed no dump"
+        dut._log.info(f"channel {c}: {len(changed)} dumps carry the applied code")
+    assert bench.stale_refills == 0 and not bench.events
+
+
+@cocotb.test()
 async def test_restart_with_refill_in_flight(dut):
     """CHAN_STOP and CHAN_START while a refill of the old run is in flight"""
     bench = make_bench(dut, 15, 3600)
