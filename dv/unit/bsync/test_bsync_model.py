@@ -362,6 +362,23 @@ async def worked_sequence(dut):
 
 
 @cocotb.test()
+async def tie_at_decision(dut):
+    """A decision on a zero sum that starts a bit ties both signs, and the +1 state is reported."""
+    bench = Bench(dut, 7)
+    await bench.start()
+    amplitude = 12_000
+    prompts = [amplitude] * 8 + [-amplitude] * 20 + [amplitude] * 20 + [0] + [amplitude] * 5
+    case = Case(6, 4, prompts, tint=1, ppb=20, margin=256, min_sums=49, max_sums=60, label="tie")
+    assert case.expected.status == bsync.DECIDED and case.expected.edge == 7, \
+        f"model gives {case.expected}"
+    assert case.expected.bits == [1, -1, 1, 1], f"model bits {case.expected.bits}"
+    await run_cases(bench, [case])
+    assert not check_case(case), check_case(case)
+    dut._log.info("tie at the decision: edge %d, signs 0x%x", case.event["edge"],
+                  case.event["signs"])
+
+
+@cocotb.test()
 async def constant_streams_stay_undecided(dut):
     """All-ones and all-minus-ones data streams end undecided at the maximum number of sums."""
     bench = Bench(dut, 2)
