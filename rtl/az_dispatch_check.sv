@@ -300,7 +300,7 @@ module az_dispatch_check
           cause_o = REJ_BAD_ARGUMENT;
         end else if (!active_i) begin
           cause_o = REJ_CHANNEL_IDLE;
-        end else if (!sec_enable_i) begin
+        end else if (sec_enable_i || update_sec_length_i == '0) begin
           cause_o = REJ_BAD_ARGUMENT;
         end else if (bsync_search_busy_i) begin
           cause_o = REJ_QUEUE_FULL;

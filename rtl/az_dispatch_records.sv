@@ -34,7 +34,8 @@ module az_dispatch_records
     input logic      [GEN_W-1:0] start_gen_i,
     input code_cfg_t             start_cfg_i,
     input logic                  update_i,
-    input logic      [TAG_W-1:0] update_tag_i
+    input logic      [TAG_W-1:0] update_tag_i,
+    input logic                  search_apply_i
 );
 
   localparam int unsigned CODE_CHANNELS = NUM_CHANNELS + 1;
@@ -116,6 +117,11 @@ module az_dispatch_records
         end
         if (update_i && 32'(channel_i) == c) begin
           tag_q[c] <= update_tag_i;
+        end
+
+        // Count a channel as applying its secondary code once a search will write its phase
+        if (search_apply_i && 32'(channel_i) == c) begin
+          sec_enable_q[c] <= 1'b1;
         end
       end
     end
@@ -205,10 +211,11 @@ module az_dispatch_records
   logic unused_cfg;
   assign unused_cfg = ^{stage_cfg_i, start_cfg_i};
 
-  `AZ_ASSERT(one_record_change, core_clk_i, core_rst_ni, $onehot0({stage_i, start_i, update_i}))
+  `AZ_ASSERT(one_record_change, core_clk_i, core_rst_ni, $onehot0({stage_i, start_i, update_i,
+                                                                   search_apply_i}))
 
   `AZ_ASSERT(start_in_range, core_clk_i, core_rst_ni,
-             start_i || update_i |-> 32'(channel_i) < NUM_CHANNELS)
+             start_i || update_i || search_apply_i |-> 32'(channel_i) < NUM_CHANNELS)
 
   `AZ_COVER(code_slot_in_use, core_clk_i, core_rst_ni, scan_i && code_in_use)
 

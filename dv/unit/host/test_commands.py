@@ -381,7 +381,8 @@ async def test_bitsync(dut):
 
 @cocotb.test()
 async def test_secondary_search(dut):
-    """SECONDARY_SEARCH needs a running channel with a secondary code and an idle search."""
+    """SECONDARY_SEARCH needs a running channel without its secondary code, a loaded slot and an
+    idle search, and a search with apply makes the channel count as applying the code."""
     env = await start_env(dut, seed=10)
     await expect_reject(env, SECONDARY_SEARCH, [104, 100], BAD_CHANNEL, 104)
     if not env.has_bsync:
@@ -389,30 +390,66 @@ async def test_secondary_search(dut):
         return
     await expect_reject(env, SECONDARY_SEARCH, [13, 0], BAD_ARGUMENT, 13)
     await expect_reject(env, SECONDARY_SEARCH, [13, 100], CHANNEL_IDLE, 13)
+
+    # Slot 0 was never loaded, so it has no code to search
     await start_channel(env, 13)
     await expect_reject(env, SECONDARY_SEARCH, [13, 100], BAD_ARGUMENT, 13)
 
-    # Load a 20-chip secondary code into slot 3 and run a channel on it
+    # Load a 20-chip secondary code into slot 3
+    dut._log.info("loading a 20-chip secondary code into slot 3")
+    load_args = [3, SRC & 0xFFFFFFFF, SRC >> 32, 19]
     for k in range(4):
         env.memory[SRC + 8 * k] = 0xF00F_0F0F_0000_1234 + k
-    await expect_done_secondary(env, [3, SRC & 0xFFFFFFFF, SRC >> 32, 19])
+    await expect_done_secondary(env, load_args)
+
+    # Refuse a channel that applies the code from its start
     await expect_accept(env, CHAN_CODE, chan_code_args(14, sec_enable=1, sec_slot=3))
     await expect_accept(env, CHAN_START, chan_start_args(14, sec_index=5))
-    dut.bsync_search_busy_i.value = 1
-    await expect_reject(env, SECONDARY_SEARCH, [14, 100], QUEUE_FULL, 14)
-    dut.bsync_search_busy_i.value = 0
-    dut.sample_count_i.value = 0x4242
-    await expect_accept(env, SECONDARY_SEARCH, [14 | 1 << 8, 4095])
-    assert env.bsync_cmds[-1] == dict(op=BSYNC_OP_SEARCH, channel=14, gen=1, sample_count=0x4242,
-                                      tint3=0, ppb_m1=0, margin=0, min_sums=0, max_sums=0,
-                                      apply=1, periods=4095, sec_slot=3, sec_length_m1=19)
-    await expect_accept(env, SECONDARY_SEARCH, [14, 1])
-    assert env.bsync_cmds[-1]["apply"] == 0 and env.bsync_cmds[-1]["periods"] == 1
+    await expect_reject(env, SECONDARY_SEARCH, [14 | 1 << 8, 100], BAD_ARGUMENT, 14)
 
-    # Stopping the channel stops its bit sync with the generation it ran
+    # Start two channels that name slot 3 with the enable clear
+    for channel in (15, 16):
+        await expect_accept(env, CHAN_CODE, chan_code_args(channel, sec_slot=3))
+        await expect_accept(env, CHAN_START, chan_start_args(channel, sec_index=7))
+        start = env.chan_cmds[-1]
+        assert start["channel"] == channel and start["sec_enable"] == 0, start
+        assert start["sec_slot"] == 3 and start["sec_length_m1"] == 19, start
+    dut.bsync_search_busy_i.value = 1
+    await expect_reject(env, SECONDARY_SEARCH, [15, 100], QUEUE_FULL, 15)
+    dut.bsync_search_busy_i.value = 0
+
+    # Search without apply, which leaves the channel searchable, then with apply
+    dut._log.info("searching channel 15 without and with apply")
+    dut.sample_count_i.value = 0x4242
+    await expect_accept(env, SECONDARY_SEARCH, [15, 1])
+    assert env.bsync_cmds[-1] == dict(op=BSYNC_OP_SEARCH, channel=15, gen=1, sample_count=0x4242,
+                                      tint3=0, ppb_m1=0, margin=0, min_sums=0, max_sums=0,
+                                      apply=0, periods=1, sec_slot=3, sec_length_m1=19)
+    await expect_accept(env, SECONDARY_SEARCH, [15 | 1 << 8, 4095])
+    assert env.bsync_cmds[-1]["apply"] == 1 and env.bsync_cmds[-1]["periods"] == 4095
+    assert env.bsync_cmds[-1]["sec_slot"] == 3 and env.bsync_cmds[-1]["sec_length_m1"] == 19
+
+    # Treat channel 15 as applying the code from then on
+    dut._log.info("checking channel 15 as a channel with its secondary code")
+    await expect_reject(env, SECONDARY_SEARCH, [15 | 1 << 8, 100], BAD_ARGUMENT, 15)
+    await expect_reject(env, SECONDARY_SEARCH, [15, 100], BAD_ARGUMENT, 15)
+    await expect_reject(env, CHAN_UPDATE, [15 | 1 << 12, 0, 0, 20 << 16], BAD_ARGUMENT, 15)
+    await expect_accept(env, CHAN_UPDATE, [15 | 1 << 12, 0, 0, 19 << 16])
+    await expect_accept(env, SECONDARY_SEARCH, [16, 50])
+    assert env.bsync_cmds[-1]["channel"] == 16 and env.bsync_cmds[-1]["apply"] == 0
+
+    # Keep slot 3 in use until both channels that apply it have stopped
     await expect_accept(env, CHAN_STOP, [14])
+    await expect_reject(env, SECONDARY_LOAD, load_args, SLOT_IN_USE)
+    await expect_accept(env, CHAN_STOP, [15])
     assert env.bsync_cmds[-1]["op"] == BSYNC_OP_STOP and env.bsync_cmds[-1]["gen"] == 1
-    await expect_reject(env, SECONDARY_SEARCH, [14, 100], CHANNEL_IDLE, 14)
+    await expect_done_secondary(env, load_args)
+    await expect_reject(env, SECONDARY_SEARCH, [15, 100], CHANNEL_IDLE, 15)
+
+    # Restart channel 15 without the enable, which makes it searchable again
+    await expect_accept(env, CHAN_START, chan_start_args(15))
+    await expect_accept(env, SECONDARY_SEARCH, [15 | 1 << 8, 10])
+    assert env.bsync_cmds[-1]["channel"] == 15 and env.bsync_cmds[-1]["gen"] == 2
 
 
 async def expect_done_secondary(env, args):
