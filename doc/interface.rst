@@ -947,6 +947,12 @@ another is rejected with ``QUEUE_FULL``. Rejections: ``BAD_CHANNEL``, ``UNIT_ABS
 ``BAD_ARGUMENT`` (0 periods), ``CHANNEL_IDLE``, ``BAD_ARGUMENT`` (the channel already applies its
 secondary code, or its slot holds no loaded code), ``QUEUE_FULL``.
 
+Once a search with apply set is accepted, the dispatcher treats the channel as one that applies its
+secondary code. A further search of it is rejected with ``BAD_ARGUMENT``, a ``SECONDARY_LOAD`` of
+its slot with ``SLOT_IN_USE``, and a ``CHAN_UPDATE`` of its secondary index is checked against the
+slot's length. The correlator applies the code with the slot's length as it stood at ``CHAN_START``,
+so you must load the slot before you start the channel.
+
 EPOCH
 =====
 
