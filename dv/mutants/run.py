@@ -60,7 +60,7 @@ def run_test(folder, test, hook, timeout):
     env = dict(os.environ)
     env.pop("COCOTB_TESTCASE", None)
     if name:
-        env["COCOTB_TEST_FILTER"] = f"^{name}$"
+        env["COCOTB_TEST_FILTER"] = rf"(^|\.){name}$"
     command = [sys.executable, os.path.join(folder, "dv", "run_tests.py"), "--hook", hook,
                "--table", table, "--known", known, "--out", os.path.join(folder, "build", "test"),
                "--jobs", "1", "--timeout", str(timeout), table_row["name"]]
