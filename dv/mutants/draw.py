@@ -46,8 +46,8 @@ The result column holds the last recorded run (killed, survived, build error, ti
 gone). A survivor that is proved equivalent reads "equivalent" followed by the proof, and at most
 two rows read "waived" followed by the reason.
 
-The shares of az_weil, az_acqfft, az_acq, az_loop and az_bsync (14 rows) are drawn once each
-unit's own tests first pass.
+The shares of az_weil, az_acqfft, az_acq, az_loop and az_bsync (14 rows) were drawn when each
+unit's own tests first passed.
 
 """
 
