@@ -73,6 +73,7 @@ module az_corr_secondary
   logic                         engine_prepare_q;
   logic       [SEC_INDEX_W-1:0] engine_length_m1_q;
   logic       [  CONTEXT_W-1:0] engine_context_q;
+  logic       [   CONTEXTS-1:0] engine_select_q;
   logic       [            1:0] engine_slot_q;
   logic       [SEC_INDEX_W-1:0] engine_base_q;
   index_set_t                   engine_index_q;
@@ -202,11 +203,13 @@ module az_corr_secondary
     if (engine_begin) begin
       if (start_i) begin
         engine_context_q   <= start_context_i;
+        engine_select_q    <= CONTEXTS'(1) << start_context_i;
         engine_slot_q      <= start_slot_i;
         engine_base_q      <= start_index_i;
         engine_length_m1_q <= start_length_m1_i;
       end else begin
         engine_context_q   <= fetch_context_i;
+        engine_select_q    <= CONTEXTS'(1) << fetch_context_i;
         engine_slot_q      <= slot_padded[fetch_context_i];
         engine_base_q      <= fetch_index_i;
         engine_length_m1_q <= length_m1_padded[fetch_context_i];
@@ -222,11 +225,11 @@ module az_corr_secondary
     end
   end
 
-  // Pick the next prefetch of a running channel
+  // Pick the next prefetch of a running channel, masking the engine's context by a one-hot copy
+  // to keep its decode off the path into the request
   always_comb begin
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      prefetch_request[c] = need_q[c] && !outstanding_q[c] &&
-          !(engine_busy_q && engine_context_q == CONTEXT_W'(c));
+      prefetch_request[c] = need_q[c] && !outstanding_q[c] && !(engine_busy_q && engine_select_q[c]);
     end
   end
 
@@ -397,6 +400,9 @@ module az_corr_secondary
              sec_rsp_valid_i && rsp_to_engine |-> engine_received_q < engine_issued_q)
 
   `AZ_ASSERT(engine_accepts_when_idle, clk_i, rst_ni, engine_begin |-> !engine_busy_q)
+
+  `AZ_ASSERT(engine_select_matches, clk_i, rst_ni,
+             engine_busy_q |-> engine_select_q == CONTEXTS'(1) << engine_context_q)
 
   `AZ_ASSERT(start_waits_for_prefetch, clk_i, rst_ni,
              start_i && start_enable_i |-> !outstanding_q[start_context_i])
