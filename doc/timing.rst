@@ -53,9 +53,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - Cells (registers)
    * - ``az_corr_slice``, one slice of 13 contexts
      - ``make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
-     - -7 ps
-     - +8 ps
-     - 70,174 (19,526)
+     - +1 ps
+     - +49 ps
+     - 69,738
    * - ``az_codeng``
      - ``make synth-unit UNIT=az_codeng``
      - -26 ps
