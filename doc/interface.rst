@@ -933,8 +933,9 @@ Starts bit synchronization on channel c in one of 32 bit-sync slots. ARG0 [6:0] 
 normalized squared-error units x 256, ARG2 [15:0] minimum sums, ARG2 [31:16] maximum sums. The
 channel must run with 1 ms dumps of one 1 ms code period each. The sums start with the first dump
 that starts after the sample count at which the dispatcher executes the command. Rejections:
-``BAD_CHANNEL``, ``UNIT_ABSENT``, ``BAD_ARGUMENT`` (more than 20 periods per bit, 3 ms sums with
-fewer than 3 periods per bit, a minimum of 0 sums, or a maximum below the minimum),
+``BAD_CHANNEL``, ``UNIT_ABSENT``, ``BAD_ARGUMENT`` (fewer than 2 or more than 20 periods per bit,
+3 ms sums with fewer than 3 periods per bit, a minimum of 0 or more than 480 sums, or a maximum
+below the minimum),
 ``CHANNEL_IDLE``, ``QUEUE_FULL`` (all slots busy).
 
 SECONDARY_SEARCH
@@ -1721,7 +1722,7 @@ slot follows the dumps of its channel and generation and ignores every other dum
 command values, and the dispatcher rejects any other with ``BAD_ARGUMENT``:
 
 - periods per bit (ppb) from 2 to 20, and at least ``tint``,
-- minimum sums from 0 to 480 (0 acts as 1, and N below is the minimum with that rule),
+- minimum sums N from 1 to 480,
 - maximum sums at least N.
 
 Sums

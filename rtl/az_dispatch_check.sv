@@ -47,6 +47,8 @@ module az_dispatch_check
   localparam int unsigned MAX_ACQ_PRODUCT = ACQ_MAX_MS;
   localparam int unsigned MAX_BITSYNC_PERIODS = 20;
   localparam int unsigned BITSYNC_LONG_SUM = 3;
+  localparam int unsigned MIN_BITSYNC_PERIODS = 2;
+  localparam int unsigned MAX_BITSYNC_MIN_SUMS = 480;
 
   logic [31:0] arg0;
   logic [31:0] arg1;
@@ -282,8 +284,10 @@ module az_dispatch_check
         end else if (!HAS_BSYNC) begin
           cause_o = REJ_UNIT_ABSENT;
         end else if (32'(bitsync_periods) > MAX_BITSYNC_PERIODS
+                     || 32'(bitsync_periods) < MIN_BITSYNC_PERIODS
                      || (arg0[8] && 32'(bitsync_periods) < BITSYNC_LONG_SUM)
-                     || arg2[15:0] == '0 || arg2[31:16] < arg2[15:0]) begin
+                     || arg2[15:0] == '0 || 32'(arg2[15:0]) > MAX_BITSYNC_MIN_SUMS
+                     || arg2[31:16] < arg2[15:0]) begin
           cause_o = REJ_BAD_ARGUMENT;
         end else if (!active_i) begin
           cause_o = REJ_CHANNEL_IDLE;

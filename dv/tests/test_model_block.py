@@ -315,11 +315,12 @@ def test_bitsync_rejections():
             (10, commands.bitsync(9, tint_ms=3, periods_per_bit=2)),
             (10, commands.bitsync(9, min_sums=0)),
             (10, commands.bitsync(9, min_sums=10, max_sums=9)),
-            (10, commands.bitsync(8)),
-            (10, commands.bitsync(9, tint_ms=1, periods_per_bit=1, min_sums=3, max_sums=3))]
+            (10, commands.bitsync(9, tint_ms=1, periods_per_bit=1, min_sums=3, max_sums=3)),
+            (10, commands.bitsync(9, min_sums=481, max_sums=500)),
+            (10, commands.bitsync(8))]
     block, numbers = short_block(frontend.noise(rng, 200), plan)
-    assert rejections(block) == [(n, c) for n, c in zip(numbers[2:7], [
-        commands.REJ_BAD_ARGUMENT] * 4 + [commands.REJ_CHANNEL_IDLE])]
+    assert rejections(block) == [(n, c) for n, c in zip(numbers[2:9], [
+        commands.REJ_BAD_ARGUMENT] * 6 + [commands.REJ_CHANNEL_IDLE])]
     print("BITSYNC rejects its stated argument faults")
 
 

@@ -513,8 +513,8 @@ class Block:
         ch = f["ch"]
         self._channel(ch)
         ppb = f["periods_per_bit"]
-        _check(ppb <= 20 and (f["tint_ms"] == 1 or ppb >= 3), REJ_BAD_ARGUMENT)
-        _check(f["min_sums"] >= 1 and f["max_sums"] >= f["min_sums"], REJ_BAD_ARGUMENT)
+        _check(2 <= ppb <= 20 and (f["tint_ms"] == 1 or ppb >= 3), REJ_BAD_ARGUMENT)
+        _check(1 <= f["min_sums"] <= 480 and f["max_sums"] >= f["min_sums"], REJ_BAD_ARGUMENT)
         _check(self.channels[ch].active, REJ_CHANNEL_IDLE)
         _check(len(self.bitsync_jobs) < BITSYNC_SLOTS, REJ_QUEUE_FULL)
         self._abort_jobs(ch, keep_gen=self.gen[ch])

@@ -359,7 +359,9 @@ async def test_bitsync(dut):
         assert env.bsync_cmds == []
         return
     for args in [bitsync_args(12, ppb=21), bitsync_args(12, tint3=1, ppb=2),
-                 bitsync_args(12, min_sums=0), bitsync_args(12, min_sums=10, max_sums=9)]:
+                 bitsync_args(12, tint3=0, ppb=1), bitsync_args(12, min_sums=0),
+                 bitsync_args(12, min_sums=481, max_sums=500),
+                 bitsync_args(12, min_sums=10, max_sums=9)]:
         await expect_reject(env, BITSYNC, args, BAD_ARGUMENT, 12)
     await expect_reject(env, BITSYNC, bitsync_args(12), CHANNEL_IDLE, 12)
     await start_channel(env, 12)
@@ -368,7 +370,7 @@ async def test_bitsync(dut):
     dut.bsync_slots_full_i.value = 0
 
     env.unit_ready_rate = 0.3
-    for tint3, ppb, count in [(1, 20, 0x1234_5678_9ABC), (0, 1, 7), (1, 3, 1 << 63), (0, 64 - 44, 0)]:
+    for tint3, ppb, count in [(1, 20, 0x1234_5678_9ABC), (0, 2, 7), (1, 3, 1 << 63), (0, 64 - 44, 0)]:
         dut.sample_count_i.value = count
         args = bitsync_args(12, tint3=tint3, ppb=ppb, margin=0xBEEF, min_sums=3, max_sums=3)
         await expect_accept(env, BITSYNC, args)
