@@ -53,25 +53,6 @@ module az_corr_datapath
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [TAP_POS_W-1:0] offset_t;
 
-  // Carrier table, index cp[31:29]
-  function automatic table_t cosine(logic [2:0] index);
-    case (index)
-      3'd0, 3'd7: return table_t'(14);
-      3'd1, 3'd6: return table_t'(6);
-      3'd2, 3'd5: return -table_t'(6);
-      default: return -table_t'(14);
-    endcase
-  endfunction
-
-  function automatic table_t sine(logic [2:0] index);
-    case (index)
-      3'd0, 3'd3: return table_t'(6);
-      3'd1, 3'd2: return table_t'(14);
-      3'd4, 3'd7: return -table_t'(6);
-      default: return -table_t'(14);
-    endcase
-  endfunction
-
   // Stage 4 registers
   logic                                         p4_valid_q;
   logic       [   CONTEXT_W-1:0]                p4_context_q;
@@ -220,8 +201,8 @@ module az_corr_datapath
     p4_tap_previous_q <= p3_tap_previous;
     p4_tap_next_q <= p3_tap_next;
     p4_chip_last_q <= p3_state_i.chip == p3_length_m1_i;
-    p4_cos_q <= cosine(p3_state_i.carrier_phase[PHASE_W-1-:3]);
-    p4_sin_q <= sine(p3_state_i.carrier_phase[PHASE_W-1-:3]);
+    p4_cos_q <= table_t'(carrier_cos(p3_state_i.carrier_phase[PHASE_W-1-:3]));
+    p4_sin_q <= table_t'(carrier_sin(p3_state_i.carrier_phase[PHASE_W-1-:3]));
     p4_sec_chips_q <= p3_sec_enable_i ? p3_sec_chips_i : 3'b000;
     p4_boc_q <= p3_boc_i;
     p4_close_q <= p3_close_i;

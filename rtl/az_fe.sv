@@ -44,8 +44,7 @@ module az_fe
   localparam int unsigned DC_SHIFT = 11;
   localparam int unsigned AGC_COUNT_W = 16;
   localparam int unsigned AGC_SUM_W = 21;
-  localparam int unsigned CARRIER_W = 5;
-  localparam int unsigned PRODUCT_W = SAMPLE_W + CARRIER_W;
+  localparam int unsigned PRODUCT_W = SAMPLE_W + CARRIER_TABLE_W;
   localparam int unsigned ROTATED_W = PRODUCT_W + 1;
   localparam int unsigned GROUP_SUM_W = ROTATED_W + 3;
   localparam int unsigned SNAP_SHIFT = 5;
@@ -393,28 +392,9 @@ module az_fe
     CAPTURE_RUN
   } capture_state_e;
 
-  typedef logic signed [CARRIER_W-1:0] carrier_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [ROTATED_W-1:0] rotated_t;
   typedef logic signed [GROUP_SUM_W-1:0] group_sum_t;
-
-  function automatic carrier_t capture_cos(logic [2:0] index);
-    case (index)
-      3'd0, 3'd7: return carrier_t'(14);
-      3'd1, 3'd6: return carrier_t'(6);
-      3'd2, 3'd5: return -carrier_t'(6);
-      default: return -carrier_t'(14);
-    endcase
-  endfunction
-
-  function automatic carrier_t capture_sin(logic [2:0] index);
-    case (index)
-      3'd0, 3'd3: return carrier_t'(6);
-      3'd1, 3'd2: return carrier_t'(14);
-      3'd4, 3'd7: return -carrier_t'(6);
-      default: return -carrier_t'(14);
-    endcase
-  endfunction
 
   function automatic logic signed [SAMPLE_W-1:0] snap_round(group_sum_t sum);
     group_sum_t scaled;
@@ -579,10 +559,10 @@ module az_fe
     end else begin
       s4_valid_q <= s3_valid_q;
       if (s3_valid_q) begin
-        s4_i_cos_q <= product_t'(s3_sample_q.i) * product_t'(capture_cos(s3_index_q));
-        s4_q_sin_q <= product_t'(s3_sample_q.q) * product_t'(capture_sin(s3_index_q));
-        s4_q_cos_q <= product_t'(s3_sample_q.q) * product_t'(capture_cos(s3_index_q));
-        s4_i_sin_q <= product_t'(s3_sample_q.i) * product_t'(capture_sin(s3_index_q));
+        s4_i_cos_q <= product_t'(s3_sample_q.i) * product_t'(carrier_cos(s3_index_q));
+        s4_q_sin_q <= product_t'(s3_sample_q.q) * product_t'(carrier_sin(s3_index_q));
+        s4_q_cos_q <= product_t'(s3_sample_q.q) * product_t'(carrier_cos(s3_index_q));
+        s4_i_sin_q <= product_t'(s3_sample_q.i) * product_t'(carrier_sin(s3_index_q));
       end
     end
   end

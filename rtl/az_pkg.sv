@@ -59,6 +59,28 @@ package az_pkg;
     AXI_RESP_DECERR = 2'b11
   } axi_resp_e;
 
+  // Carrier table, indexed by the top three bits of a carrier or LO phase
+  localparam int unsigned CARRIER_TABLE_W = 5;
+  typedef logic signed [CARRIER_TABLE_W-1:0] carrier_value_t;
+
+  function automatic carrier_value_t carrier_cos(logic [2:0] index);
+    case (index)
+      3'd0, 3'd7: return carrier_value_t'(14);
+      3'd1, 3'd6: return carrier_value_t'(6);
+      3'd2, 3'd5: return -carrier_value_t'(6);
+      default: return -carrier_value_t'(14);
+    endcase
+  endfunction
+
+  function automatic carrier_value_t carrier_sin(logic [2:0] index);
+    case (index)
+      3'd0, 3'd3: return carrier_value_t'(6);
+      3'd1, 3'd2: return carrier_value_t'(14);
+      3'd4, 3'd7: return -carrier_value_t'(6);
+      default: return -carrier_value_t'(14);
+    endcase
+  endfunction
+
   // Samples
   typedef struct packed {
     logic signed [SAMPLE_W-1:0] q;
