@@ -10,6 +10,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, FallingEdge, First, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
+from env.fields import pack, unpack
+
 CLOCK_PS = 1880
 POINTS = 8192
 SEGMENT_SAMPLES = 8184
@@ -42,21 +44,6 @@ RESULT_FIELDS = (("job_id", 8), ("status", 8), ("bin_count", 8), ("coh", 4), ("n
                  ("snapshot_count", 64), ("noise_floor", 32)) + tuple(
     (f"peak{k}_{name}", width) for k in (2, 1, 0) for name, width in PEAK_FIELDS) + (
     ("first_bin_hz", 32),)
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
 
 
 CHIP_LISTS = {}

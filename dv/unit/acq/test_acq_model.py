@@ -14,6 +14,7 @@ from cocotb.utils import get_sim_time
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from azmodel import acq, codes, frontend  # noqa: E402
+from env.fields import pack, unpack  # noqa: E402
 
 CLOCK_PS = 1880
 HALF_CHIPS = 32
@@ -37,21 +38,6 @@ RESULT_FIELDS = (("job_id", 8), ("status", 8), ("bin_count", 8), ("coh", 4), ("n
                  ("snapshot_count", 64), ("noise_floor", 32)) + tuple(
     (f"peak{k}_{name}", width) for k in (2, 1, 0) for name, width in PEAK_FIELDS) + (
     ("first_bin_hz", 32),)
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
 
 
 def code_fields(code):

@@ -14,6 +14,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from azmodel import bsync  # noqa: E402
+from env.fields import pack, unpack  # noqa: E402
 
 CLOCK_PS = 1880
 NUM_CHANNELS = 104
@@ -38,21 +39,6 @@ DUMP_FIELDS = (("channel", 7), ("gen", 4), ("seq", 16), ("tag", 8), ("periods", 
                ("sums", 5 * 2 * ACC_W))
 EVENT_FIELDS = (("event_type", 8), ("channel", 7), ("word1", 32), ("words23", 64))
 PHASE_FIELDS = (("channel", 7), ("gen", 4), ("sec_index", 11))
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
 
 
 # Tap 0 (very early) sits in the low bits of the packed sums array

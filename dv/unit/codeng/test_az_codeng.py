@@ -14,6 +14,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from azmodel import codes  # noqa: E402
+from env.fields import pack, unpack  # noqa: E402
 
 CLOCK_PS = 1880
 HALF_CHIPS = 32
@@ -41,21 +42,6 @@ CA_FIRST_TEN_OCTAL = {1: 0o1440, 2: 0o1620, 3: 0o1710, 4: 0o1744, 5: 0o1133, 6: 
 # G2 phase selector taps of the same table
 CA_PHASE_SELECT = {1: (2, 6), 2: (3, 7), 3: (4, 8), 4: (5, 9), 5: (1, 9), 6: (2, 10),
                    7: (1, 8), 8: (2, 9)}
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
 
 
 # Independent references

@@ -19,6 +19,7 @@ if MODEL not in sys.path:
     sys.path.insert(0, MODEL)
 
 from azmodel import records  # noqa: E402
+from env.fields import pack  # noqa: E402
 
 CLOCK_NS = 2
 NUM_RINGS = 4
@@ -42,14 +43,6 @@ LOSS_RING_COPY = 1
 MASK32 = (1 << 32) - 1
 
 
-def pack(fields):
-    """Pack (value, width) pairs, most significant first, as a packed struct does."""
-    value = 0
-    for field, width in fields:
-        value = (value << width) | (field & ((1 << width) - 1))
-    return value
-
-
 def field(value, low, width):
     return (value >> low) & ((1 << width) - 1)
 
@@ -59,41 +52,48 @@ def signed(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
-# Port structs in az_pkg field order
+# Port structs in az_pkg field order, named by the record dicts' keys
+
+SUM_FIELDS = (("i", 28), ("q", 28))
+DUMP_FIELDS = (("channel", 7), ("gen", 4), ("seq", 16), ("tag", 8), ("periods", 8), ("short", 1),
+               ("long", 1), ("lost", 1), ("count", 64))
+MEAS_FIELDS = (("channel", 7), ("gen", 4), ("epoch", 16), ("periods", 15), ("chip", 17),
+               ("fraction", 32), ("carrier_phase", 32), ("carrier_cycles", 32),
+               ("carrier_rate", 32), ("code_rate", 32))
+PEAK_FIELDS = (("value", 32), ("point", 13), ("bin", 7))
+ACQ_FIELDS = (("job", 8), ("status", 8), ("bins", 8), ("coh", 4), ("noncoh", 8), ("count", 64),
+              ("noise", 32))
+EVENT_FIELDS = (("type", 8), ("channel", 7), ("word1", 32), ("words23", 64))
+CFG_FIELDS = (("enable", 1), ("size_log2", 4), ("copy_offset", 16), ("base", 64), ("count", 16),
+              ("timeout", 16), ("read_index", 32))
+
 
 def dump_struct(d):
     sums = 0
     for tap in reversed(range(5)):
-        sums = (sums << 56) | pack([(d["i"][tap], 28), (d["q"][tap], 28)])
-    head = pack([(d["channel"], 7), (d["gen"], 4), (d["seq"], 16), (d["tag"], 8),
-                 (d["periods"], 8), (d["short"], 1), (d["long"], 1), (d["lost"], 1),
-                 (d["count"], 64)])
-    return (head << 280) | sums
+        sums = (sums << 56) | pack(SUM_FIELDS, {"i": d["i"][tap], "q": d["q"][tap]})
+    return (pack(DUMP_FIELDS, d) << 280) | sums
 
 
 def meas_struct(m):
-    return pack([(m["channel"], 7), (m["gen"], 4), (m["epoch"], 16), (m["periods"], 15),
-                 (m["chip"], 17), (m["fraction"], 32), (m["carrier_phase"], 32),
-                 (m["carrier_cycles"], 32), (m["carrier_rate"], 32), (m["code_rate"], 32)])
+    return pack(MEAS_FIELDS, m)
 
 
 def acq_struct(a):
     peaks = 0
     for peak in reversed(range(3)):
         value, point, bin_index = a["peaks"][peak]
-        peaks = (peaks << 52) | pack([(value, 32), (point, 13), (bin_index, 7)])
-    head = pack([(a["job"], 8), (a["status"], 8), (a["bins"], 8), (a["coh"], 4),
-                 (a["noncoh"], 8), (a["count"], 64), (a["noise"], 32)])
-    return (((head << 156) | peaks) << 32) | a["first_bin"]
+        peaks = (peaks << 52) | pack(PEAK_FIELDS, {"value": value, "point": point,
+                                                   "bin": bin_index})
+    return (((pack(ACQ_FIELDS, a) << 156) | peaks) << 32) | a["first_bin"]
 
 
 def event_struct(e):
-    return pack([(e["type"], 8), (e["channel"], 7), (e["word1"], 32), (e["words23"], 64)])
+    return pack(EVENT_FIELDS, e)
 
 
 def cfg_struct(c):
-    return pack([(c["enable"], 1), (c["size_log2"], 4), (c["copy_offset"], 16), (c["base"], 64),
-                 (c["count"], 16), (c["timeout"], 16), (c["read_index"], 32)])
+    return pack(CFG_FIELDS, c)
 
 
 # Expected records from the project model

@@ -12,6 +12,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
+from env.fields import pack as pack_fields
+from env.fields import unpack as unpack_fields
+from env.fields import width  # noqa: F401
 from env.regs import *  # noqa: F401,F403
 
 CLOCK_PERIOD_PS = CORE_PERIOD_PS
@@ -98,31 +101,13 @@ BSYNC_OP_SEARCH = 1
 BSYNC_OP_STOP = 2
 
 
-def width(layout):
-    return sum(w if isinstance(w, int) else width(w) for _, w in layout)
-
-
+# Take the value first, as the register and dispatcher tests call these
 def unpack(value, layout):
-    """Split a packed struct value into a dict, first field at the top."""
-    fields = {}
-    position = width(layout)
-    for name, field in layout:
-        size = field if isinstance(field, int) else width(field)
-        position -= size
-        bits = (value >> position) & ((1 << size) - 1)
-        fields[name] = bits if isinstance(field, int) else unpack(bits, field)
-    return fields
+    return unpack_fields(layout, value)
 
 
 def pack(fields, layout):
-    value = 0
-    for name, field in layout:
-        size = field if isinstance(field, int) else width(field)
-        item = fields.get(name, 0)
-        if not isinstance(field, int):
-            item = pack(item, field) if isinstance(item, dict) else item
-        value = (value << size) | (item & ((1 << size) - 1))
-    return value
+    return pack_fields(layout, fields)
 
 
 class HostEnv:

@@ -7,6 +7,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
+from env.fields import pack, unpack
+
 CLOCK_PS = 1880
 ACC_W = 28
 NUM_CHANNELS = 104
@@ -32,21 +34,6 @@ EVENT_FIELDS = (("event_type", 8), ("channel", 7), ("word1", 32), ("words23", 64
 # K1 with mantissa 2^16 and shift 0 moves the carrier rate by exactly e_p
 K1_UNIT = 1 << 16
 STRONG = 1 << 20
-
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
 
 
 def settings(k1=0, pilot=1, window=255, phase_threshold=0, code_threshold=0, enable=1):
