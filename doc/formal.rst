@@ -12,18 +12,26 @@ Harness
 =======
 
 Each proof's top level, ``az_corr_rotation_fv`` or ``az_corr_refill_fv``, makes the correlator's
-inputs free inputs and passes them to the environment ``az_corr_fv_env``, which ties off the
-secondary code inputs. The environment holds reset
-low for the first two cycles and high from then on, and assumes what the rest of the chip
+inputs free inputs and passes them to the environment ``az_corr_fv_env``. The environment holds
+reset low for the first two cycles and high from then on, and assumes what the rest of the chip
 guarantees.
 
 - Slot tokens come at least 13 cycles apart.
 - A command stays valid and unchanged until it is taken. It names a channel that exists and is
   legal as the dispatcher checks it. A start names an idle channel and its next generation, and an
   update names a running channel and its current generation.
+- A start can enable its secondary code, and an update can move the secondary index. Either index
+  is below the secondary length of the channel's start.
+- A secondary phase from a search stays valid and unchanged until it is taken. It names a channel
+  that exists and an index below the secondary length of that channel's start. Its generation is
+  free, so phases of a stopped or restarted channel are included.
 - Loop rates stay below half a chip per sample.
 - The code memory takes a refill request within 4 cycles and answers each taken request once,
   with the channel, generation and half that it asked for, within 8 cycles.
+- The secondary memory holds up to 4 requests and answers them in order, as the code engine's
+  secondary memory does. While it holds fewer than 4 it takes a request within 4 cycles. Each
+  request is answered with the channel and index that it asked for, at most 8 cycles after it
+  becomes the oldest. The chip value is free.
 
 The checkers in ``formal/`` state each property twice. The proofs read the immediate assertion,
 and the simulator runs the concurrent assertion. ``formal/az_corr_check_bind.sv`` binds them to
@@ -91,9 +99,10 @@ Properties
 Results
 =======
 
-Each proof was run once on this machine. The table gives the engine's verdict and the wall-clock
-time. An unbounded proof holds in every reachable state. A bounded check holds only in the first
-cycles that it names, counted from the first cycle of reset.
+Each proof was run once on this machine, with the secondary phase and secondary memory driven as
+above. The table gives the engine's verdict and the wall-clock time, which depends on the load of
+the machine. An unbounded proof holds in every reachable state. A bounded check holds only in the
+first cycles that it names, counted from the first cycle of reset.
 
 .. list-table::
    :header-rows: 1
@@ -106,7 +115,7 @@ cycles that it names, counted from the first cycle of reset.
    * - ``az_corr_rotation.sby``
      - unbounded (PDR)
      - all 8 rotation properties proved in both slices
-     - 13 s
+     - 72 s
    * - ``az_corr_refill.sby``
      - unbounded (PDR), N = 64
      - 13 of 17 proved. ``refill_freed_half`` and ``refill_within_bound`` stay undecided in both
@@ -115,19 +124,23 @@ cycles that it names, counted from the first cycle of reset.
    * - ``az_corr_refill_taps.sby``
      - bounded, depth 30 (BMC)
      - every refill property, ``refill_taps_loaded`` included, holds for 30 cycles
-     - 335 s
+     - 461 s
 
-Because the refill proof ends undecided, ``make formal`` fails at present. The tap property is
-checked only to depth 30. At that depth no freed half can age to 64 cycles, so the bounded run says
-nothing about ``refill_within_bound``, and that property is so far unproved.
+No property failed, and no counterexample was found. Because the refill proof ends undecided,
+``make formal`` fails at present. The tap property is checked only to depth 30. At that depth no
+freed half can age to 64 cycles, so the bounded run says nothing about ``refill_within_bound``, and
+that property is so far unproved.
+
+Before the secondary inputs were driven, the proofs were also run with them tied off, as they were
+before a searched phase could turn a secondary code on. The rotation proof passed (15 s), and the
+refill proof ended with the same 13 of 17 properties proved. The bounded tap check reached depth 26
+without a failure before the 600 s limit ended it, on a machine with more load.
 
 What the proofs leave out
 =========================
 
-- Secondary codes. The secondary phase and the secondary code responses are tied off, and no
-  start or update enables a secondary code.
 - Sizes other than 2 by 2. The full correlator has 8 slices of 13 contexts.
 - Code memories slower than the environment allows. In the proofs N is 64 cycles, not the
   design's refill deadline of 1,456 cycles. The ``corr_2x2`` unit test checks the 1,456-cycle bound
   with the same checker.
-- The correlator sums, dumps, measurements and events, which no property names.
+- The correlator sums, secondary chips, dumps, measurements and events, which no property names.
