@@ -172,14 +172,7 @@ module az_bsync
   assign search_taken = search_wanted && search_dump_ready;
   assign head_pop = head_valid && slots_finished && (!search_wanted || search_taken);
 
-  always_comb begin
-    head_slot = '0;
-    for (int s = BSYNC_SLOTS - 1; s >= 0; s--) begin
-      if (head_match[s]) begin
-        head_slot = SLOT_W'(s);
-      end
-    end
-  end
+  assign head_slot = lowest_slot(head_match);
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
@@ -299,14 +292,7 @@ module az_bsync
   assign preferred = (|(eligible & above_last)) ? (eligible & above_last) : eligible;
   assign issue = (|eligible) && !p2_valid_q;
 
-  always_comb begin
-    issue_slot = '0;
-    for (int s = BSYNC_SLOTS - 1; s >= 0; s--) begin
-      if (preferred[s]) begin
-        issue_slot = SLOT_W'(s);
-      end
-    end
-  end
+  assign issue_slot = lowest_slot(preferred);
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
@@ -391,14 +377,7 @@ module az_bsync
   assign cmd_stop   = cmd_take && cmd_i.op == BSYNC_OP_STOP;
   assign free       = ~busy_q;
 
-  always_comb begin
-    free_slot = '0;
-    for (int s = BSYNC_SLOTS - 1; s >= 0; s--) begin
-      if (free[s]) begin
-        free_slot = SLOT_W'(s);
-      end
-    end
-  end
+  assign free_slot = lowest_slot(free);
 
   // A stop ends every slot of its channel, a new run ends the slots of an older one
   for (genvar s = 0; s < BSYNC_SLOTS; s++) begin : gen_abort
@@ -444,14 +423,7 @@ module az_bsync
         && !(ev_valid_q && ev_is_slot_q && ev_slot_q == SLOT_W'(s));
   end
 
-  always_comb begin
-    finished_slot = '0;
-    for (int s = BSYNC_SLOTS - 1; s >= 0; s--) begin
-      if (finished[s]) begin
-        finished_slot = SLOT_W'(s);
-      end
-    end
-  end
+  assign finished_slot = lowest_slot(finished);
 
   assign search_ev_ready = ev_free && search_ev_valid;
 

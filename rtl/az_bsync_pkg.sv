@@ -15,6 +15,16 @@ package az_bsync_pkg;
   localparam int unsigned REPORTED_BITS = 64;
   localparam int unsigned BIT_COUNT_W = 7;
 
+  // Lowest slot whose bit is set, slot 0 when none is
+  function automatic logic [SLOT_W-1:0] lowest_slot(logic [BSYNC_SLOTS-1:0] mask);
+    lowest_slot = '0;
+    for (int s = BSYNC_SLOTS - 1; s >= 0; s--) begin
+      if (mask[s]) begin
+        lowest_slot = SLOT_W'(s);
+      end
+    end
+  endfunction
+
   // Arithmetic widths
   localparam int unsigned PROMPT_W = ACC_W;
   localparam int unsigned X_W = ACC_W + 2;
