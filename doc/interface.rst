@@ -332,6 +332,12 @@ Global registers
      - RO
      - 0
      - [3:0] core cycle within the slot (0 to 12) of the last time mark
+   * - 0x07C
+     - ``CODE_REFILL_MAX``
+     - RC
+     - 0
+     - [15:0] longest code-window refill since the last read, in core cycles from the request to the
+       window's last write (saturates at 0xFFFF)
    * - 0x080 + 16b
      - ``FE_AGC_MAG`` (band b)
      - RO
@@ -1987,6 +1993,11 @@ hold the sample count of the slot in which the event was raised, unless the type
      - ``CMD_DONE``
      - [7:0] opcode, [31:16] command number (``CODE_LOAD``, ``SECONDARY_LOAD`` and
        ``LEGENDRE_BUILD`` only)
+   * - 0x13
+     - ``ACQ_DONE``
+     - [7:0] job identifier, [15:8] status of the record (0 done, 1 rejected at start), [31:16] ring
+       sequence of the job's acquisition record. Raised once per record, when the record enters the
+       acquisition ring's queue, so it can arrive before the record is written to memory.
    * - 0x20
      - ``SAMPLE_DISCONTINUITY``
      - [0] front-end reset, [1] FIFO empty at a slot, [2] FIFO full at a push
@@ -2021,6 +2032,7 @@ hold the sample count of the slot in which the event was raised, unless the type
      - [3:0] slot phase; words 2 and 3: sample count
 
 Sources that can wait (the dispatcher, acquisition, bit sync) stall until their event is accepted.
+The acquisition engine takes no next job until its ``ACQ_DONE`` event is accepted.
 Sources that cannot wait (sample discontinuities, dump and copy losses, lock changes, epochs, time
 marks, ring full and ring error) find the events queue full, count the event in
 ``EVENTS_LOST_COUNT`` and set ``ERR_STATUS[6]``. Their causes stay visible in the status bits and

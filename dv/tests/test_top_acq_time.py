@@ -6,7 +6,7 @@ import pyuvm
 
 from env import regs
 from azmodel import acq, codes
-from test_top_acq import INPUT_PER_MS, AcqTopTest
+from test_top_acq import AcqTopTest
 
 CHIPS_PER_SAMPLE = 1 << 30
 TARGET_CYCLES = 3_500_000
@@ -20,12 +20,15 @@ class AcqLoadTest(AcqTopTest):
     rings_log2 = (12, 6, 4, 8)
     drain_dumps = True
 
-    async def start_load(self, code):
+    async def start_player(self, code):
         chips = codes.code_chips(code)
         words = self.player_words((chips, 1.023e6, -1250.0, 321.0, 48.0), None,
                                   periods=12 if FULL_RUN else 3)
         await self.bring_up(samples=words)
         self.mem.backpressure("quarter")
+        return chips
+
+    async def start_channels(self):
         band1 = 1 if self.num_bands > 1 else 0
         start = await self.sample_count() + 6000
         for channel in range(regs.NUM_CHANNELS):
@@ -36,6 +39,10 @@ class AcqLoadTest(AcqTopTest):
         await self.axil.wait_dispatcher_idle()
         self.progress("104 channels start at sample %d", start)
         await self.wait_count(start + 100)
+
+    async def start_load(self, code):
+        chips = await self.start_player(code)
+        await self.start_channels()
         return chips
 
     async def check_load(self):
@@ -49,13 +56,14 @@ class AcqLoadTest(AcqTopTest):
         assert not losses, f"channels with losses: {losses}"
         self.progress("%d dumps delivered bit-exact under the search, none lost", compared)
 
-    async def timed_search(self, chips, bins, noncoh, job_id, ring_seq, start):
+    async def timed_search(self, chips, bins, noncoh, job_id, ring_seq, start, first=-2250):
+        """Cycles from the ACQ command's push to its record, dispatch included."""
         pushed = int(self.dut.core_cycles.value)
-        await self.acq(0, self.code, 1023, -2250, 500, bins, noncoh=noncoh, job_id=job_id,
+        await self.acq(0, self.code, 1023, first, 500, bins, noncoh=noncoh, job_id=job_id,
                        capture=False, stage=False)
         got, arrived = await self.wait_acq_record(job_id, (bins * noncoh + 4) * SEGMENT_CYCLES
                                                   + 200_000, poll=256)
-        want = self.model_record(0, start, noncoh, 0, chips, 1023, -2250, 500, bins, 1, noncoh,
+        want = self.model_record(0, start, noncoh, 0, chips, 1023, first, 500, bins, 1, noncoh,
                                  job_id, ring_seq, capture=False)
         self.compare(got, want)
         return arrived - pushed
@@ -84,25 +92,23 @@ class AcqCyclesUnderLoad(AcqLoadTest):
 
 @pyuvm.test(timeout_time=40_000, timeout_unit="us", skip=not FULL_RUN)
 class AcqTime41Bins(AcqLoadTest):
-    """A 41-bin, coh 1, noncoh 10 search from the end of its capture to its record."""
+    """A 41-bin, coh 1, noncoh 10 search of a held 10 ms snapshot, from its command to its record."""
 
     async def body(self):
+        # The 10 ms capture runs before the channels start, so that the simulator spends its
+        # hours on the search; the search of the held snapshot is timed under the full load
         self.code = codes.gps_ca(19)
-        chips = await self.start_load(self.code)
+        chips = await self.start_player(self.code)
         ms = 10
         start = await self.sample_count() + 2000
-        await self.acq(0, self.code, 1023, -10_000, 500, 41, noncoh=ms, job_id=7,
+        await self.acq(0, self.code, 1023, -10_000, 500, 1, noncoh=ms, job_id=6,
                        capture_count=start)
-        got, arrived = await self.wait_acq_record(7, self.capture_cycles(ms) + TARGET_CYCLES
-                                                  + 500_000, poll=256)
-
-        # The search starts when the capture ends, with the slot of its last input sample
-        last = start + INPUT_PER_MS * ms - 1
-        search_start = self.harness.fe_edge_cycle(self.harness.sample_edge(last)) + 43
-        cycles = arrived - search_start
-        self.progress("41 bins, coh 1, noncoh 10: %d core cycles from the search start to the "
+        got, _ = await self.wait_acq_record(6, self.capture_cycles(ms) + 400_000, poll=2048)
+        self.compare(got, self.model_record(0, start, ms, 0, chips, 1023, -10_000, 500, 1, 1, ms,
+                                            6, 0))
+        await self.start_channels()
+        cycles = await self.timed_search(chips, 41, ms, 7, 1, start, first=-10_000)
+        self.progress("41 bins, coh 1, noncoh 10: %d core cycles from the ACQ command to the "
                       "record (target %d)", cycles, TARGET_CYCLES)
-        self.compare(got, self.model_record(0, start, ms, 0, chips, 1023, -10_000, 500, 41, 1, ms,
-                                            7, 0))
         await self.check_load()
         assert cycles <= TARGET_CYCLES, f"{cycles} cycles, target {TARGET_CYCLES}"
