@@ -1,54 +1,27 @@
 # Bit synchronizer directed tests
 
-import random
-
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge
 
-CLOCK_PS = 1880
-ACC_W = 28
+from env.bench import (BSYNC_CMD_FIELDS, BSYNC_OP_SEARCH, BSYNC_OP_START, BSYNC_OP_STOP,
+                       DUMP_FIELDS, NUM_TAPS, BsyncBench, pack_sums)
+from env.fields import pack
+
 SLOTS = 32
 MS_SAMPLES = 40_920
 EV_BITSYNC = 0x31
 EV_SECONDARY = 0x32
-OP_START, OP_SEARCH, OP_STOP = 0, 1, 2
 DECIDED, UNDECIDED, ABORTED = 1, 2, 3
 FOUND = 1
 
-# Packed layouts from az_pkg, most significant field first
-CMD = (("op", 2), ("channel", 7), ("gen", 4), ("sample_count", 64), ("tint3", 1), ("ppb_m1", 6),
-       ("margin", 16), ("min_sums", 16), ("max_sums", 16), ("apply", 1), ("periods", 12),
-       ("sec_slot", 2), ("sec_length_m1", 11))
-DUMP = (("channel", 7), ("gen", 4), ("seq", 16), ("tag", 8), ("periods", 8), ("flags", 3),
-        ("boundary_count", 64), ("sums", 5 * 2 * ACC_W))
-EVENT = (("event_type", 8), ("channel", 7), ("word1", 32), ("words23", 64))
-PHASE = (("channel", 7), ("gen", 4), ("sec_index", 11))
-
-
-def pack(layout, **values):
-    word = 0
-    for name, width in layout:
-        word = (word << width) | (int(values.get(name, 0)) & ((1 << width) - 1))
-    return word
-
-
-def unpack(layout, word):
-    values = {}
-    for name, width in reversed(layout):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
-
 
 def prompt_sums(prompt_i, rng):
-    """Five taps with the prompt I in tap 2; tap 0 sits in the low bits."""
-    word = 0
-    for tap in reversed(range(5)):
+    """Five taps with the prompt I in tap 2, the others drawn from the last tap down."""
+    taps = {}
+    for tap in reversed(range(NUM_TAPS)):
         i = prompt_i if tap == 2 else rng.randrange(-4000, 4000)
-        q = rng.randrange(-4000, 4000)
-        word = (word << 2 * ACC_W) | ((i & ((1 << ACC_W) - 1)) << ACC_W) | (q & ((1 << ACC_W) - 1))
-    return word
+        taps[tap] = (i, rng.randrange(-4000, 4000))
+    return pack_sums([taps[tap] for tap in range(NUM_TAPS)])
 
 
 def bitsync_event(event):
@@ -63,65 +36,25 @@ def secondary_event(event):
                 status=(w >> 12) & 3, magnitude=w >> 16, count=event["words23"])
 
 
-class Bench:
+class Bench(BsyncBench):
     def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
-        self.events = []
-        self.phases = []
-        self.lost = 0
+        super().__init__(dut, seed, event_share=0.8, phase_share=0.5)
         self.refused = 0
         self.boundary = {}
         self.seq = {}
-        self.ev_ready = 0.8
 
     async def start(self):
-        dut = self.dut
-        dut.core_rst_ni.value = 0
-        for name in ("cmd_valid_i", "cmd_i", "dump_valid_i", "dump_i", "sec_wr_valid_i",
-                     "sec_wr_slot_i", "sec_wr_word_i", "sec_wr_data_i", "sec_phase_ready_i",
-                     "ev_ready_i"):
-            getattr(dut, name).value = 0
-        await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_PS, unit="ps").start())
-        await ClockCycles(dut.core_clk_i, 3)
-        await FallingEdge(dut.core_clk_i)
-        dut.core_rst_ni.value = 1
-        cocotb.start_soon(self.monitor())
-        await ClockCycles(dut.core_clk_i, 2)
-        await FallingEdge(dut.core_clk_i)
-
-    async def monitor(self):
-        dut = self.dut
-        while True:
-            await FallingEdge(dut.core_clk_i)
-
-            # Choose the readies for the next rising edge, then log what that edge transfers
-            ev_ready = int(self.rng.random() < self.ev_ready)
-            phase_ready = int(self.rng.random() < 0.5)
-            dut.ev_ready_i.value = ev_ready
-            dut.sec_phase_ready_i.value = phase_ready
-            if int(dut.ev_valid_o.value) and ev_ready:
-                self.events.append(unpack(EVENT, int(dut.ev_o.value)))
-            if int(dut.sec_phase_valid_o.value) and phase_ready:
-                self.phases.append(unpack(PHASE, int(dut.sec_phase_o.value)))
-            self.lost += int(dut.input_lost_o.value)
+        await super().start(cycles=3)
+        await ClockCycles(self.dut.core_clk_i, 2)
+        await FallingEdge(self.dut.core_clk_i)
 
     async def command(self, **fields):
-        dut = self.dut
-        dut.cmd_i.value = pack(CMD, **fields)
-        dut.cmd_valid_i.value = 1
-        while True:
-            ready = int(dut.cmd_ready_o.value)
-            await FallingEdge(dut.core_clk_i)
-            if ready:
-                break
-        dut.cmd_valid_i.value = 0
+        await self.send_command(pack(BSYNC_CMD_FIELDS, fields))
 
     async def start_bitsync(self, channel, gen, tint=3, ppb=20, margin=0, min_sums=1,
                             max_sums=1000):
         now = self.boundary.get(channel, 5000 + 100 * channel) + MS_SAMPLES // 2
-        await self.command(op=OP_START, channel=channel, gen=gen, sample_count=now,
+        await self.command(op=BSYNC_OP_START, channel=channel, gen=gen, sample_count=now,
                            tint3=int(tint == 3), ppb_m1=ppb - 1, margin=margin, min_sums=min_sums,
                            max_sums=max_sums)
         return now
@@ -132,34 +65,26 @@ class Bench:
         if track:
             self.boundary[channel] = boundary
             self.seq[channel] = (seq + 1) & 0xFFFF
-        return pack(DUMP, channel=channel, gen=gen, seq=seq, periods=1, boundary_count=boundary,
-                    sums=prompt_sums(prompt_i, self.rng)), seq
+        return pack(DUMP_FIELDS, dict(channel=channel, gen=gen, seq=seq, periods=1,
+                                      boundary_count=boundary,
+                                      sums=prompt_sums(prompt_i, self.rng))), seq
 
     async def dump(self, channel, gen, prompt_i, seq=None, gap=0, track=True):
-        dut = self.dut
         word, seq = self.next_dump(channel, gen, prompt_i, seq, track)
-        dut.dump_i.value = word
-        dut.dump_valid_i.value = 1
-        while True:
-            ready = int(dut.dump_ready_o.value)
-            await FallingEdge(dut.core_clk_i)
-            if ready:
-                break
-            self.refused += 1
-        dut.dump_valid_i.value = 0
-        await self.idle(gap)
+        self.refused += await self.send_dump(word)
+        await self.cycles(gap)
         return seq
 
     # Drive inputs only just after a falling edge, so that the next rising edge samples them
-    async def idle(self, cycles):
-        for _ in range(cycles):
+    async def cycles(self, count):
+        for _ in range(count):
             await FallingEdge(self.dut.core_clk_i)
 
     async def wait_for(self, predicate, cycles):
         for _ in range(cycles // 8):
             if predicate():
                 return True
-            await self.idle(8)
+            await self.cycles(8)
         return predicate()
 
     def bitsync_events(self, channel=None):
@@ -239,11 +164,11 @@ async def stop_aborts(dut):
         await bench.dump(21, 4, -5000, gap=2)
     running = int(dut.running_o.value)
     assert running >> 20 & 1 and running >> 21 & 1, f"running_o {running:x}"
-    await bench.command(op=OP_STOP, channel=20, gen=1)
+    await bench.command(op=BSYNC_OP_STOP, channel=20, gen=1)
     assert await bench.wait_for(lambda: len(bench.bitsync_events(20)) == 2, 500), \
         f"events after the stop: {bench.bitsync_events()}"
     assert all(e["status"] == ABORTED for e in bench.bitsync_events(20))
-    await bench.idle(4)
+    await bench.cycles(4)
     assert not int(dut.running_o.value) >> 20 & 1, "running_o still set after the stop"
     dut._log.info("stop: %s", bench.bitsync_events(20))
 
@@ -281,19 +206,19 @@ async def slots_full(dut):
     for slot in range(SLOTS):
         assert not int(dut.slots_full_o.value), f"slots_full_o high with {slot} slots busy"
         await bench.start_bitsync(40 + slot, 1, min_sums=100, max_sums=200)
-    await bench.idle(1)
+    await bench.cycles(1)
     assert int(dut.slots_full_o.value), "slots_full_o low with 32 slots busy"
     running = int(dut.running_o.value)
     assert all(running >> (40 + s) & 1 for s in range(SLOTS)), f"running_o {running:x}"
     dut._log.info("32 slots busy, slots_full_o set")
 
     # Free one slot by a stop, and start the worked sequence in it
-    await bench.command(op=OP_STOP, channel=57, gen=1)
+    await bench.command(op=BSYNC_OP_STOP, channel=57, gen=1)
     assert await bench.wait_for(lambda: bench.bitsync_events(57), 200)
-    await bench.idle(2)
+    await bench.cycles(2)
     assert not int(dut.slots_full_o.value), "slots_full_o still set after a slot was freed"
     await bench.start_bitsync(3, 2, margin=256, min_sums=13, max_sums=13)
-    await bench.idle(1)
+    await bench.cycles(1)
     assert int(dut.slots_full_o.value)
     await bench.dump(3, 2, 0)
     for value in worked_prompts(5000):
@@ -366,7 +291,7 @@ async def dump_every_cycle(dut):
     assert bench.lost > 0, "no dump was counted as lost"
 
     # A slot sees its loss at the next dump it gets
-    await bench.idle(200)
+    await bench.cycles(200)
     for channel in range(16):
         await bench.dump(70 + channel, 1, 1000, gap=4)
     await bench.wait_for(lambda: any(e["status"] == ABORTED for e in bench.bitsync_events()), 500)
@@ -375,7 +300,7 @@ async def dump_every_cycle(dut):
     dut._log.info("two slots a channel: %d dumps lost, %d slots aborted", lost, len(aborted))
     assert aborted, "no slot saw its lost dump"
     for channel in range(16):
-        await bench.command(op=OP_STOP, channel=70 + channel, gen=1)
+        await bench.command(op=BSYNC_OP_STOP, channel=70 + channel, gen=1)
     assert await bench.wait_for(lambda: len(bench.bitsync_events()) == SLOTS, 2000)
     assert not int(dut.slots_full_o.value) and int(dut.running_o.value) == 0
 
@@ -392,18 +317,6 @@ def correlate(signs, chips):
     return best
 
 
-async def load_secondary(bench, slot, chips):
-    dut = bench.dut
-    for index in range(-(-len(chips) // 64)):
-        word = sum(int(c) << k for k, c in enumerate(chips[64 * index:64 * index + 64]))
-        dut.sec_wr_valid_i.value = 1
-        dut.sec_wr_slot_i.value = slot
-        dut.sec_wr_word_i.value = index
-        dut.sec_wr_data_i.value = word
-        await FallingEdge(dut.core_clk_i)
-    dut.sec_wr_valid_i.value = 0
-
-
 @cocotb.test()
 async def secondary_search(dut):
     """The search finds a planted phase, reports it and writes the index of the next period."""
@@ -411,10 +324,10 @@ async def secondary_search(dut):
     await bench.start()
     plans = [(2, 1000, 611, 300, True, 1), (0, 25, 17, 60, True, -1), (1, 100, 42, 150, False, 1)]
     for slot in range(4):
-        await load_secondary(bench, slot, [bench.rng.randrange(2) for _ in range(2048)])
+        await bench.load_secondary(slot, [bench.rng.randrange(2) for _ in range(2048)])
     for slot, length, phase, periods, apply, data in plans:
         chips = [bench.rng.randrange(2) for _ in range(length)]
-        await load_secondary(bench, slot, chips)
+        await bench.load_secondary(slot, chips)
         channel, gen = 90 + slot, 2 + slot
         signs = [data * (1 - 2 * chips[(phase + k) % length]) for k in range(periods + 3)]
         prompts = [6000 * s + bench.rng.randrange(-4000, 4000) for s in signs]
@@ -422,10 +335,10 @@ async def secondary_search(dut):
                                               chips)
         assert expected_phase == phase
         now = bench.boundary.get(channel, 5000 + 100 * channel) + MS_SAMPLES // 2
-        await bench.command(op=OP_SEARCH, channel=channel, gen=gen, sample_count=now,
+        await bench.command(op=BSYNC_OP_SEARCH, channel=channel, gen=gen, sample_count=now,
                             apply=int(apply), periods=periods, sec_slot=slot,
                             sec_length_m1=length - 1)
-        await bench.idle(1)
+        await bench.cycles(1)
         assert int(dut.search_busy_o.value), "search_busy_o low during a search"
         await bench.dump(channel, gen, 99)
         for value in prompts[:periods]:
@@ -444,17 +357,17 @@ async def secondary_search(dut):
                                          sec_index=(phase + periods + 1) % length)], bench.phases
         else:
             assert not bench.phases
-        await bench.idle(2)
+        await bench.cycles(2)
         assert not int(dut.search_busy_o.value)
         bench.events.clear()
         bench.phases.clear()
 
     # A stop of the searched channel aborts the search
-    await bench.command(op=OP_SEARCH, channel=95, gen=1, sample_count=0, apply=1, periods=500,
+    await bench.command(op=BSYNC_OP_SEARCH, channel=95, gen=1, sample_count=0, apply=1, periods=500,
                         sec_slot=3, sec_length_m1=1022)
     for _ in range(10):
         await bench.dump(95, 1, 1000, gap=2)
-    await bench.command(op=OP_STOP, channel=95, gen=1)
+    await bench.command(op=BSYNC_OP_STOP, channel=95, gen=1)
     assert await bench.wait_for(lambda: bench.secondary_events(), 500)
     event = bench.secondary_events()[0]
     assert event["status"] == ABORTED and event["applied"] == 0, event
@@ -469,7 +382,7 @@ async def reset_in_traffic(dut):
     await bench.start()
     for slot in range(SLOTS):
         await bench.start_bitsync(slot, 1, min_sums=5, max_sums=300)
-    await bench.command(op=OP_SEARCH, channel=100, gen=1, sample_count=0, apply=1, periods=50,
+    await bench.command(op=BSYNC_OP_SEARCH, channel=100, gen=1, sample_count=0, apply=1, periods=50,
                         sec_slot=0, sec_length_m1=99)
     for _ in range(30):
         for slot in range(0, SLOTS, 3):

@@ -2,51 +2,27 @@
 
 import itertools
 import os
-import random
 import sys
 from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from azmodel import bsync  # noqa: E402
-from env.fields import pack, unpack  # noqa: E402
+from env.bench import (BSYNC_CMD_FIELDS, BSYNC_OP_SEARCH, BSYNC_OP_START,  # noqa: E402
+                       BSYNC_OP_STOP, DUMP_FIELDS, BsyncBench, pack_sums)
+from env.fields import pack  # noqa: E402
 
-CLOCK_PS = 1880
 NUM_CHANNELS = 104
 NUM_SLOTS = 32
 DUMP_GAP = 64
 SAMPLES_PER_MS = 40_920
-ACC_W = 28
 EV_BITSYNC = 0x31
 EV_SECONDARY = 0x32
-OP_START = 0
-OP_SEARCH = 1
-OP_STOP = 2
 WORKED = [3, 3, 1] + [-3] * 6 + [1, 3, 3, 3]
-
-# Packed struct layouts of az_pkg, most significant field first
-CMD_FIELDS = (("op", 2), ("channel", 7), ("gen", 4), ("sample_count", 64), ("tint3", 1),
-              ("ppb_m1", 6), ("margin", 16), ("min_sums", 16), ("max_sums", 16), ("apply", 1),
-              ("periods", 12), ("sec_slot", 2), ("sec_length_m1", 11))
-SUM_FIELDS = (("i", ACC_W), ("q", ACC_W))
-DUMP_FIELDS = (("channel", 7), ("gen", 4), ("seq", 16), ("tag", 8), ("periods", 8),
-               ("short", 1), ("long", 1), ("lost_before", 1), ("boundary_count", 64),
-               ("sums", 5 * 2 * ACC_W))
-EVENT_FIELDS = (("event_type", 8), ("channel", 7), ("word1", 32), ("words23", 64))
-PHASE_FIELDS = (("channel", 7), ("gen", 4), ("sec_index", 11))
-
-
-# Tap 0 (very early) sits in the low bits of the packed sums array
-def pack_sums(taps):
-    word = 0
-    for i, q in reversed(taps):
-        word = (word << (2 * ACC_W)) | pack(SUM_FIELDS, dict(i=i, q=q))
-    return word
 
 
 def bitsync_fields(event):
@@ -109,97 +85,31 @@ class Case:
         self.first_seq = None
 
     def command(self, sample_count):
-        return pack(CMD_FIELDS, dict(op=OP_START, channel=self.channel, gen=self.gen,
-                                     sample_count=sample_count, tint3=int(self.tint == 3),
-                                     ppb_m1=self.ppb - 1, margin=self.margin,
-                                     min_sums=self.min_sums, max_sums=self.max_sums))
+        return pack(BSYNC_CMD_FIELDS, dict(op=BSYNC_OP_START, channel=self.channel,
+                                           gen=self.gen, sample_count=sample_count,
+                                           tint3=int(self.tint == 3), ppb_m1=self.ppb - 1,
+                                           margin=self.margin, min_sums=self.min_sums,
+                                           max_sums=self.max_sums))
 
 
-class Bench:
+class Bench(BsyncBench):
     def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
-        self.cycle = 0
-        self.events = []
-        self.phase_writes = []
-        self.lost = 0
-        self.ev_ready_probability = 0.7
+        super().__init__(dut, seed, event_share=0.7, phase_share=0.6)
         self.boundary = {}
         self.seq = {}
-        self.not_ready = 0
-
-    async def start(self):
-        # Give the reset a falling edge before the first clock, whatever the start state
-        dut = self.dut
-        dut.core_clk_i.value = 0
-        dut.core_rst_ni.value = 1
-        await Timer(1, unit="ns")
-        dut.core_rst_ni.value = 0
-        await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_PS, unit="ps").start())
-        await self.reset()
-        cocotb.start_soon(self._monitor())
 
     async def reset(self, cycles=4, settle=True):
-        dut = self.dut
-        dut.core_rst_ni.value = 0
-        dut.cmd_valid_i.value = 0
-        dut.cmd_i.value = 0
-        dut.dump_valid_i.value = 0
-        dut.dump_i.value = 0
-        dut.sec_wr_valid_i.value = 0
-        dut.sec_wr_slot_i.value = 0
-        dut.sec_wr_word_i.value = 0
-        dut.sec_wr_data_i.value = 0
-        dut.sec_phase_ready_i.value = 0
-        dut.ev_ready_i.value = 0
-        await ClockCycles(dut.core_clk_i, cycles)
-        await FallingEdge(dut.core_clk_i)
-        dut.core_rst_ni.value = 1
+        await super().reset(cycles)
         if settle:
-            await ClockCycles(dut.core_clk_i, 2)
-            await FallingEdge(dut.core_clk_i)
+            await ClockCycles(self.dut.core_clk_i, 2)
+            await FallingEdge(self.dut.core_clk_i)
 
-    # Read ready just before the rising edge, so a combinational ready counts too. Callers
-    # drive from a falling edge, which start_drive reaches.
-    async def start_drive(self):
-        await FallingEdge(self.dut.core_clk_i)
-
-    async def accepted(self, ready):
-        await Timer(CLOCK_PS // 2 - 100, unit="ps")
-        taken = int(ready.value)
-        await FallingEdge(self.dut.core_clk_i)
-        return taken
-
-    # Drive the ready inputs at every falling edge and take what moves at the next rising edge
-    async def _monitor(self):
-        dut = self.dut
-        while True:
-            await FallingEdge(dut.core_clk_i)
-            self.cycle += 1
-            if int(dut.input_lost_o.value):
-                self.lost += 1
-            ev_ready = int(self.rng.random() < self.ev_ready_probability)
-            phase_ready = int(self.rng.random() < 0.6)
-            dut.ev_ready_i.value = ev_ready
-            dut.sec_phase_ready_i.value = phase_ready
-            if ev_ready and int(dut.ev_valid_o.value):
-                self.events.append(unpack(EVENT_FIELDS, int(dut.ev_o.value)))
-            if phase_ready and int(dut.sec_phase_valid_o.value):
-                self.phase_writes.append(unpack(PHASE_FIELDS, int(dut.sec_phase_o.value)))
-
-    async def command(self, fields_word):
-        dut = self.dut
+    async def command(self, word):
         await self.start_drive()
-        dut.cmd_i.value = fields_word
-        dut.cmd_valid_i.value = 1
-        while not await self.accepted(dut.cmd_ready_o):
-            pass
-        dut.cmd_valid_i.value = 0
+        await self.send_command(word)
 
     # The dump handshake completes on the rising edge after a falling edge with ready high
     async def dump(self, channel, gen, prompt_i, boundary=None, samples=SAMPLES_PER_MS):
-        dut = self.dut
         key = (channel, gen)
         start = self.boundary.get(key, 1000 + 313 * channel)
         boundary = start + samples if boundary is None else boundary
@@ -207,32 +117,17 @@ class Bench:
         taps = [(self.rng.randrange(-5000, 5000), self.rng.randrange(-5000, 5000))
                 for _ in range(5)]
         taps[2] = (int(prompt_i), self.rng.randrange(-3000, 3000))
-        dut.dump_i.value = pack(DUMP_FIELDS, dict(channel=channel, gen=gen, seq=seq, periods=1,
-                                                  boundary_count=boundary,
-                                                  sums=pack_sums(taps)))
+        word = pack(DUMP_FIELDS, dict(channel=channel, gen=gen, seq=seq, periods=1,
+                                      boundary_count=boundary, sums=pack_sums(taps)))
         await self.start_drive()
-        dut.dump_valid_i.value = 1
-        while not await self.accepted(dut.dump_ready_o):
-            self.not_ready += 1
-        dut.dump_valid_i.value = 0
+        await self.send_dump(word)
         self.boundary[key] = boundary
         self.seq[key] = (seq + 1) & 0xFFFF
-        self.last_boundary = boundary
         return seq
 
     async def load_secondary(self, slot, chips):
-        dut = self.dut
-        words = [0] * 32
-        for k, chip in enumerate(chips):
-            words[k // 64] |= int(chip) << (k % 64)
         await self.start_drive()
-        for index in range(-(-len(chips) // 64)):
-            dut.sec_wr_valid_i.value = 1
-            dut.sec_wr_slot_i.value = slot
-            dut.sec_wr_word_i.value = index
-            dut.sec_wr_data_i.value = words[index]
-            await FallingEdge(dut.core_clk_i)
-        dut.sec_wr_valid_i.value = 0
+        await super().load_secondary(slot, chips)
 
     async def wait_events(self, predicate, count, limit_cycles, first=0):
         for _ in range(limit_cycles // 16):
@@ -498,10 +393,11 @@ async def secondary_search(dut):
         expected_phase, magnitude = bsync.secondary_search(prompts[:periods], chips)
         expected_magnitude = min(magnitude, 0xFFFF)
         now = bench.boundary.get((channel, gen), 1000 + 313 * channel) + SAMPLES_PER_MS // 2
-        await bench.command(pack(CMD_FIELDS, dict(op=OP_SEARCH, channel=channel, gen=gen,
-                                                  sample_count=now, apply=int(apply),
-                                                  periods=periods, sec_slot=slot,
-                                                  sec_length_m1=length - 1)))
+        await bench.command(pack(BSYNC_CMD_FIELDS, dict(op=BSYNC_OP_SEARCH, channel=channel,
+                                                        gen=gen, sample_count=now,
+                                                        apply=int(apply), periods=periods,
+                                                        sec_slot=slot,
+                                                        sec_length_m1=length - 1)))
         assert int(dut.search_busy_o.value), "search_busy_o low during a search"
         await bench.dump(channel, gen, 12345)
         for value in prompts:
@@ -522,7 +418,7 @@ async def secondary_search(dut):
         assert event["magnitude"] == expected_magnitude and event["applied"] == int(apply)
         assert expected_phase == phase, "the model missed the planted phase"
         await ClockCycles(dut.core_clk_i, 200)
-        writes = [w for w in bench.phase_writes if w["channel"] == channel]
+        writes = [w for w in bench.phases if w["channel"] == channel]
         if apply:
             assert len(writes) == 1 and writes[0]["gen"] == gen, f"phase writes {writes}"
             implied = (expected_phase + periods + 1) % length
@@ -565,7 +461,7 @@ async def stop_aborts_and_generations(dut):
         await bench.dump(41, 7, 5000)
         await ClockCycles(dut.core_clk_i, DUMP_GAP)
     assert bench.running() >> 41 & 1
-    await bench.command(pack(CMD_FIELDS, dict(op=OP_STOP, channel=41, gen=7)))
+    await bench.command(pack(BSYNC_CMD_FIELDS, dict(op=BSYNC_OP_STOP, channel=41, gen=7)))
     await bench.wait_events(lambda e: e["event_type"] == EV_BITSYNC, 1, 5_000)
     events = [bitsync_fields(e) for e in bench.events if e["event_type"] == EV_BITSYNC]
     assert events and events[0]["status"] == bsync.ABORTED, f"events after stop: {events}"
@@ -652,16 +548,16 @@ async def new_generation_and_stopped_search(dut):
     chips = np.random.default_rng(12).integers(0, 2, 25)
     await bench.load_secondary(0, chips)
     now = 1000 + 313 * 71 + SAMPLES_PER_MS // 2
-    await bench.command(pack(CMD_FIELDS, dict(op=OP_SEARCH, channel=71, gen=3, sample_count=now,
-                                              apply=1, periods=100, sec_slot=0,
-                                              sec_length_m1=24)))
+    await bench.command(pack(BSYNC_CMD_FIELDS, dict(op=BSYNC_OP_SEARCH, channel=71, gen=3,
+                                                    sample_count=now, apply=1, periods=100,
+                                                    sec_slot=0, sec_length_m1=24)))
     await bench.dump(71, 3, 100)
     for _ in range(6):
         await bench.dump(71, 3, -3000)
         await ClockCycles(dut.core_clk_i, DUMP_GAP)
     last = bench.boundary[(71, 3)]
     first = len(bench.events)
-    await bench.command(pack(CMD_FIELDS, dict(op=OP_STOP, channel=71, gen=3)))
+    await bench.command(pack(BSYNC_CMD_FIELDS, dict(op=BSYNC_OP_STOP, channel=71, gen=3)))
     arrived = await bench.wait_events(lambda e: e["event_type"] == EV_SECONDARY, 1, 10_000,
                                       first)
     assert arrived, "no SECONDARY event after the stop"
@@ -671,4 +567,4 @@ async def new_generation_and_stopped_search(dut):
     assert event["status"] == 3 and raw["words23"] == last, f"{event}, {raw['words23']}"
     await ClockCycles(dut.core_clk_i, 50)
     assert not int(dut.search_busy_o.value), "search_busy_o high after the stop"
-    assert not [w for w in bench.phase_writes if w["channel"] == 71], "phase written after a stop"
+    assert not [w for w in bench.phases if w["channel"] == 71], "phase written after a stop"

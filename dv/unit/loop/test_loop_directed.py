@@ -1,35 +1,17 @@
 # Loop engine directed tests
 
 import math
-import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
-from env.fields import pack, unpack
+from env.bench import (DUMP_FIELDS, LOOP_CMD_FIELDS, LOOP_OP_BIND, LOOP_OP_STAGE, LOOP_OP_START,
+                       LOOP_OP_STOP, LOOP_SETTINGS_FIELDS, LoopBench, pack_sums)
+from env.fields import pack
 
-CLOCK_PS = 1880
-ACC_W = 28
 NUM_CHANNELS = 104
 QUEUE_DEPTH = 128
 EV_LOCK = 0x30
-OP_START, OP_STOP, OP_STAGE, OP_BIND = 0, 1, 2, 3
-
-# Packed layouts of az_pkg, most significant field first
-SETTINGS_FIELDS = (("enable", 1), ("third_order", 1), ("pilot", 1), ("fll", 1),
-                   ("cn0_window", 8), ("k1", 32), ("k2", 32), ("k3", 32), ("f1", 32), ("f2", 32),
-                   ("d1", 32), ("phase_lock_threshold", 8), ("code_lock_threshold", 8),
-                   ("aiding_ratio", 16))
-SETTINGS_W = sum(width for _, width in SETTINGS_FIELDS)
-CMD_FIELDS = (("op", 2), ("channel", 7), ("gen", 4), ("tag", 8), ("loop_enable", 1),
-              ("carrier_rate", 32), ("code_rate", 32), ("settings", SETTINGS_W))
-SUM_FIELDS = (("i", ACC_W), ("q", ACC_W))
-DUMP_FIELDS = (("channel", 7), ("gen", 4), ("seq", 16), ("tag", 8), ("periods", 8),
-               ("short", 1), ("long", 1), ("lost_before", 1), ("boundary_count", 64),
-               ("sums", 5 * 2 * ACC_W))
-RATE_FIELDS = (("channel", 7), ("gen", 4), ("carrier_rate", 32), ("code_rate", 32))
-EVENT_FIELDS = (("event_type", 8), ("channel", 7), ("word1", 32), ("words23", 64))
 
 # K1 with mantissa 2^16 and shift 0 moves the carrier rate by exactly e_p
 K1_UNIT = 1 << 16
@@ -37,9 +19,9 @@ STRONG = 1 << 20
 
 
 def settings(k1=0, pilot=1, window=255, phase_threshold=0, code_threshold=0, enable=1):
-    return pack(SETTINGS_FIELDS, dict(enable=enable, pilot=pilot, cn0_window=window, k1=k1,
-                                      phase_lock_threshold=phase_threshold,
-                                      code_lock_threshold=code_threshold))
+    return pack(LOOP_SETTINGS_FIELDS, dict(enable=enable, pilot=pilot, cn0_window=window,
+                                           k1=k1, phase_lock_threshold=phase_threshold,
+                                           code_lock_threshold=code_threshold))
 
 
 def pilot_error(i, q):
@@ -47,101 +29,35 @@ def pilot_error(i, q):
     return round(math.atan2(q, i) / (2 * math.pi) * 65536)
 
 
-class Bench:
+class Bench(LoopBench):
 
     def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
-        self.rates = []
-        self.events = []
-        self.lost = 0
-        self.rate_ready_share = 1.0
+        super().__init__(dut, seed, rate_share=1.0, event_share=None, ready_in_reset=1)
         self.boundary = 1000
 
-    async def start(self):
-        dut = self.dut
-        dut.core_clk_i.value = 0
-        dut.core_rst_ni.value = 0
-        self.idle_inputs()
-        cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_PS, unit="ps").start())
-        await self.reset()
-        cocotb.start_soon(self.monitor())
-
-    def idle_inputs(self):
-        dut = self.dut
-        dut.cmd_valid_i.value = 0
-        dut.cmd_i.value = 0
-        dut.dump_valid_i.value = 0
-        dut.dump_i.value = 0
-        dut.rate_ready_i.value = 1
-        dut.ev_ready_i.value = 1
-
-    async def reset(self, cycles=4):
-        self.dut.core_rst_ni.value = 0
-        self.idle_inputs()
-        await ClockCycles(self.dut.core_clk_i, cycles)
-        await FallingEdge(self.dut.core_clk_i)
-        self.dut.core_rst_ni.value = 1
-
-    # Record transfers at the falling edge before the rising edge that makes them
-    async def monitor(self):
-        dut = self.dut
-        while True:
-            await FallingEdge(dut.core_clk_i)
-            ready = int(self.rng.random() < self.rate_ready_share)
-            dut.rate_ready_i.value = ready
-            if int(dut.rate_valid_o.value) and ready:
-                self.rates.append(unpack(RATE_FIELDS, int(dut.rate_o.value)))
-            if int(dut.ev_valid_o.value) and int(dut.ev_ready_i.value):
-                self.events.append(unpack(EVENT_FIELDS, int(dut.ev_o.value)))
-            if int(dut.input_lost_o.value):
-                self.lost += 1
-
     async def command(self, op, channel, gen, tag=0, loop_enable=1, carrier=0, code=0, word=0):
-        dut = self.dut
-        dut.cmd_i.value = pack(CMD_FIELDS, dict(op=op, channel=channel, gen=gen, tag=tag,
-                                                loop_enable=loop_enable, carrier_rate=carrier,
-                                                code_rate=code, settings=word))
-        dut.cmd_valid_i.value = 1
-        for _ in range(2000):
-            await ReadOnly()
-            ready = int(dut.cmd_ready_o.value)
-            await RisingEdge(dut.core_clk_i)
-            await FallingEdge(dut.core_clk_i)
-            if ready:
-                dut.cmd_valid_i.value = 0
-                return
-        raise AssertionError("command not taken within 2000 cycles")
+        await self.send_command(pack(LOOP_CMD_FIELDS, dict(op=op, channel=channel, gen=gen,
+                                                           tag=tag, loop_enable=loop_enable,
+                                                           carrier_rate=carrier, code_rate=code,
+                                                           settings=word)), limit=2000)
 
     def dump_word(self, channel, gen, tag, i=STRONG, q=0, short=0, boundary=None):
         if boundary is None:
             self.boundary += 40920
             boundary = self.boundary
-        sums = 0
-        for tap_i, tap_q in reversed([(0, 0), (i // 2, q // 2), (i, q), (i // 2, q // 2), (0, 0)]):
-            sums = (sums << (2 * ACC_W)) | pack(SUM_FIELDS, dict(i=tap_i, q=tap_q))
-        return pack(DUMP_FIELDS, dict(channel=channel, gen=gen, tag=tag, periods=1, short=short,
-                                      boundary_count=boundary, sums=sums))
+        sums = pack_sums([(0, 0), (i // 2, q // 2), (i, q), (i // 2, q // 2), (0, 0)])
+        return pack(DUMP_FIELDS, dict(channel=channel, gen=gen, tag=tag, periods=1,
+                                      flags=dict(short_dump=short), boundary_count=boundary,
+                                      sums=sums))
 
     # Offer each dump until it is taken and return the cycles spent waiting
     async def dumps(self, words, gap=0):
-        dut = self.dut
         waited = 0
         for word in words:
-            dut.dump_i.value = word
-            dut.dump_valid_i.value = 1
-            while True:
-                await ReadOnly()
-                ready = int(dut.dump_ready_o.value)
-                await RisingEdge(dut.core_clk_i)
-                await FallingEdge(dut.core_clk_i)
-                if ready:
-                    break
-                waited += 1
-            dut.dump_valid_i.value = 0
+            waited += await self.send_dump(word)
             if gap:
-                await ClockCycles(dut.core_clk_i, gap)
-                await FallingEdge(dut.core_clk_i)
+                await ClockCycles(self.dut.core_clk_i, gap)
+                await FallingEdge(self.dut.core_clk_i)
         return waited
 
     async def settle(self, cycles=400):
@@ -151,12 +67,6 @@ class Bench:
     def take_rates(self):
         rates, self.rates = self.rates, []
         return rates
-
-    def outputs(self, channel):
-        dut = self.dut
-        return (int(dut.phase_lock_o.value) >> channel & 1,
-                int(dut.code_lock_o.value) >> channel & 1,
-                int(dut.cn0_o.value) >> (16 * channel) & 0xFFFF)
 
 
 async def started(dut, seed=1):
@@ -169,16 +79,16 @@ async def started(dut, seed=1):
 async def rates_follow_settings_and_skip_short_dumps(dut):
     """Dumps before the first bound set and short dumps write nothing."""
     bench = await started(dut, 1)
-    bench.rate_ready_share = 0.5
+    bench.rate.ready_share = 0.5
     carrier, code = 0x0012_3456, 0x0666_6666
-    await bench.command(OP_START, 5, 1, carrier=carrier, code=code)
+    await bench.command(LOOP_OP_START, 5, 1, carrier=carrier, code=code)
     await bench.dumps([bench.dump_word(5, 1, 0) for _ in range(3)], gap=70)
     await bench.settle()
     assert bench.take_rates() == [], "rate written before any settings applied"
     dut._log.info("no rate before settings: ok")
 
-    await bench.command(OP_STAGE, 5, 1, word=settings())
-    await bench.command(OP_BIND, 5, 1, tag=1)
+    await bench.command(LOOP_OP_STAGE, 5, 1, word=settings())
+    await bench.command(LOOP_OP_BIND, 5, 1, tag=1)
     await bench.dumps([bench.dump_word(5, 1, 0)], gap=70)
     await bench.settle()
     assert bench.take_rates() == [], "dump with the old tag used the bound settings"
@@ -197,12 +107,12 @@ async def tag_rule_picks_the_settings(dut):
     """A bound set applies from the first dump at or after its tag, and a later bind replaces it."""
     bench = await started(dut, 2)
     carrier = 0x0100_0000
-    await bench.command(OP_START, 9, 3, carrier=carrier, code=0x100)
-    await bench.command(OP_STAGE, 9, 3, word=settings(k1=0))
-    await bench.command(OP_BIND, 9, 3, tag=1)
+    await bench.command(LOOP_OP_START, 9, 3, carrier=carrier, code=0x100)
+    await bench.command(LOOP_OP_STAGE, 9, 3, word=settings(k1=0))
+    await bench.command(LOOP_OP_BIND, 9, 3, tag=1)
     await bench.dumps([bench.dump_word(9, 3, 1, STRONG, STRONG)], gap=70)
-    await bench.command(OP_STAGE, 9, 3, word=settings(k1=K1_UNIT))
-    await bench.command(OP_BIND, 9, 3, tag=2)
+    await bench.command(LOOP_OP_STAGE, 9, 3, word=settings(k1=K1_UNIT))
+    await bench.command(LOOP_OP_BIND, 9, 3, tag=2)
     expected = pilot_error(STRONG, STRONG)
 
     # Tag 1 keeps the first set, tag 3 reaches the second bind
@@ -217,10 +127,10 @@ async def tag_rule_picks_the_settings(dut):
     dut._log.info("tag 3 applies the set bound to tag 2 (step %d): ok", step)
 
     # A second bind before its tag arrives replaces the waiting set
-    await bench.command(OP_STAGE, 9, 3, word=settings(k1=0))
-    await bench.command(OP_BIND, 9, 3, tag=4)
-    await bench.command(OP_STAGE, 9, 3, word=settings(k1=2 * K1_UNIT))
-    await bench.command(OP_BIND, 9, 3, tag=5)
+    await bench.command(LOOP_OP_STAGE, 9, 3, word=settings(k1=0))
+    await bench.command(LOOP_OP_BIND, 9, 3, tag=4)
+    await bench.command(LOOP_OP_STAGE, 9, 3, word=settings(k1=2 * K1_UNIT))
+    await bench.command(LOOP_OP_BIND, 9, 3, tag=5)
     await bench.dumps([bench.dump_word(9, 3, 4, STRONG, STRONG),
                        bench.dump_word(9, 3, 5, STRONG, STRONG)], gap=70)
     await bench.settle()
@@ -232,7 +142,7 @@ async def tag_rule_picks_the_settings(dut):
     dut._log.info("replaced bind: steps %s: ok", steps)
 
     # A bind with nothing staged changes nothing
-    await bench.command(OP_BIND, 9, 3, tag=6)
+    await bench.command(LOOP_OP_BIND, 9, 3, tag=6)
     await bench.dumps([bench.dump_word(9, 3, 6, STRONG, STRONG)], gap=70)
     await bench.settle()
     rates = bench.take_rates()
@@ -244,28 +154,28 @@ async def tag_rule_picks_the_settings(dut):
 async def generation_discard(dut):
     """Dumps and operations of an old generation or a stopped channel change nothing."""
     bench = await started(dut, 3)
-    await bench.command(OP_START, 40, 1, carrier=111, code=222)
-    await bench.command(OP_STAGE, 40, 1, word=settings())
-    await bench.command(OP_BIND, 40, 1, tag=1)
+    await bench.command(LOOP_OP_START, 40, 1, carrier=111, code=222)
+    await bench.command(LOOP_OP_STAGE, 40, 1, word=settings())
+    await bench.command(LOOP_OP_BIND, 40, 1, tag=1)
     await bench.dumps([bench.dump_word(40, 1, 1)], gap=70)
     await bench.settle()
     assert len(bench.take_rates()) == 1
 
-    await bench.command(OP_STOP, 40, 1)
+    await bench.command(LOOP_OP_STOP, 40, 1)
     await bench.dumps([bench.dump_word(40, 1, 1)], gap=70)
     await bench.settle()
     assert bench.take_rates() == [], "stopped channel wrote a rate"
     dut._log.info("stopped channel: ok")
 
     # The new run has no settings until its own bind, and old dumps are dropped
-    await bench.command(OP_START, 40, 2, carrier=333, code=444)
-    await bench.command(OP_STAGE, 40, 1, word=settings())
-    await bench.command(OP_BIND, 40, 1, tag=1)
+    await bench.command(LOOP_OP_START, 40, 2, carrier=333, code=444)
+    await bench.command(LOOP_OP_STAGE, 40, 1, word=settings())
+    await bench.command(LOOP_OP_BIND, 40, 1, tag=1)
     await bench.dumps([bench.dump_word(40, 1, 1), bench.dump_word(40, 2, 1)], gap=70)
     await bench.settle()
     assert bench.take_rates() == [], "old generation reached the new run"
-    await bench.command(OP_STAGE, 40, 2, word=settings())
-    await bench.command(OP_BIND, 40, 2, tag=2)
+    await bench.command(LOOP_OP_STAGE, 40, 2, word=settings())
+    await bench.command(LOOP_OP_BIND, 40, 2, tag=2)
     await bench.dumps([bench.dump_word(40, 1, 2), bench.dump_word(40, 2, 2)], gap=70)
     await bench.settle()
     rates = bench.take_rates()
@@ -277,9 +187,9 @@ async def generation_discard(dut):
 async def lock_events_and_cn0(dut):
     """Lock changes raise events with the new bits, and a noiseless window saturates C/N0."""
     bench = await started(dut, 4)
-    await bench.command(OP_START, 77, 6)
-    await bench.command(OP_STAGE, 77, 6, word=settings(window=2))
-    await bench.command(OP_BIND, 77, 6, tag=1)
+    await bench.command(LOOP_OP_START, 77, 6)
+    await bench.command(LOOP_OP_STAGE, 77, 6, word=settings(window=2))
+    await bench.command(LOOP_OP_BIND, 77, 6, tag=1)
     assert bench.outputs(77) == (0, 0, 0)
 
     await bench.dumps([bench.dump_word(77, 6, 1, STRONG, 0) for _ in range(2)], gap=70)
@@ -305,7 +215,7 @@ async def lock_events_and_cn0(dut):
     dut._log.info("phase lock lost with event: ok")
 
     # A stop clears the outputs without an event
-    await bench.command(OP_STOP, 77, 6)
+    await bench.command(LOOP_OP_STOP, 77, 6)
     await bench.settle(100)
     assert bench.outputs(77) == (0, 0, 0)
     assert len(bench.events) == 2
@@ -319,11 +229,11 @@ async def every_dump_taken_at_full_rate(dut):
     Aligned bursts of 104 come at most once per code period, over 1,600 cycles even for a
     31-chip code at 10.23 Mcps, so the bursts here are 1,000 cycles apart."""
     bench = await started(dut, 5)
-    bench.rate_ready_share = 0.75
+    bench.rate.ready_share = 0.75
     for channel in range(NUM_CHANNELS):
-        await bench.command(OP_START, channel, 1, carrier=channel, code=1000 + channel)
-        await bench.command(OP_STAGE, channel, 1, word=settings())
-        await bench.command(OP_BIND, channel, 1, tag=1)
+        await bench.command(LOOP_OP_START, channel, 1, carrier=channel, code=1000 + channel)
+        await bench.command(LOOP_OP_STAGE, channel, 1, word=settings())
+        await bench.command(LOOP_OP_BIND, channel, 1, tag=1)
     dut._log.info("104 channels started")
 
     for burst in range(3):
@@ -347,9 +257,9 @@ async def every_dump_taken_at_full_rate(dut):
 async def full_queue_counts_losses(dut):
     """Dumps beyond the queue are counted as lost, and every other dump writes a rate."""
     bench = await started(dut, 6)
-    await bench.command(OP_START, 3, 2)
-    await bench.command(OP_STAGE, 3, 2, word=settings())
-    await bench.command(OP_BIND, 3, 2, tag=1)
+    await bench.command(LOOP_OP_START, 3, 2)
+    await bench.command(LOOP_OP_STAGE, 3, 2, word=settings())
+    await bench.command(LOOP_OP_BIND, 3, 2, tag=1)
     offered = 200
     await bench.dumps([bench.dump_word(3, 2, 1) for _ in range(offered)])
     await bench.settle(offered * 24)
@@ -364,9 +274,9 @@ async def full_queue_counts_losses(dut):
 async def reset_in_mid_traffic(dut):
     """A reset drops every channel, and the engine takes work in the first cycle after it."""
     bench = await started(dut, 7)
-    await bench.command(OP_START, 20, 1)
-    await bench.command(OP_STAGE, 20, 1, word=settings())
-    await bench.command(OP_BIND, 20, 1, tag=1)
+    await bench.command(LOOP_OP_START, 20, 1)
+    await bench.command(LOOP_OP_STAGE, 20, 1, word=settings())
+    await bench.command(LOOP_OP_BIND, 20, 1, tag=1)
     traffic = cocotb.start_soon(bench.dumps([bench.dump_word(20, 1, 1) for _ in range(40)], gap=3))
     await ClockCycles(dut.core_clk_i, 120)
     await FallingEdge(dut.core_clk_i)
@@ -384,9 +294,9 @@ async def reset_in_mid_traffic(dut):
     assert bench.take_rates() == [], "a channel survived the reset"
     dut._log.info("reset drops the channels: ok")
 
-    await bench.command(OP_START, 20, 2, carrier=5, code=6)
-    await bench.command(OP_STAGE, 20, 2, word=settings())
-    await bench.command(OP_BIND, 20, 2, tag=1)
+    await bench.command(LOOP_OP_START, 20, 2, carrier=5, code=6)
+    await bench.command(LOOP_OP_STAGE, 20, 2, word=settings())
+    await bench.command(LOOP_OP_BIND, 20, 2, tag=1)
     await bench.dumps([bench.dump_word(20, 2, 1)], gap=70)
     await bench.settle()
     assert bench.take_rates() == [dict(channel=20, gen=2, carrier_rate=5, code_rate=6)]
@@ -399,17 +309,17 @@ async def rate_backpressure_holds_dumps(dut):
     bench = await started(dut, 8)
     channels = range(30, 70)
     for channel in channels:
-        await bench.command(OP_START, channel, 4, carrier=channel, code=channel)
-        await bench.command(OP_STAGE, channel, 4, word=settings())
-        await bench.command(OP_BIND, channel, 4, tag=1)
-    bench.rate_ready_share = 0.0
+        await bench.command(LOOP_OP_START, channel, 4, carrier=channel, code=channel)
+        await bench.command(LOOP_OP_STAGE, channel, 4, word=settings())
+        await bench.command(LOOP_OP_BIND, channel, 4, tag=1)
+    bench.rate.ready_share = 0.0
     await bench.dumps([bench.dump_word(c, 4, 1) for c in channels], gap=3)
     await bench.settle(2000)
     assert bench.take_rates() == [], "a rate write passed a stalled port"
     assert int(dut.rate_valid_o.value) == 1
     dut._log.info("rate port stalled with %d dumps offered", len(channels))
 
-    bench.rate_ready_share = 0.6
+    bench.rate.ready_share = 0.6
     await bench.settle(2000)
     rates = bench.take_rates()
     assert bench.lost == 0, f"{bench.lost} dumps lost"

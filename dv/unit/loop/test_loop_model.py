@@ -1,23 +1,22 @@
 # Loop engine closed against correlator sums from a signal model
 
 import math
-import random
 import sys
 from pathlib import Path
 from types import SimpleNamespace
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from azmodel import loop  # noqa: E402
-from env.fields import pack, unpack  # noqa: E402
+from env.bench import (ACC_W, DUMP_FIELDS, LOOP_CMD_FIELDS, LOOP_OP_BIND,  # noqa: E402
+                       LOOP_OP_STAGE, LOOP_OP_START, LOOP_OP_STOP, LOOP_SETTINGS_FIELDS,
+                       LoopBench, pack_sums)
+from env.fields import pack  # noqa: E402
 
-CLOCK_PS = 1880
-ACC_W = 28
 ACC_MAX = (1 << (ACC_W - 1)) - 1
 FS = loop.FS
 SAMPLES_PER_MS = 40_920
@@ -25,34 +24,11 @@ CHIP_RATE = 1.023e6
 CARRIER_HZ = 1575.42e6
 SIGMA = 2000.0
 EV_LOCK = 0x30
-OP_START = 0
-OP_STOP = 1
-OP_STAGE = 2
-OP_BIND = 3
 TAP_NAMES = ("very_early", "early", "prompt", "late", "very_late")
 
-# Packed struct layouts of az_pkg, most significant field first
-SETTINGS_FIELDS = (("enable", 1), ("third_order", 1), ("pilot", 1), ("fll", 1),
-                   ("cn0_window", 8), ("k1", 32), ("k2", 32), ("k3", 32), ("f1", 32), ("f2", 32),
-                   ("d1", 32), ("phase_lock_threshold", 8), ("code_lock_threshold", 8),
-                   ("aiding_ratio", 16))
-SETTINGS_W = sum(w for _, w in SETTINGS_FIELDS)
-CMD_FIELDS = (("op", 2), ("channel", 7), ("gen", 4), ("tag", 8), ("loop_enable", 1),
-              ("carrier_rate", 32), ("code_rate", 32), ("settings", SETTINGS_W))
-SUM_FIELDS = (("i", ACC_W), ("q", ACC_W))
-DUMP_FIELDS = (("channel", 7), ("gen", 4), ("seq", 16), ("tag", 8), ("periods", 8),
-               ("short", 1), ("long", 1), ("lost_before", 1), ("boundary_count", 64),
-               ("sums", 5 * 2 * ACC_W))
-RATE_FIELDS = (("channel", 7), ("gen", 4), ("carrier_rate", 32), ("code_rate", 32))
-EVENT_FIELDS = (("event_type", 8), ("channel", 7), ("word1", 32), ("words23", 64))
 
-
-# Tap 0 (very early) sits in the low bits of the packed sums array
-def pack_sums(taps):
-    word = 0
-    for value in reversed(taps):
-        word = (word << (2 * ACC_W)) | pack(SUM_FIELDS, dict(i=value.real, q=value.imag))
-    return word
+def complex_sums(taps):
+    return pack_sums([(value.real, value.imag) for value in taps])
 
 
 def signed32(value):
@@ -92,11 +68,13 @@ class Scenario:
 
 def settings_word(s):
     k1, k2, k3, f1, f2, d1 = s.coefficients
-    return pack(SETTINGS_FIELDS, dict(enable=1, third_order=int(s.third_order),
-                                      pilot=int(s.pilot), fll=int(s.fll),
-                                      cn0_window=s.cn0_window, k1=k1, k2=k2, k3=k3, f1=f1,
-                                      f2=f2, d1=d1, phase_lock_threshold=s.phase_lock,
-                                      code_lock_threshold=s.code_lock, aiding_ratio=s.aiding))
+    return pack(LOOP_SETTINGS_FIELDS, dict(enable=1, third_order=int(s.third_order),
+                                           pilot=int(s.pilot), fll=int(s.fll),
+                                           cn0_window=s.cn0_window, k1=k1, k2=k2, k3=k3,
+                                           f1=f1, f2=f2, d1=d1,
+                                           phase_lock_threshold=s.phase_lock,
+                                           code_lock_threshold=s.code_lock,
+                                           aiding_ratio=s.aiding))
 
 
 class Track:
@@ -151,12 +129,12 @@ class Track:
         self.bound = (tag, settings)
 
     def commands(self):
-        start = dict(op=OP_START, channel=self.channel, gen=self.gen, loop_enable=1,
+        start = dict(op=LOOP_OP_START, channel=self.channel, gen=self.gen, loop_enable=1,
                      carrier_rate=self.carrier_rate, code_rate=self.code_rate)
-        stage = dict(op=OP_STAGE, channel=self.channel, gen=self.gen,
+        stage = dict(op=LOOP_OP_STAGE, channel=self.channel, gen=self.gen,
                      settings=self.settings_word())
-        bind = dict(op=OP_BIND, channel=self.channel, gen=self.gen, tag=self.tag)
-        return [pack(CMD_FIELDS, c) for c in (start, stage, bind)]
+        bind = dict(op=LOOP_OP_BIND, channel=self.channel, gen=self.gen, tag=self.tag)
+        return [pack(LOOP_CMD_FIELDS, c) for c in (start, stage, bind)]
 
     def signal_present(self):
         outage = self.scenario.outage
@@ -203,7 +181,7 @@ class Track:
         self.dumps += 1
         word = pack(DUMP_FIELDS, dict(channel=self.channel, gen=self.gen, seq=seq, tag=self.tag,
                                       periods=1, boundary_count=self.boundary,
-                                      sums=pack_sums(taps)))
+                                      sums=complex_sums(taps)))
         named = dict(zip(TAP_NAMES, taps))
         view = SimpleNamespace(short=False, samples=SAMPLES_PER_MS, tag=self.tag,
                                boundary_count=self.boundary, tap=lambda name: named[name])
@@ -232,113 +210,34 @@ class Track:
         return self.writes[k - 2] if k >= 2 else self.initial
 
 
-class Bench:
+class Bench(LoopBench):
     def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
-        self.cycle = 0
+        # A LOCK event that finds the events queue full is lost, so the queue never fills here
+        super().__init__(dut, seed, rate_share=0.75, event_share=1.0, ready_in_reset=0)
         self.tracks = {}
-        self.events = []
         self.stray_writes = []
-        self.lost = 0
         self.not_ready = 0
 
-        # A LOCK event that finds the events queue full is lost, so the queue never fills here
-        self.ev_ready_probability = 1.0
-
-    async def start(self):
-        # Give the reset a falling edge before the first clock, whatever the start state
-        dut = self.dut
-        dut.core_clk_i.value = 0
-        dut.core_rst_ni.value = 1
-        await Timer(1, unit="ns")
-        dut.core_rst_ni.value = 0
-        await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_PS, unit="ps").start())
-        await self.reset()
-        cocotb.start_soon(self._monitor())
-
-    async def reset(self, cycles=4):
-        dut = self.dut
-        dut.core_rst_ni.value = 0
-        dut.cmd_valid_i.value = 0
-        dut.cmd_i.value = 0
-        dut.dump_valid_i.value = 0
-        dut.dump_i.value = 0
-        dut.rate_ready_i.value = 0
-        dut.ev_ready_i.value = 0
-        await ClockCycles(dut.core_clk_i, cycles)
-        await FallingEdge(dut.core_clk_i)
-        dut.core_rst_ni.value = 1
-
-    # Read ready just before the rising edge, so a combinational ready counts too. Callers
-    # drive from a falling edge, which start_drive reaches.
-    async def start_drive(self):
-        await FallingEdge(self.dut.core_clk_i)
-
-    async def accepted(self, ready):
-        await Timer(CLOCK_PS // 2 - 100, unit="ps")
-        taken = int(ready.value)
-        await FallingEdge(self.dut.core_clk_i)
-        return taken
-
-    # Drive the ready inputs at every falling edge and take what moves at the next rising edge
-    async def _monitor(self):
-        dut = self.dut
-        while True:
-            await FallingEdge(dut.core_clk_i)
-            self.cycle += 1
-            if int(dut.input_lost_o.value):
-                self.lost += 1
-            rate_ready = int(self.rng.random() < 0.75)
-            ev_ready = int(self.rng.random() < self.ev_ready_probability)
-            dut.rate_ready_i.value = rate_ready
-            dut.ev_ready_i.value = ev_ready
-            if rate_ready and int(dut.rate_valid_o.value):
-                write = unpack(RATE_FIELDS, int(dut.rate_o.value))
-                track = self.tracks.get(write["channel"])
-                if track is None or write["gen"] != track.gen:
-                    self.stray_writes.append(write)
-                else:
-                    track.take_write(write)
-                    track.outputs.append(self.channel_outputs(track.channel))
-            if ev_ready and int(dut.ev_valid_o.value):
-                self.events.append(unpack(EVENT_FIELDS, int(dut.ev_o.value)))
-
-    def channel_outputs(self, channel):
-        dut = self.dut
-        return (int(dut.phase_lock_o.value) >> channel & 1,
-                int(dut.code_lock_o.value) >> channel & 1,
-                (int(dut.cn0_o.value) >> (16 * channel)) & 0xFFFF)
+    def take_rate(self, write):
+        track = self.tracks.get(write["channel"])
+        if track is None or write["gen"] != track.gen:
+            self.stray_writes.append(write)
+        else:
+            track.take_write(write)
+            track.outputs.append(self.outputs(track.channel))
 
     async def command(self, word):
-        dut = self.dut
         await self.start_drive()
-        dut.cmd_i.value = word
-        dut.cmd_valid_i.value = 1
-        while not await self.accepted(dut.cmd_ready_o):
-            pass
-        dut.cmd_valid_i.value = 0
+        await self.send_command(word)
 
     async def dump(self, word):
-        dut = self.dut
-        await self.start_drive()
-        dut.dump_i.value = word
-        dut.dump_valid_i.value = 1
-        while not await self.accepted(dut.dump_ready_o):
-            self.not_ready += 1
-        dut.dump_valid_i.value = 0
+        await self.burst([word])
 
     # Offer dumps back to back, one a cycle while ready is high
     async def burst(self, words):
-        dut = self.dut
         await self.start_drive()
         for word in words:
-            dut.dump_i.value = word
-            dut.dump_valid_i.value = 1
-            while not await self.accepted(dut.dump_ready_o):
-                self.not_ready += 1
-        dut.dump_valid_i.value = 0
+            self.not_ready += await self.send_dump(word)
 
     async def add(self, channel, gen, scenario):
         track = Track(channel, gen, scenario)
@@ -501,8 +400,8 @@ async def tags_generations_and_stop(dut):
         track.boundary += SAMPLES_PER_MS
         taps = [complex(9000, 100)] * 5
         return pack(DUMP_FIELDS, dict(channel=60, gen=gen, seq=seq, tag=tag, periods=1 - short,
-                                      short=short, boundary_count=track.boundary,
-                                      sums=pack_sums(taps)))
+                                      flags=dict(short_dump=short),
+                                      boundary_count=track.boundary, sums=complex_sums(taps)))
 
     await bench.dump(raw_dump(0, short=1))
     for seq in range(1, 4):
@@ -527,9 +426,10 @@ async def tags_generations_and_stop(dut):
     second = loop.LoopSettings(loop.loop_coefficients(10.0, 0.5, 1, spacing=7, order=3),
                                third_order=True, cn0_window=7, phase_lock=0x60, code_lock=40,
                                aiding=track.aiding)
-    await bench.command(pack(CMD_FIELDS, dict(op=OP_STAGE, channel=60, gen=2,
-                                              settings=settings_word(second))))
-    await bench.command(pack(CMD_FIELDS, dict(op=OP_BIND, channel=60, gen=2, tag=3)))
+    await bench.command(pack(LOOP_CMD_FIELDS, dict(op=LOOP_OP_STAGE, channel=60, gen=2,
+                                                   settings=settings_word(second))))
+    await bench.command(pack(LOOP_CMD_FIELDS, dict(op=LOOP_OP_BIND, channel=60, gen=2,
+                                                   tag=3)))
     track.bind(3, second)
     for index in range(300):
         track.tag = 1 if index < 5 else 4
@@ -543,14 +443,15 @@ async def tags_generations_and_stop(dut):
                   "model's", len(track.writes))
 
     # A stop ends the run, and a restart without loop enable writes nothing
-    await bench.command(pack(CMD_FIELDS, dict(op=OP_STOP, channel=60, gen=2)))
+    await bench.command(pack(LOOP_CMD_FIELDS, dict(op=LOOP_OP_STOP, channel=60, gen=2)))
     written = len(track.writes)
     for seq in range(400, 404):
         await bench.dump(raw_dump(1, seq=seq))
         await ClockCycles(dut.core_clk_i, 64)
-    await bench.command(pack(CMD_FIELDS, dict(op=OP_START, channel=60, gen=3, loop_enable=0,
-                                              carrier_rate=track.carrier_rate,
-                                              code_rate=track.code_rate)))
+    await bench.command(pack(LOOP_CMD_FIELDS, dict(op=LOOP_OP_START, channel=60, gen=3,
+                                                   loop_enable=0,
+                                                   carrier_rate=track.carrier_rate,
+                                                   code_rate=track.code_rate)))
     for seq in range(4):
         await bench.dump(raw_dump(0, gen=3, seq=seq))
         await ClockCycles(dut.core_clk_i, 64)
@@ -574,7 +475,7 @@ async def burst_and_reset(dut):
     def idle_dump(channel):
         return pack(DUMP_FIELDS, dict(channel=channel, gen=0, periods=1,
                                       boundary_count=1000 + channel,
-                                      sums=pack_sums([complex(500, -500)] * 5)))
+                                      sums=complex_sums([complex(500, -500)] * 5)))
 
     tracked = {t.channel: t for t in tracks}
     await bench.burst([tracked[c].next_dump() if c in tracked else idle_dump(c)
