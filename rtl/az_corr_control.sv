@@ -8,7 +8,8 @@ module az_corr_control
 #(
     parameter int unsigned SLICE_INDEX = 0,
     parameter int unsigned CONTEXTS = 13,
-    localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
+    localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1,
+    localparam int unsigned CONTEXT_ENTRIES = context_entries(CONTEXTS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -46,130 +47,129 @@ module az_corr_control
     input logic [CONTEXT_W-1:0] p1_context_i,
     input logic [  COUNT_W-1:0] p1_count_i,
 
-    input  logic                       p2_valid_i,
-    input  logic       [CONTEXT_W-1:0] p2_context_i,
-    input  logic       [  COUNT_W-1:0] p2_count_i,
-    input  state_t                     p2_state_i,
-    input  logic       [ CONTEXTS-1:0] windows_loaded_i,
-    output logic                       p2_write_o,
-    output logic                       p2_starting_o,
-    output logic                       p2_close_o,
-    output state_t                     p2_next_o,
-    output dump_head_t                 p2_head_o,
-    output logic       [          2:0] p2_sec_chips_o,
-    output logic                       event_valid_o,
-    input  logic                       event_ready_i,
-    output event_t                     event_o,
-    output logic                       late_start_o,
+    input  logic                             p2_valid_i,
+    input  logic       [      CONTEXT_W-1:0] p2_context_i,
+    input  logic       [        COUNT_W-1:0] p2_count_i,
+    input  state_t                           p2_state_i,
+    input  logic       [CONTEXT_ENTRIES-1:0] windows_loaded_i,
+    output logic                             p2_write_o,
+    output logic                             p2_starting_o,
+    output logic                             p2_close_o,
+    output state_t                           p2_next_o,
+    output dump_head_t                       p2_head_o,
+    output logic       [                2:0] p2_sec_chips_o,
+    output logic                             event_valid_o,
+    input  logic                             event_ready_i,
+    output event_t                           event_o,
+    output logic                             late_start_o,
 
-    output logic         [CONTEXTS-1:0] armed_o,
-    output logic         [CONTEXTS-1:0] active_o,
-    output logic         [   GEN_W-1:0] gen_o       [CONTEXTS],
-    output logic         [CONTEXTS-1:0] band_o,
-    output logic         [         1:0] boc_o       [CONTEXTS],
-    output logic         [CONTEXTS-1:0] sec_enable_o,
-    output logic         [  CHIP_W-1:0] length_m1_o [CONTEXTS],
-    output chan_status_t [CONTEXTS-1:0] status_o
+    output logic         [CONTEXT_ENTRIES-1:0] armed_o,
+    output logic         [CONTEXT_ENTRIES-1:0] active_o,
+    output logic         [          GEN_W-1:0] gen_o       [CONTEXT_ENTRIES],
+    output logic         [CONTEXT_ENTRIES-1:0] band_o,
+    output logic         [                1:0] boc_o       [CONTEXT_ENTRIES],
+    output logic         [CONTEXT_ENTRIES-1:0] sec_enable_o,
+    output logic         [         CHIP_W-1:0] length_m1_o [CONTEXT_ENTRIES],
+    output chan_status_t [       CONTEXTS-1:0] status_o
 );
 
   localparam int unsigned CHANNEL_BASE = SLICE_INDEX * CONTEXTS;
   localparam int unsigned START_POS = 2;
-  localparam int unsigned CONTEXT_ENTRIES = 2 ** CONTEXT_W;
 
   // Channel control
-  logic             [      CONTEXTS-1:0] armed_q;
-  logic             [      CONTEXTS-1:0] active_q;
-  logic             [      CONTEXTS-1:0] init_done_q;
-  logic             [         GEN_W-1:0] gen_q             [CONTEXTS];
-  logic             [         TAG_W-1:0] tag_q             [CONTEXTS];
-  logic             [      CONTEXTS-1:0] band_q;
-  logic             [               1:0] boc_q             [CONTEXTS];
-  logic             [        CHIP_W-1:0] length_m1_q       [CONTEXTS];
+  logic             [CONTEXT_ENTRIES-1:0] armed_q;
+  logic             [CONTEXT_ENTRIES-1:0] active_q;
+  logic             [CONTEXT_ENTRIES-1:0] init_done_q;
+  logic             [          GEN_W-1:0] gen_q             [CONTEXT_ENTRIES];
+  logic             [          TAG_W-1:0] tag_q             [CONTEXT_ENTRIES];
+  logic             [CONTEXT_ENTRIES-1:0] band_q;
+  logic             [                1:0] boc_q             [CONTEXT_ENTRIES];
+  logic             [         CHIP_W-1:0] length_m1_q       [CONTEXT_ENTRIES];
 
   // Pending sets
-  logic             [      CONTEXTS-1:0] update_q;
-  update_t                               update_set_q      [CONTEXTS];
-  logic             [      CONTEXTS-1:0] loop_q;
-  logic             [       PHASE_W-1:0] loop_carrier_q    [CONTEXTS];
-  logic             [       PHASE_W-1:0] loop_code_q       [CONTEXTS];
+  logic             [CONTEXT_ENTRIES-1:0] update_q;
+  update_t                                update_set_q      [CONTEXT_ENTRIES];
+  logic             [CONTEXT_ENTRIES-1:0] loop_q;
+  logic             [        PHASE_W-1:0] loop_carrier_q    [CONTEXT_ENTRIES];
+  logic             [        PHASE_W-1:0] loop_code_q       [CONTEXT_ENTRIES];
 
   // Command decode
-  logic                                  cmd_valid_q;
-  chan_cmd_t                             cmd_q;
-  logic             [  CMD_NUMBER_W-1:0] cmd_number_q;
-  logic                                  cmd_ready;
-  logic                                  cmd_accept;
-  logic             [     CONTEXT_W-1:0] cmd_context_q;
-  logic             [      CONTEXTS-1:0] cmd_select_q;
-  logic                                  cmd_slot_seen_q;
-  logic                                  stop_ready;
-  logic                                  cmd_start;
-  logic                                  cmd_stop;
-  logic                                  cmd_update;
-  logic                                  cmd_needs_fetch;
-  logic                                  held_valid_q;
-  update_t                               held_q;
-  logic             [     CONTEXT_W-1:0] held_context_q;
-  update_t                               cmd_update_fields;
-  logic                                  update_write;
-  update_t                               update_source;
-  logic             [     CONTEXT_W-1:0] update_context;
-  logic                                  rate_valid_q;
-  rate_write_t                           rate_q;
-  logic             [     CONTEXT_W-1:0] rate_context_q;
-  logic                                  rate_accept;
-  logic                                  phase_valid_q;
-  sec_phase_write_t                      phase_q;
-  logic             [     CONTEXT_W-1:0] phase_context_q;
-  logic                                  phase_ready;
-  logic                                  phase_accept;
-  logic                                  phase_fetch;
+  logic                                   cmd_valid_q;
+  chan_cmd_t                              cmd_q;
+  logic             [   CMD_NUMBER_W-1:0] cmd_number_q;
+  logic                                   cmd_ready;
+  logic                                   cmd_accept;
+  logic             [      CONTEXT_W-1:0] cmd_context_q;
+  logic             [       CONTEXTS-1:0] cmd_select_q;
+  logic                                   cmd_slot_seen_q;
+  logic                                   stop_ready;
+  logic                                   cmd_start;
+  logic                                   cmd_stop;
+  logic                                   cmd_update;
+  logic                                   cmd_needs_fetch;
+  logic                                   held_valid_q;
+  update_t                                held_q;
+  logic             [      CONTEXT_W-1:0] held_context_q;
+  update_t                                cmd_update_fields;
+  logic                                   update_write;
+  update_t                                update_source;
+  logic             [      CONTEXT_W-1:0] update_context;
+  logic                                   rate_valid_q;
+  rate_write_t                            rate_q;
+  logic             [      CONTEXT_W-1:0] rate_context_q;
+  logic                                   rate_accept;
+  logic                                   phase_valid_q;
+  sec_phase_write_t                       phase_q;
+  logic             [      CONTEXT_W-1:0] phase_context_q;
+  logic                                   phase_ready;
+  logic                                   phase_accept;
+  logic                                   phase_fetch;
 
   // Secondary chips
-  logic                                  sec_busy;
-  logic             [      CONTEXTS-1:0] sec_enable;
-  logic             [      CONTEXTS-1:0] sec_outstanding;
-  logic             [      CONTEXTS-1:0] sec_run_ready;
-  logic                                  sec_fetch_done;
-  logic                                  sec_apply;
+  logic                                   sec_busy;
+  logic             [CONTEXT_ENTRIES-1:0] sec_enable;
+  logic             [CONTEXT_ENTRIES-1:0] sec_outstanding;
+  logic             [CONTEXT_ENTRIES-1:0] sec_run_ready;
+  logic                                   sec_fetch_done;
+  logic                                   sec_apply;
 
   // Context initialisation
-  logic                                  stage_valid_q;
-  logic             [     CONTEXT_W-1:0] stage_context_q;
-  state_t                                stage_state_q;
-  logic                                  stage_write;
+  logic                                   stage_valid_q;
+  logic             [      CONTEXT_W-1:0] stage_context_q;
+  state_t                                 stage_state_q;
+  logic                                   stage_write;
 
   // Start decision
-  start_t                                p1_start;
-  logic                                  p1_known_q;
-  logic                                  p2_known_q;
-  logic             [  CMD_NUMBER_W-1:0] p2_number_q;
-  logic                                  p2_high_equal_q;
-  logic                                  p2_high_greater_q;
-  logic                                  p2_low_equal_q;
-  logic                                  p2_low_greater_q;
-  logic                                  late_start_q;
+  start_t                                 p1_start;
+  logic                                   p1_known_q;
+  logic                                   p2_known_q;
+  logic             [   CMD_NUMBER_W-1:0] p2_number_q;
+  logic                                   p2_high_equal_q;
+  logic                                   p2_high_greater_q;
+  logic                                   p2_low_equal_q;
+  logic                                   p2_low_greater_q;
+  logic                                   late_start_q;
 
-  logic                                  p2_ready;
-  logic                                  p2_starting;
-  logic                                  p2_late;
-  logic                                  p2_running;
-  logic                                  p2_write;
-  logic                                  p2_wrap;
-  logic                                  p2_boundary;
-  logic                                  p2_update_apply;
-  logic                                  p2_loop_apply;
-  logic                                  p2_loop_use;
-  logic                                  p2_full;
-  logic                                  p2_close;
-  logic             [DUMP_PERIODS_W-1:0] p2_periods_done;
-  state_t                                p2_next;
-  dump_head_t                            p2_head;
-  update_t                               p2_update;
-  logic                                  p2_set_carrier;
-  logic                                  p2_set_code;
-  logic                                  p2_set_spacing;
-  logic                                  p2_set_periods;
+  logic                                   p2_ready;
+  logic                                   p2_starting;
+  logic                                   p2_late;
+  logic                                   p2_running;
+  logic                                   p2_write;
+  logic                                   p2_wrap;
+  logic                                   p2_boundary;
+  logic                                   p2_update_apply;
+  logic                                   p2_loop_apply;
+  logic                                   p2_loop_use;
+  logic                                   p2_full;
+  logic                                   p2_close;
+  logic             [ DUMP_PERIODS_W-1:0] p2_periods_done;
+  state_t                                 p2_next;
+  dump_head_t                             p2_head;
+  update_t                                p2_update;
+  logic                                   p2_set_carrier;
+  logic                                   p2_set_code;
+  logic                                   p2_set_spacing;
+  logic                                   p2_set_periods;
 
   function automatic logic [CHANNEL_W-1:0] channel_of(logic [CONTEXT_W-1:0] context_index);
     return CHANNEL_W'(CHANNEL_BASE) + CHANNEL_W'(context_index);
@@ -212,7 +212,7 @@ module az_corr_control
   // fans out to every context
   assign cmd_needs_fetch = (cmd_q.op == CHAN_OP_START) ? cmd_q.sec_enable :
       (cmd_q.op == CHAN_OP_UPDATE) && cmd_q.mask.sec_index &&
-      ((armed_q | active_q) & cmd_select_q) != '0;
+      ((armed_q[CONTEXTS-1:0] | active_q[CONTEXTS-1:0]) & cmd_select_q) != '0;
 
   // A stop lets every context finish the slot in which it arrived, so it waits until its context
   // is read in a later slot, or until no context is in the pipeline
@@ -227,7 +227,7 @@ module az_corr_control
     if (cmd_q.op == CHAN_OP_STOP && !stop_ready) begin
       cmd_ready = 1'b0;
     end
-    if (cmd_needs_fetch && (sec_outstanding & cmd_select_q) != '0) begin
+    if (cmd_needs_fetch && (sec_outstanding[CONTEXTS-1:0] & cmd_select_q) != '0) begin
       cmd_ready = 1'b0;
     end
   end
@@ -236,7 +236,7 @@ module az_corr_control
   assign cmd_start = cmd_accept && cmd_q.op == CHAN_OP_START;
   assign cmd_stop = cmd_accept && cmd_q.op == CHAN_OP_STOP;
   assign cmd_update = cmd_accept && cmd_q.op == CHAN_OP_UPDATE &&
-      ((armed_q | active_q) & cmd_select_q) != '0;
+      ((armed_q[CONTEXTS-1:0] | active_q[CONTEXTS-1:0]) & cmd_select_q) != '0;
 
   assign start_o = cmd_start;
   assign stop_o = cmd_stop;
@@ -306,62 +306,15 @@ module az_corr_control
     end
   end
 
-  // Pad the context reads with zeros, so that an index past the last context reads a known value
-  // instead of one that synthesis may choose freely
-  logic    [CONTEXT_ENTRIES-1:0] live_padded;
-  logic    [CONTEXT_ENTRIES-1:0] armed_padded;
-  logic    [CONTEXT_ENTRIES-1:0] active_padded;
-  logic    [CONTEXT_ENTRIES-1:0] ready_padded;
-  logic    [CONTEXT_ENTRIES-1:0] update_padded;
-  logic    [CONTEXT_ENTRIES-1:0] loop_padded;
-  logic    [CONTEXT_ENTRIES-1:0] outstanding_padded;
-  logic    [          GEN_W-1:0] gen_padded         [CONTEXT_ENTRIES];
-  logic    [          TAG_W-1:0] tag_padded         [CONTEXT_ENTRIES];
-  update_t                       update_set_padded  [CONTEXT_ENTRIES];
-  logic    [        PHASE_W-1:0] loop_carrier_padded[CONTEXT_ENTRIES];
-  logic    [        PHASE_W-1:0] loop_code_padded   [CONTEXT_ENTRIES];
-
-  always_comb begin
-    for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
-      if (c < CONTEXTS) begin
-        live_padded[c] = armed_q[c] || active_q[c];
-        armed_padded[c] = armed_q[c];
-        active_padded[c] = active_q[c];
-        ready_padded[c] = init_done_q[c] && windows_loaded_i[c] && sec_run_ready[c];
-        update_padded[c] = update_q[c];
-        loop_padded[c] = loop_q[c];
-        outstanding_padded[c] = sec_outstanding[c];
-        gen_padded[c] = gen_q[c];
-        tag_padded[c] = tag_q[c];
-        update_set_padded[c] = update_set_q[c];
-        loop_carrier_padded[c] = loop_carrier_q[c];
-        loop_code_padded[c] = loop_code_q[c];
-      end else begin
-        live_padded[c] = 1'b0;
-        armed_padded[c] = 1'b0;
-        active_padded[c] = 1'b0;
-        ready_padded[c] = 1'b0;
-        update_padded[c] = 1'b0;
-        loop_padded[c] = 1'b0;
-        outstanding_padded[c] = 1'b0;
-        gen_padded[c] = '0;
-        tag_padded[c] = '0;
-        update_set_padded[c] = '0;
-        loop_carrier_padded[c] = '0;
-        loop_code_padded[c] = '0;
-      end
-    end
-  end
-
   // Accept loop rates and secondary phases, commands first
-  assign rate_accept = rate_valid_q && rate_q.gen == gen_padded[rate_context_q] &&
-      live_padded[rate_context_q];
+  assign rate_accept = rate_valid_q && rate_q.gen == gen_q[rate_context_q] &&
+      (armed_q[rate_context_q] || active_q[rate_context_q]);
 
   assign phase_ready_o = !phase_valid_q;
-  assign phase_ready = !sec_busy && !cmd_valid_q && !outstanding_padded[phase_context_q];
+  assign phase_ready = !sec_busy && !cmd_valid_q && !sec_outstanding[phase_context_q];
   assign phase_accept = phase_valid_q && phase_ready;
-  assign phase_fetch = phase_accept && phase_q.gen == gen_padded[phase_context_q] &&
-      live_padded[phase_context_q];
+  assign phase_fetch = phase_accept && phase_q.gen == gen_q[phase_context_q] &&
+      (armed_q[phase_context_q] || active_q[phase_context_q]);
 
   az_corr_secondary #(
       .SLICE_INDEX(SLICE_INDEX),
@@ -477,28 +430,29 @@ module az_corr_control
   end
 
   // Decide start, late start and boundary
-  assign p2_ready = ready_padded[p2_context_i];
+  assign p2_ready = init_done_q[p2_context_i] && windows_loaded_i[p2_context_i] &&
+      sec_run_ready[p2_context_i];
 
   always_comb begin
     logic count_equal;
     logic count_greater;
     count_equal = p2_high_equal_q && p2_low_equal_q;
     count_greater = p2_high_greater_q || (p2_high_equal_q && p2_low_greater_q);
-    p2_starting = p2_valid_i && p2_known_q && armed_padded[p2_context_i] && count_equal && p2_ready;
-    p2_late = p2_valid_i && p2_known_q && armed_padded[p2_context_i] && event_ready_i &&
+    p2_starting = p2_valid_i && p2_known_q && armed_q[p2_context_i] && count_equal && p2_ready;
+    p2_late = p2_valid_i && p2_known_q && armed_q[p2_context_i] && event_ready_i &&
         (count_greater || (count_equal && !p2_ready));
   end
 
-  assign p2_running = p2_valid_i && active_padded[p2_context_i];
+  assign p2_running = p2_valid_i && active_q[p2_context_i];
   assign p2_write = p2_starting || p2_running;
   assign p2_wrap = p2_running && p2_state_i.wrapped;
   assign p2_boundary = p2_wrap || (p2_starting && p2_state_i.chip == '0);
-  assign p2_update_apply = p2_boundary && update_padded[p2_context_i];
-  assign p2_loop_apply = p2_boundary && loop_padded[p2_context_i];
+  assign p2_update_apply = p2_boundary && update_q[p2_context_i];
+  assign p2_loop_apply = p2_boundary && loop_q[p2_context_i];
 
   // A command at the same boundary discards the loop's rates
   assign p2_loop_use = p2_loop_apply && !p2_update_apply;
-  assign p2_update = update_set_padded[p2_context_i];
+  assign p2_update = update_set_q[p2_context_i];
   assign p2_set_carrier = p2_update_apply && p2_update.carrier_rate_set;
   assign p2_set_code = p2_update_apply && p2_update.code_rate_set;
   assign p2_set_spacing = p2_update_apply && p2_update.spacing_set;
@@ -515,7 +469,7 @@ module az_corr_control
     p2_periods_done = state.first_dump ? state.periods : state.periods + 1'b1;
 
     p2_head.seq = state.seq;
-    p2_head.tag = tag_padded[p2_context_i];
+    p2_head.tag = tag_q[p2_context_i];
     p2_head.periods = p2_periods_done;
     p2_head.short_dump = !p2_full;
     p2_head.long_dump = state.samples > SAMPLES_W'(DUMP_MAX_SAMPLES);
@@ -525,12 +479,12 @@ module az_corr_control
     if (p2_set_carrier) begin
       p2_next.carrier_rate = p2_update.carrier_rate;
     end else if (p2_loop_use) begin
-      p2_next.carrier_rate = loop_carrier_padded[p2_context_i];
+      p2_next.carrier_rate = loop_carrier_q[p2_context_i];
     end
     if (p2_set_code) begin
       p2_next.code_rate = p2_update.code_rate;
     end else if (p2_loop_use) begin
-      p2_next.code_rate = loop_code_padded[p2_context_i];
+      p2_next.code_rate = loop_code_q[p2_context_i];
     end
     if (p2_set_spacing) begin
       p2_next.spacing = p2_update.spacing;
@@ -565,7 +519,7 @@ module az_corr_control
   assign event_o = '{
           event_type: EV_LATE_START,
           channel: channel_of(p2_context_i),
-          word1: {p2_number_q, 12'd0, gen_padded[p2_context_i]},
+          word1: {p2_number_q, 12'd0, gen_q[p2_context_i]},
           words23: p2_count_i
       };
 
@@ -587,7 +541,7 @@ module az_corr_control
       init_done_q <= '0;
       update_q <= '0;
       loop_q <= '0;
-      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
         gen_q[c] <= '0;
         tag_q[c] <= '0;
       end
@@ -643,52 +597,64 @@ module az_corr_control
   end
 
   // Store channel settings and pending values
-  always_ff @(posedge clk_i) begin
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      // A write in the cycle of the apply stays pending with only its own fields
-      if (update_write && update_context == CONTEXT_W'(c)) begin
-        if (!update_q[c] || (p2_write && p2_update_apply && p2_context_i == CONTEXT_W'(c))) begin
-          update_set_q[c] <= update_source;
-        end else begin
-          update_set_q[c].tag <= update_source.tag;
-          if (update_source.carrier_rate_set) begin
-            update_set_q[c].carrier_rate_set <= 1'b1;
-            update_set_q[c].carrier_rate <= update_source.carrier_rate;
-          end
-          if (update_source.code_rate_set) begin
-            update_set_q[c].code_rate_set <= 1'b1;
-            update_set_q[c].code_rate <= update_source.code_rate;
-          end
-          if (update_source.spacing_set) begin
-            update_set_q[c].spacing_set <= 1'b1;
-            update_set_q[c].spacing <= update_source.spacing;
-          end
-          if (update_source.dump_periods_set) begin
-            update_set_q[c].dump_periods_set <= 1'b1;
-            update_set_q[c].dump_periods <= update_source.dump_periods;
+  for (genvar c = 0; c < CONTEXT_ENTRIES; c++) begin : gen_settings
+    if (c < CONTEXTS) begin : gen_context
+      always_ff @(posedge clk_i) begin
+        // A write in the cycle of the apply stays pending with only its own fields
+        if (update_write && update_context == CONTEXT_W'(c)) begin
+          if (!update_q[c] || (p2_write && p2_update_apply && p2_context_i == CONTEXT_W'(c))) begin
+            update_set_q[c] <= update_source;
+          end else begin
+            update_set_q[c].tag <= update_source.tag;
+            if (update_source.carrier_rate_set) begin
+              update_set_q[c].carrier_rate_set <= 1'b1;
+              update_set_q[c].carrier_rate <= update_source.carrier_rate;
+            end
+            if (update_source.code_rate_set) begin
+              update_set_q[c].code_rate_set <= 1'b1;
+              update_set_q[c].code_rate <= update_source.code_rate;
+            end
+            if (update_source.spacing_set) begin
+              update_set_q[c].spacing_set <= 1'b1;
+              update_set_q[c].spacing <= update_source.spacing;
+            end
+            if (update_source.dump_periods_set) begin
+              update_set_q[c].dump_periods_set <= 1'b1;
+              update_set_q[c].dump_periods <= update_source.dump_periods;
+            end
           end
         end
-      end
 
-      if (rate_accept && rate_context_q == CONTEXT_W'(c)) begin
-        loop_carrier_q[c] <= rate_q.carrier_rate;
-        loop_code_q[c] <= rate_q.code_rate;
-      end
+        if (rate_accept && rate_context_q == CONTEXT_W'(c)) begin
+          loop_carrier_q[c] <= rate_q.carrier_rate;
+          loop_code_q[c] <= rate_q.code_rate;
+        end
 
-      if (cmd_start && cmd_select_q[c]) begin
-        band_q[c] <= cmd_q.band;
-        boc_q[c] <= cmd_q.boc;
-        length_m1_q[c] <= cmd_q.length - 1'b1;
+        if (cmd_start && cmd_select_q[c]) begin
+          band_q[c] <= cmd_q.band;
+          boc_q[c] <= cmd_q.boc;
+          length_m1_q[c] <= cmd_q.length - 1'b1;
+        end
       end
+    end else begin : gen_unused
+      // Tie the entries past the last context to zero
+      assign update_set_q[c] = '0;
+      assign loop_carrier_q[c] = '0;
+      assign loop_code_q[c] = '0;
+      assign band_q[c] = 1'b0;
+      assign boc_q[c] = '0;
+      assign length_m1_q[c] = '0;
     end
   end
 
   // Show the settings and the channel status
   always_comb begin
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+    for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
       gen_o[c] = gen_q[c];
       boc_o[c] = boc_q[c];
       length_m1_o[c] = length_m1_q[c];
+    end
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
       status_o[c] = '{active: armed_q[c] || active_q[c], gen: gen_q[c], tag: tag_q[c]};
     end
   end

@@ -7,13 +7,14 @@ module az_corr_datapath
   import az_corr_pkg::*;
 #(
     parameter int unsigned CONTEXTS = 13,
-    localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
+    localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1,
+    localparam int unsigned CONTEXT_ENTRIES = context_entries(CONTEXTS)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [CONTEXTS-1:0] alive_i,
-    input logic [   GEN_W-1:0] gen_i   [CONTEXTS],
+    input logic [CONTEXT_ENTRIES-1:0] alive_i,
+    input logic [          GEN_W-1:0] gen_i  [CONTEXT_ENTRIES],
 
     input logic                       p3_valid_i,
     input logic       [CONTEXT_W-1:0] p3_context_i,
@@ -46,8 +47,6 @@ module az_corr_datapath
     output dump_head_t                 close_head_o,
     output sums_t                      close_sums_o
 );
-
-  localparam int unsigned CONTEXT_ENTRIES = 2 ** CONTEXT_W;
 
   typedef logic signed [TABLE_W-1:0] table_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
@@ -127,29 +126,10 @@ module az_corr_datapath
       {{2{p3_state_i.carrier_rate[PHASE_W-1]}}, p3_state_i.carrier_rate};
   assign p3_code_sum = {1'b0, p3_state_i.code_fraction} + {1'b0, p3_state_i.code_rate};
 
-  // Pad the context reads with zeros, so that an index past the last context reads a known value
-  // instead of one that synthesis may choose freely
-  logic [CONTEXT_ENTRIES-1:0] alive_padded;
-  logic [GEN_W-1:0] gen_padded[CONTEXT_ENTRIES];
-
-  always_comb begin
-    for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
-      if (c < CONTEXTS) begin
-        alive_padded[c] = alive_i[c];
-        gen_padded[c]   = gen_i[c];
-      end else begin
-        alive_padded[c] = 1'b0;
-        gen_padded[c]   = '0;
-      end
-    end
-  end
-
-  assign p4_alive = p4_valid_q && alive_padded[p4_context_q] &&
-      gen_padded[p4_context_q] == p4_gen_q;
-  assign p5_alive = p5_valid_q && alive_padded[p5_context_q] &&
-      gen_padded[p5_context_q] == p5_gen_q;
-  assign p6_alive = p6_valid_q && alive_padded[p6_context_q] &&
-      gen_padded[p6_context_q] == p6_gen_q;
+  // Drop a sample whose context stopped or restarted since it was read
+  assign p4_alive = p4_valid_q && alive_i[p4_context_q] && gen_i[p4_context_q] == p4_gen_q;
+  assign p5_alive = p5_valid_q && alive_i[p5_context_q] && gen_i[p5_context_q] == p5_gen_q;
+  assign p6_alive = p6_valid_q && alive_i[p6_context_q] && gen_i[p6_context_q] == p6_gen_q;
 
   // Place the taps around the prompt
   always_comb begin

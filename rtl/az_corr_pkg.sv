@@ -11,6 +11,12 @@ package az_corr_pkg;
   localparam int unsigned PRODUCT_W = 9;
   localparam int unsigned TABLE_W = 5;
 
+  // Per-context arrays hold an entry for every value of the context index, so that no read can pass
+  // the end of an array. The entries past the last context stay zero.
+  function automatic int unsigned context_entries(int unsigned contexts);
+    return (contexts > 1) ? 2 ** $clog2(contexts) : 2;
+  endfunction
+
   // Context state kept in the state RAM
   typedef struct packed {
     logic [PHASE_W-1:0]        carrier_phase;

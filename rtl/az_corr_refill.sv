@@ -4,17 +4,19 @@
 
 module az_corr_refill
   import az_pkg::*;
+  import az_corr_pkg::*;
 #(
     parameter int unsigned SLICE_INDEX = 0,
     parameter int unsigned CONTEXTS = 13,
-    localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
+    localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1,
+    localparam int unsigned CONTEXT_ENTRIES = context_entries(CONTEXTS)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [         1:0] need_i       [CONTEXTS],
+    input logic [         1:0] need_i       [CONTEXT_ENTRIES],
     input logic [CONTEXTS-1:0] outstanding_i,
-    input logic [   GEN_W-1:0] gen_i        [CONTEXTS],
+    input logic [   GEN_W-1:0] gen_i        [CONTEXT_ENTRIES],
 
     output logic                 issue_o,
     output logic [CONTEXT_W-1:0] issue_context_o,
@@ -26,7 +28,6 @@ module az_corr_refill
 );
 
   localparam int unsigned CHANNEL_BASE = SLICE_INDEX * CONTEXTS;
-  localparam int unsigned CONTEXT_ENTRIES = 2 ** CONTEXT_W;
 
   logic        [ CONTEXTS-1:0] request;
   logic                        any;
@@ -53,29 +54,12 @@ module az_corr_refill
       .index_o  (pick)
   );
 
-  // Pad the context reads with zeros, so that an index past the last context reads a known value
-  // instead of one that synthesis may choose freely
-  logic [1:0] need_padded[CONTEXT_ENTRIES];
-  logic [GEN_W-1:0] gen_padded[CONTEXT_ENTRIES];
-
-  always_comb begin
-    for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
-      if (c < CONTEXTS) begin
-        need_padded[c] = need_i[c];
-        gen_padded[c]  = gen_i[c];
-      end else begin
-        need_padded[c] = '0;
-        gen_padded[c]  = '0;
-      end
-    end
-  end
-
   assign load = !valid_q || refill_req_ready_i;
   assign issue_o = load && any;
   assign issue_context_o = pick;
 
   // The older half goes first when both are free
-  assign issue_half_o = !need_padded[pick][0];
+  assign issue_half_o = !need_i[pick][0];
 
   // Hold the request until it is taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -89,7 +73,7 @@ module az_corr_refill
   always_ff @(posedge clk_i) begin
     if (issue_o) begin
       req_q.channel <= CHANNEL_W'(CHANNEL_BASE) + CHANNEL_W'(pick);
-      req_q.gen <= gen_padded[pick];
+      req_q.gen <= gen_i[pick];
       req_q.half <= issue_half_o;
     end
   end

@@ -4,10 +4,12 @@
 
 module az_corr_secondary
   import az_pkg::*;
+  import az_corr_pkg::*;
 #(
     parameter int unsigned SLICE_INDEX = 0,
     parameter int unsigned CONTEXTS = 13,
-    localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
+    localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1,
+    localparam int unsigned CONTEXT_ENTRIES = context_entries(CONTEXTS)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,11 +27,11 @@ module az_corr_secondary
     input logic [  CONTEXT_W-1:0] fetch_context_i,
     input logic [SEC_INDEX_W-1:0] fetch_index_i,
 
-    output logic                busy_o,
-    output logic [CONTEXTS-1:0] enable_o,
-    output logic [CONTEXTS-1:0] outstanding_o,
-    output logic [CONTEXTS-1:0] run_ready_o,
-    output logic                fetch_done_o,
+    output logic                       busy_o,
+    output logic [CONTEXT_ENTRIES-1:0] enable_o,
+    output logic [CONTEXT_ENTRIES-1:0] outstanding_o,
+    output logic [CONTEXT_ENTRIES-1:0] run_ready_o,
+    output logic                       fetch_done_o,
 
     input  logic                 p2_write_i,
     input  logic [CONTEXT_W-1:0] p2_context_i,
@@ -48,54 +50,53 @@ module az_corr_secondary
 
   localparam int unsigned CHANNEL_BASE = SLICE_INDEX * CONTEXTS;
   localparam int unsigned SET = 4;
-  localparam int unsigned CONTEXT_ENTRIES = 2 ** CONTEXT_W;
 
   // Chips of periods q-1, q, q+1 and q+2, lowest first
   typedef logic [SET-1:0] chip_set_t;
   typedef logic [SET-1:0][SEC_INDEX_W-1:0] index_set_t;
 
-  logic       [   CONTEXTS-1:0] enable_q;
-  logic       [            1:0] slot_q             [CONTEXTS];
-  logic       [SEC_INDEX_W-1:0] length_m1_q        [CONTEXTS];
-  logic       [SEC_INDEX_W-1:0] run_index_q        [CONTEXTS];
-  chip_set_t                    run_chip_q         [CONTEXTS];
-  chip_set_t                    run_valid_q        [CONTEXTS];
-  logic       [   CONTEXTS-1:0] pending_q;
-  logic       [   CONTEXTS-1:0] pending_enable_q;
-  logic       [SEC_INDEX_W-1:0] pending_index_q    [CONTEXTS];
-  chip_set_t                    pending_chip_q     [CONTEXTS];
-  logic       [   CONTEXTS-1:0] need_q;
-  logic       [   CONTEXTS-1:0] outstanding_q;
+  logic       [CONTEXT_ENTRIES-1:0] enable_q;
+  logic       [                1:0] slot_q             [CONTEXT_ENTRIES];
+  logic       [    SEC_INDEX_W-1:0] length_m1_q        [CONTEXT_ENTRIES];
+  logic       [    SEC_INDEX_W-1:0] run_index_q        [CONTEXT_ENTRIES];
+  chip_set_t                        run_chip_q         [CONTEXT_ENTRIES];
+  chip_set_t                        run_valid_q        [CONTEXT_ENTRIES];
+  logic       [CONTEXT_ENTRIES-1:0] pending_q;
+  logic       [CONTEXT_ENTRIES-1:0] pending_enable_q;
+  logic       [    SEC_INDEX_W-1:0] pending_index_q    [       CONTEXTS];
+  chip_set_t                        pending_chip_q     [CONTEXT_ENTRIES];
+  logic       [       CONTEXTS-1:0] need_q;
+  logic       [CONTEXT_ENTRIES-1:0] outstanding_q;
 
-  logic                         engine_busy_q;
-  logic                         engine_to_run_q;
-  logic                         engine_enable_q;
-  logic                         engine_prepare_q;
-  logic       [SEC_INDEX_W-1:0] engine_length_m1_q;
-  logic       [  CONTEXT_W-1:0] engine_context_q;
-  logic       [   CONTEXTS-1:0] engine_select_q;
-  logic       [            1:0] engine_slot_q;
-  logic       [SEC_INDEX_W-1:0] engine_base_q;
-  index_set_t                   engine_index_q;
-  chip_set_t                    engine_chip_q;
-  chip_set_t                    engine_valid_q;
-  logic       [            2:0] engine_issued_q;
-  logic       [            2:0] engine_received_q;
-  logic                         engine_done;
-  logic                         engine_begin;
-  logic                         engine_issue;
+  logic                             engine_busy_q;
+  logic                             engine_to_run_q;
+  logic                             engine_enable_q;
+  logic                             engine_prepare_q;
+  logic       [    SEC_INDEX_W-1:0] engine_length_m1_q;
+  logic       [      CONTEXT_W-1:0] engine_context_q;
+  logic       [       CONTEXTS-1:0] engine_select_q;
+  logic       [                1:0] engine_slot_q;
+  logic       [    SEC_INDEX_W-1:0] engine_base_q;
+  index_set_t                       engine_index_q;
+  chip_set_t                        engine_chip_q;
+  chip_set_t                        engine_valid_q;
+  logic       [                2:0] engine_issued_q;
+  logic       [                2:0] engine_received_q;
+  logic                             engine_done;
+  logic                             engine_begin;
+  logic                             engine_issue;
 
-  logic                         req_valid_q;
-  sec_req_t                     req_q;
-  logic                         req_load;
-  logic       [   CONTEXTS-1:0] prefetch_request;
-  logic                         prefetch_any;
-  logic       [  CONTEXT_W-1:0] prefetch_context;
-  logic                         prefetch_issue;
+  logic                             req_valid_q;
+  sec_req_t                         req_q;
+  logic                             req_load;
+  logic       [       CONTEXTS-1:0] prefetch_request;
+  logic                             prefetch_any;
+  logic       [      CONTEXT_W-1:0] prefetch_context;
+  logic                             prefetch_issue;
 
-  logic                         rsp_to_engine;
-  logic                         p2_apply;
-  logic                         p2_advance;
+  logic                             rsp_to_engine;
+  logic                             p2_apply;
+  logic                             p2_advance;
 
   function automatic logic [SEC_INDEX_W-1:0] index_next(logic [SEC_INDEX_W-1:0] index,
                                                         logic [SEC_INDEX_W-1:0] length_m1);
@@ -161,42 +162,8 @@ module az_corr_secondary
     end
   end
 
-  // Pad the context reads with zeros, so that an index past the last context reads a known value
-  // instead of one that synthesis may choose freely
-  logic      [                1:0] slot_padded           [CONTEXT_ENTRIES];
-  logic      [    SEC_INDEX_W-1:0] length_m1_padded      [CONTEXT_ENTRIES];
-  logic      [    SEC_INDEX_W-1:0] run_index_padded      [CONTEXT_ENTRIES];
-  chip_set_t                       run_chip_padded       [CONTEXT_ENTRIES];
-  chip_set_t                       pending_chip_padded   [CONTEXT_ENTRIES];
-  logic      [CONTEXT_ENTRIES-1:0] pending_padded;
-  logic      [CONTEXT_ENTRIES-1:0] pending_enable_padded;
-  logic      [CONTEXT_ENTRIES-1:0] enable_padded;
-  logic      [    SEC_INDEX_W-1:0] prefetch_run_index;
-  logic      [    SEC_INDEX_W-1:0] prefetch_length_m1;
-
-  always_comb begin
-    for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
-      if (c < CONTEXTS) begin
-        slot_padded[c] = slot_q[c];
-        length_m1_padded[c] = length_m1_q[c];
-        run_index_padded[c] = run_index_q[c];
-        run_chip_padded[c] = run_chip_q[c];
-        pending_chip_padded[c] = pending_chip_q[c];
-        pending_padded[c] = pending_q[c];
-        pending_enable_padded[c] = pending_enable_q[c];
-        enable_padded[c] = enable_q[c];
-      end else begin
-        slot_padded[c] = '0;
-        length_m1_padded[c] = '0;
-        run_index_padded[c] = '0;
-        run_chip_padded[c] = '0;
-        pending_chip_padded[c] = '0;
-        pending_padded[c] = 1'b0;
-        pending_enable_padded[c] = 1'b0;
-        enable_padded[c] = 1'b0;
-      end
-    end
-  end
+  logic [SEC_INDEX_W-1:0] prefetch_run_index;
+  logic [SEC_INDEX_W-1:0] prefetch_length_m1;
 
   // Form the index set one cycle after the command, which arrives late in the cycle
   always_ff @(posedge clk_i) begin
@@ -210,9 +177,9 @@ module az_corr_secondary
       end else begin
         engine_context_q   <= fetch_context_i;
         engine_select_q    <= CONTEXTS'(1) << fetch_context_i;
-        engine_slot_q      <= slot_padded[fetch_context_i];
+        engine_slot_q      <= slot_q[fetch_context_i];
         engine_base_q      <= fetch_index_i;
-        engine_length_m1_q <= length_m1_padded[fetch_context_i];
+        engine_length_m1_q <= length_m1_q[fetch_context_i];
       end
     end else if (engine_prepare_q) begin
       engine_index_q <= index_set(engine_base_q, engine_length_m1_q);
@@ -249,8 +216,8 @@ module az_corr_secondary
       .index_o  (prefetch_context)
   );
 
-  assign prefetch_run_index = run_index_padded[prefetch_context];
-  assign prefetch_length_m1 = length_m1_padded[prefetch_context];
+  assign prefetch_run_index = run_index_q[prefetch_context];
+  assign prefetch_length_m1 = length_m1_q[prefetch_context];
 
   // Hold the request until it is taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -268,7 +235,7 @@ module az_corr_secondary
       req_q.index   <= engine_index_q[engine_issued_q[1:0]];
     end else if (prefetch_issue) begin
       req_q.channel <= CHANNEL_W'(CHANNEL_BASE) + CHANNEL_W'(prefetch_context);
-      req_q.slot    <= slot_padded[prefetch_context];
+      req_q.slot    <= slot_q[prefetch_context];
       req_q.index   <= index_set(prefetch_run_index, prefetch_length_m1)[3];
     end
   end
@@ -277,16 +244,16 @@ module az_corr_secondary
   assign sec_req_o = req_q;
 
   // Apply or advance at a boundary
-  assign p2_apply = p2_boundary_i && pending_padded[p2_context_i];
+  assign p2_apply = p2_boundary_i && pending_q[p2_context_i];
   assign p2_advance = p2_wrap_i && !p2_apply;
   assign p2_apply_o = p2_apply;
 
   always_comb begin
-    p2_chips_o = run_chip_padded[p2_context_i][2:0];
+    p2_chips_o = run_chip_q[p2_context_i][2:0];
     if (p2_apply) begin
-      p2_chips_o = pending_chip_padded[p2_context_i][2:0];
+      p2_chips_o = pending_chip_q[p2_context_i][2:0];
     end else if (p2_advance) begin
-      p2_chips_o = run_chip_padded[p2_context_i][3:1];
+      p2_chips_o = run_chip_q[p2_context_i][3:1];
     end
   end
 
@@ -298,7 +265,7 @@ module az_corr_secondary
       pending_enable_q <= '0;
       need_q           <= '0;
       outstanding_q    <= '0;
-      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
         run_valid_q[c] <= '0;
       end
     end else begin
@@ -353,33 +320,43 @@ module az_corr_secondary
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      if (p2_write_i && p2_context_i == CONTEXT_W'(c)) begin
-        if (p2_apply) begin
-          run_index_q[c] <= pending_index_q[c];
-          run_chip_q[c]  <= pending_chip_q[c];
-        end else if (p2_advance) begin
-          run_index_q[c] <= index_next(run_index_q[c], length_m1_q[c]);
-          run_chip_q[c]  <= {1'b0, run_chip_q[c][3:1]};
+  // Keep the chips and indices of each context
+  for (genvar c = 0; c < CONTEXT_ENTRIES; c++) begin : gen_chips
+    if (c < CONTEXTS) begin : gen_context
+      always_ff @(posedge clk_i) begin
+        if (p2_write_i && p2_context_i == CONTEXT_W'(c)) begin
+          if (p2_apply) begin
+            run_index_q[c] <= pending_index_q[c];
+            run_chip_q[c]  <= pending_chip_q[c];
+          end else if (p2_advance) begin
+            run_index_q[c] <= index_next(run_index_q[c], length_m1_q[c]);
+            run_chip_q[c]  <= {1'b0, run_chip_q[c][3:1]};
+          end
+        end
+        if (sec_rsp_valid_i && !rsp_to_engine && sec_rsp_context_i == CONTEXT_W'(c)) begin
+          run_chip_q[c][3] <= sec_rsp_i.chip;
+        end
+        if (engine_done && engine_context_q == CONTEXT_W'(c)) begin
+          if (engine_to_run_q) begin
+            run_chip_q[c] <= engine_chip_q;
+          end else begin
+            pending_index_q[c] <= engine_base_q;
+            pending_chip_q[c]  <= engine_chip_q;
+          end
+        end
+        if (start_i && start_context_i == CONTEXT_W'(c)) begin
+          slot_q[c]      <= start_slot_i;
+          length_m1_q[c] <= start_length_m1_i;
+          run_index_q[c] <= start_index_i;
         end
       end
-      if (sec_rsp_valid_i && !rsp_to_engine && sec_rsp_context_i == CONTEXT_W'(c)) begin
-        run_chip_q[c][3] <= sec_rsp_i.chip;
-      end
-      if (engine_done && engine_context_q == CONTEXT_W'(c)) begin
-        if (engine_to_run_q) begin
-          run_chip_q[c] <= engine_chip_q;
-        end else begin
-          pending_index_q[c] <= engine_base_q;
-          pending_chip_q[c]  <= engine_chip_q;
-        end
-      end
-      if (start_i && start_context_i == CONTEXT_W'(c)) begin
-        slot_q[c]      <= start_slot_i;
-        length_m1_q[c] <= start_length_m1_i;
-        run_index_q[c] <= start_index_i;
-      end
+    end else begin : gen_unused
+      // Tie the entries past the last context to zero
+      assign slot_q[c] = '0;
+      assign length_m1_q[c] = '0;
+      assign run_index_q[c] = '0;
+      assign run_chip_q[c] = '0;
+      assign pending_chip_q[c] = '0;
     end
   end
 
@@ -389,7 +366,7 @@ module az_corr_secondary
   assign fetch_done_o = engine_done && !engine_to_run_q;
 
   always_comb begin
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+    for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
       run_ready_o[c] = &run_valid_q[c][2:0];
     end
   end
@@ -426,8 +403,7 @@ module az_corr_secondary
 
   `AZ_COVER(apply_phase, clk_i, rst_ni, p2_write_i && p2_apply)
 
-  `AZ_COVER(
-      apply_turns_on, clk_i, rst_ni,
-      p2_write_i && p2_apply && pending_enable_padded[p2_context_i] && !enable_padded[p2_context_i])
+  `AZ_COVER(apply_turns_on, clk_i, rst_ni,
+            p2_write_i && p2_apply && pending_enable_q[p2_context_i] && !enable_q[p2_context_i])
 
 endmodule

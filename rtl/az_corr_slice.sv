@@ -64,28 +64,28 @@ module az_corr_slice
   localparam int unsigned MEAS_FIFO_DEPTH = 13;
   localparam int unsigned EVENT_FIFO_DEPTH = 2;
   localparam int unsigned LOSS_COUNT_W = 16;
-  localparam int unsigned CONTEXT_ENTRIES = 2 ** CONTEXT_W;
+  localparam int unsigned CONTEXT_ENTRIES = context_entries(CONTEXTS);
 
   // Context settings
-  logic       [                  CONTEXTS-1:0] armed;
-  logic       [                  CONTEXTS-1:0] active;
-  logic       [                     GEN_W-1:0] gen                  [CONTEXTS];
-  logic       [                  CONTEXTS-1:0] band;
-  logic       [                           1:0] boc                  [CONTEXTS];
-  logic       [                  CONTEXTS-1:0] sec_enable;
-  logic       [                    CHIP_W-1:0] length_m1            [CONTEXTS];
+  logic       [           CONTEXT_ENTRIES-1:0] armed;
+  logic       [           CONTEXT_ENTRIES-1:0] active;
+  logic       [                     GEN_W-1:0] gen                  [CONTEXT_ENTRIES];
+  logic       [           CONTEXT_ENTRIES-1:0] band;
+  logic       [                           1:0] boc                  [CONTEXT_ENTRIES];
+  logic       [           CONTEXT_ENTRIES-1:0] sec_enable;
+  logic       [                    CHIP_W-1:0] length_m1            [CONTEXT_ENTRIES];
   logic                                        cmd_start;
   logic                                        cmd_stop;
   logic       [                 CONTEXT_W-1:0] cmd_context;
-  logic       [                  CONTEXTS-1:0] lost_q;
+  logic       [           CONTEXT_ENTRIES-1:0] lost_q;
   logic       [                  CONTEXTS-1:0] dump_loss_q;
 
   // Windows and refills
-  logic       [                           1:0] need_q               [CONTEXTS];
+  logic       [                           1:0] need_q               [CONTEXT_ENTRIES];
   logic       [                  CONTEXTS-1:0] outstanding_q;
-  logic       [                           1:0] loaded_q             [CONTEXTS];
-  logic       [                  CONTEXTS-1:0] windows_loaded;
-  logic       [              WINDOW_CHIPS-1:0] window_q             [CONTEXTS];
+  logic       [                           1:0] loaded_q             [CONTEXT_ENTRIES];
+  logic       [           CONTEXT_ENTRIES-1:0] windows_loaded;
+  logic       [              WINDOW_CHIPS-1:0] window_q             [CONTEXT_ENTRIES];
 
   // Context initialisation
   logic                                        stage_write;
@@ -242,44 +242,6 @@ module az_corr_slice
   logic unused_token_gap;
   assign unused_token_gap = token_i.gap;
 
-  // Pad the context reads with zeros, so that an index past the last context reads a known value
-  // instead of one that synthesis may choose freely
-  logic [CONTEXT_ENTRIES-1:0] live_padded;
-  logic [CONTEXT_ENTRIES-1:0] band_padded;
-  logic [CONTEXT_ENTRIES-1:0] sec_enable_padded;
-  logic [CONTEXT_ENTRIES-1:0] lost_padded;
-  logic [GEN_W-1:0] gen_padded[CONTEXT_ENTRIES];
-  logic [1:0] boc_padded[CONTEXT_ENTRIES];
-  logic [CHIP_W-1:0] length_m1_padded[CONTEXT_ENTRIES];
-  logic [1:0] loaded_padded[CONTEXT_ENTRIES];
-  logic [WINDOW_CHIPS-1:0] window_padded[CONTEXT_ENTRIES];
-
-  always_comb begin
-    for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
-      if (c < CONTEXTS) begin
-        live_padded[c] = armed[c] || active[c];
-        band_padded[c] = band[c];
-        sec_enable_padded[c] = sec_enable[c];
-        lost_padded[c] = lost_q[c];
-        gen_padded[c] = gen[c];
-        boc_padded[c] = boc[c];
-        length_m1_padded[c] = length_m1[c];
-        loaded_padded[c] = loaded_q[c];
-        window_padded[c] = window_q[c];
-      end else begin
-        live_padded[c] = 1'b0;
-        band_padded[c] = 1'b0;
-        sec_enable_padded[c] = 1'b0;
-        lost_padded[c] = 1'b0;
-        gen_padded[c] = '0;
-        boc_padded[c] = '0;
-        length_m1_padded[c] = '0;
-        loaded_padded[c] = '0;
-        window_padded[c] = '0;
-      end
-    end
-  end
-
   // Run the contexts of a slot in order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,7 +297,7 @@ module az_corr_slice
     p1_count_q <= token_count_q;
     p1_epoch_q <= token_epoch_q;
     p1_epoch_number_q <= epoch_number_q;
-    p1_sample_q <= token_sample_q[(NUM_BANDS>1)?band_padded[sequence_context_q] : 1'b0];
+    p1_sample_q <= token_sample_q[(NUM_BANDS>1)?band[sequence_context_q] : 1'b0];
   end
 
   always_ff @(posedge clk_i) begin
@@ -351,7 +313,7 @@ module az_corr_slice
   assign meas_in_valid = p2_write && p2_epoch_q;
   assign meas_in = '{
           channel: channel_of(p2_context_q),
-          gen: gen_padded[p2_context_q],
+          gen: gen[p2_context_q],
           epoch_number: p2_epoch_number_q,
           period_count: p2_state_q.period_count,
           chip: p2_state_q.chip,
@@ -372,7 +334,7 @@ module az_corr_slice
 
   always_ff @(posedge clk_i) begin
     p3_context_q <= p2_context_q;
-    p3_gen_q <= gen_padded[p2_context_q];
+    p3_gen_q <= gen[p2_context_q];
     p3_sample_q <= p2_sample_q;
     p3_state_q <= p2_next;
     p3_sec_chips_q <= p2_sec_chips;
@@ -398,12 +360,12 @@ module az_corr_slice
       .p3_close_i           (p3_close_q),
       .p3_clear_i           (p3_clear_q),
       .p3_head_i            (p3_head_q),
-      .p3_boc_i             (boc_padded[p3_context_q]),
-      .p3_sec_enable_i      (sec_enable_padded[p3_context_q]),
-      .p3_length_m1_i       (length_m1_padded[p3_context_q]),
+      .p3_boc_i             (boc[p3_context_q]),
+      .p3_sec_enable_i      (sec_enable[p3_context_q]),
+      .p3_length_m1_i       (length_m1[p3_context_q]),
       .window_context_o     (window_context),
-      .window_i             (window_padded[window_context]),
-      .loaded_i             (loaded_padded[window_context]),
+      .window_i             (window_q[window_context]),
+      .loaded_i             (loaded_q[window_context]),
       .trigger_valid_o      (trigger_valid),
       .trigger_context_o    (trigger_context),
       .trigger_half_o       (trigger_half),
@@ -428,7 +390,7 @@ module az_corr_slice
           flags: '{
               short_dump: close_head.short_dump,
               long_dump: close_head.long_dump,
-              lost_before: lost_padded[close_context]
+              lost_before: lost_q[close_context]
           },
           boundary_count: close_head.boundary_count,
           sums: close_sums
@@ -498,15 +460,15 @@ module az_corr_slice
   );
 
   // Track windows, refills and lost dumps
-  assign refill_match = refill_rsp_i.gen == gen_padded[refill_rsp_context_i] &&
-      live_padded[refill_rsp_context_i];
+  assign refill_match = refill_rsp_i.gen == gen[refill_rsp_context_i] &&
+      (armed[refill_rsp_context_i] || active[refill_rsp_context_i]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
       lost_q <= '0;
       dump_loss_q <= '0;
-      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
         need_q[c]   <= '0;
         loaded_q[c] <= '0;
       end
@@ -556,17 +518,22 @@ module az_corr_slice
   end
 
   always_comb begin
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+    for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
       windows_loaded[c] = loaded_q[c] == 2'b11;
     end
   end
 
   // Store the window chips
-  always_ff @(posedge clk_i) begin
-    for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      if (refill_rsp_valid_i && refill_match && refill_rsp_context_i == CONTEXT_W'(c)) begin
-        window_q[c][refill_rsp_i.half*HALF_CHIPS+:HALF_CHIPS] <= refill_rsp_i.chips;
+  for (genvar c = 0; c < CONTEXT_ENTRIES; c++) begin : gen_window
+    if (c < CONTEXTS) begin : gen_context
+      always_ff @(posedge clk_i) begin
+        if (refill_rsp_valid_i && refill_match && refill_rsp_context_i == CONTEXT_W'(c)) begin
+          window_q[c][refill_rsp_i.half*HALF_CHIPS+:HALF_CHIPS] <= refill_rsp_i.chips;
+        end
       end
+    end else begin : gen_unused
+      // Tie the entries past the last context to zero
+      assign window_q[c] = '0;
     end
   end
 
@@ -613,7 +580,7 @@ module az_corr_slice
       loss_o = '{
           kind: LOSS_DUMP,
           channel: channel_of(loss_dump_context),
-          gen: gen_padded[loss_dump_context]
+          gen: gen[loss_dump_context]
       };
     end else begin
       loss_o = '{kind: LOSS_MEAS, channel: meas_loss_channel_q, gen: meas_loss_gen_q};
