@@ -53,9 +53,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - Cells (registers)
    * - ``az_corr_slice``, one slice of 13 contexts
      - ``make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
-     - +1 ps
-     - +49 ps
-     - 69,738
+     - +22 ps
+     - +60 ps
+     - 69,795 (19,541)
    * - ``az_codeng``
      - ``make synth-unit UNIT=az_codeng``
      - -26 ps
