@@ -336,8 +336,9 @@ Global registers
      - ``CODE_REFILL_MAX``
      - RC
      - 0
-     - [15:0] longest code-window refill since the last read, in core cycles from the request to the
-       window's last write (saturates at 0xFFFF)
+     - [15:0] longest code-window refill since the last read, in core cycles from the request's
+       arrival at the code engine to its response leaving it (saturates at 0xFFFF). The wait in a
+       slice's request queue and in the refill merge is not included.
    * - 0x080 + 16b
      - ``FE_AGC_MAG`` (band b)
      - RO
@@ -1143,8 +1144,8 @@ milliseconds of its band into the snapshot and then searches it. A job without i
 snapshot held. The held snapshot keeps its band, its first sample count and its length in
 milliseconds until the next capture or a core reset. A job that finds no snapshot held, a held
 snapshot of the other band or fewer captured milliseconds than ``coh`` x ``noncoh`` is not searched.
-Its record reports status 1 (rejected at start) with the peaks and noise floor 0. The acquisition
-engine raises no events, because the record of every job is its outcome. ``STATUS[12]`` is
+Its record reports status 1 (rejected at start) with the peaks and noise floor 0. Each record
+raises one ``ACQ_DONE`` event, which names its job, status and ring sequence. ``STATUS[12]`` is
 set while a job is queued or running, and ``CHAN_CODE`` of pseudo-channel 104 is rejected with
 ``CHANNEL_BUSY`` during that time, so every queued job searches the code staged when it was queued.
 
@@ -1377,7 +1378,8 @@ Jobs, spectra and timing
 
 Eight jobs can wait in the queue besides the one that runs. A job leaves the queue when it starts,
 so ``ACQ`` gets ``QUEUE_FULL`` while eight jobs wait. ``STATUS[12]`` stays set until the record of
-the last job has been handed to the acquisition ring's queue. A job rejected at start reports the
+the last job has been handed to the acquisition ring's queue, so it can read 0 while that record's
+``ACQ_DONE`` event still waits for the events queue. A job rejected at start reports the
 first sample count of the held snapshot, or 0 when none is held.
 
 The unit caches two code spectra, each tagged with the whole code definition and the chips per
@@ -1392,7 +1394,7 @@ the segments s = 0 to ``coh`` x ``noncoh`` - 1. Zero frames follow until the las
 inverse transform. Segment s belongs to coherent group s / ``coh`` (integer division). With F frames
 (bins x ``coh`` x ``noncoh``, plus one on a cache miss), the record leaves about (F + 3) x 8,192 + 70
 cycles after the search starts, plus the cycles that the spectrum pass waits for chips. A 41-bin
-search with ``coh`` 1 and ``noncoh`` 10 on a cache miss took 3,391,615 cycles with a chip latency of
+search with ``coh`` 1 and ``noncoh`` 10 on a cache miss took 3,391,617 cycles with a chip latency of
 120 cycles.
 
 Doppler wipe-off
@@ -1874,7 +1876,9 @@ record after the ring is enabled, counting every record including failed ones), 
 Each ring has its own input queue, so a full or failing ring never blocks another. When a ring is
 full, its queue waits, ``STATUS`` shows it, and a ``RING_FULL`` event is raised once each time the
 ring becomes full. A disabled ring discards its records and counts nothing, so enable rings before
-starting channels.
+starting channels. Records already queued when the ring is disabled are discarded one per core
+cycle, so a ring disabled for fewer cycles than it had queued records writes the rest after it is
+enabled again.
 
 A record whose write gets SLVERR or DECERR on any beat is not retried. Its slot is skipped (the index
 advances past it), ``RING_FAIL_COUNT`` counts it, ``RING_LAST_FAIL`` holds its index,
@@ -1997,7 +2001,8 @@ hold the sample count of the slot in which the event was raised, unless the type
      - ``ACQ_DONE``
      - [7:0] job identifier, [15:8] status of the record (0 done, 1 rejected at start), [31:16] ring
        sequence of the job's acquisition record. Raised once per record, when the record enters the
-       acquisition ring's queue, so it can arrive before the record is written to memory.
+       acquisition ring's queue, so it can arrive before the record is written to memory. A record
+       offered to a disabled ring is discarded and its event carries sequence 0.
    * - 0x20
      - ``SAMPLE_DISCONTINUITY``
      - [0] front-end reset, [1] FIFO empty at a slot, [2] FIFO full at a push
@@ -2032,7 +2037,8 @@ hold the sample count of the slot in which the event was raised, unless the type
      - [3:0] slot phase; words 2 and 3: sample count
 
 Sources that can wait (the dispatcher, acquisition, bit sync) stall until their event is accepted.
-The acquisition engine takes no next job until its ``ACQ_DONE`` event is accepted.
+The acquisition engine starts no further job until the ``ACQ_DONE`` event of its last record is
+accepted.
 Sources that cannot wait (sample discontinuities, dump and copy losses, lock changes, epochs, time
 marks, ring full and ring error) find the events queue full, count the event in
 ``EVENTS_LOST_COUNT`` and set ``ERR_STATUS[6]``. Their causes stay visible in the status bits and

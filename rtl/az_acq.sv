@@ -31,9 +31,15 @@ module az_acq
 
     input logic code_ram_written_i,
 
-    output logic        result_valid_o,
-    output acq_result_t result_o,
-    input  logic        result_ready_i
+    output logic                      result_valid_o,
+    output acq_result_t               result_o,
+    input  logic                      result_ready_i,
+    input  logic        [  SEQ_W-1:0] result_seq_i,
+    input  logic        [COUNT_W-1:0] sample_count_i,
+
+    output logic   ev_valid_o,
+    output event_t ev_o,
+    input  logic   ev_ready_i
 );
 
   localparam int unsigned FRAME_FIFO_DEPTH = 4;
@@ -113,6 +119,9 @@ module az_acq
   logic [REACH_MAX-1:0] near_q;
   logic result_valid_q;
   acq_result_t result_q;
+  logic ev_valid_q;
+  event_t ev_q;
+  logic reporting;
   logic [8:0] job_ms;
   logic snapshot_ok;
   logic capture_done;
@@ -131,7 +140,9 @@ module az_acq
   search_cfg_t search_cfg;
   logic search_done;
 
-  assign job_pop = (state_q == ACQ_IDLE) && job_fifo_valid;
+  // Take the next job only once the last record is in the ring queue and its ACQ_DONE is accepted
+  assign reporting = result_valid_q || ev_valid_q;
+  assign job_pop = (state_q == ACQ_IDLE) && job_fifo_valid && !reporting;
   assign job_ms = (9'(job_q.coh_m1) + 9'd1) * 9'(job_q.noncoh);
   assign snapshot_ok = held_q.valid && (held_q.band == job_q.band) && (9'(held_q.ms) >= job_ms);
   assign search_done = (state_q == ACQ_SEARCH) && !feed_busy && !accum_busy && !peak_busy;
@@ -183,7 +194,7 @@ module az_acq
 
       case (state_q)
         ACQ_IDLE: begin
-          if (job_fifo_valid) begin
+          if (job_fifo_valid && !reporting) begin
             job_q   <= job_fifo_data;
             state_q <= job_fifo_data.capture ? ACQ_CAPTURE_REQ : ACQ_CHECK;
           end
@@ -218,19 +229,17 @@ module az_acq
           end
         end
         ACQ_RECORD: begin
-          if (!result_valid_q || result_ready_i) begin
-            result_valid_q <= 1'b1;
-            result_q.job_id <= job_q.job_id;
-            result_q.status <= snapshot_ok ? 8'd0 : 8'd1;
-            result_q.bin_count <= 8'(job_q.bin_count);
-            result_q.coh <= job_q.coh_m1;
-            result_q.noncoh <= job_q.noncoh;
-            result_q.snapshot_count <= held_q.valid ? held_q.count : '0;
-            result_q.noise_floor <= snapshot_ok ? noise : '0;
-            result_q.peaks <= snapshot_ok ? peaks : '0;
-            result_q.first_bin_hz <= job_q.first_bin_hz;
-            state_q <= ACQ_IDLE;
-          end
+          result_valid_q <= 1'b1;
+          result_q.job_id <= job_q.job_id;
+          result_q.status <= snapshot_ok ? 8'd0 : 8'd1;
+          result_q.bin_count <= 8'(job_q.bin_count);
+          result_q.coh <= job_q.coh_m1;
+          result_q.noncoh <= job_q.noncoh;
+          result_q.snapshot_count <= held_q.valid ? held_q.count : '0;
+          result_q.noise_floor <= snapshot_ok ? noise : '0;
+          result_q.peaks <= snapshot_ok ? peaks : '0;
+          result_q.first_bin_hz <= job_q.first_bin_hz;
+          state_q <= ACQ_IDLE;
         end
         default: state_q <= ACQ_IDLE;
       endcase
@@ -240,6 +249,27 @@ module az_acq
   assign busy_o = job_fifo_valid || (state_q != ACQ_IDLE) || result_valid_q;
   assign result_valid_o = result_valid_q;
   assign result_o = result_q;
+
+  // Raise ACQ_DONE as the record enters the ring queue, with the sequence the ring gives it
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      ev_valid_q <= 1'b0;
+      ev_q <= '0;
+    end else if (result_valid_q && result_ready_i) begin
+      ev_valid_q <= 1'b1;
+      ev_q <= '{
+          event_type: EV_ACQ_DONE,
+          channel: '0,
+          word1: {result_seq_i, result_q.status, result_q.job_id},
+          words23: sample_count_i
+      };
+    end else if (ev_ready_i) begin
+      ev_valid_q <= 1'b0;
+    end
+  end
+
+  assign ev_valid_o = ev_valid_q;
+  assign ev_o = ev_q;
 
   // Request the capture from the front end
   assign capture_valid_o = (state_q == ACQ_CAPTURE_REQ);
@@ -461,6 +491,15 @@ module az_acq
   `AZ_ASSERT(result_held, core_clk_i, core_rst_ni,
              result_valid_o && !result_ready_i |=> result_valid_o && $stable(result_o))
 
+  `AZ_ASSERT(event_held, core_clk_i, core_rst_ni,
+             ev_valid_o && !ev_ready_i |=> ev_valid_o && $stable(ev_o))
+
+  `AZ_ASSERT(one_event_per_record, core_clk_i, core_rst_ni,
+             result_valid_o && result_ready_i |-> !ev_valid_q)
+
+  `AZ_ASSERT(record_only_after_report, core_clk_i, core_rst_ni,
+             (state_q == ACQ_RECORD) |-> !reporting)
+
   `AZ_ASSERT(capture_held, core_clk_i, core_rst_ni,
              capture_valid_o && !capture_ready_i |=> capture_valid_o && $stable(capture_o))
 
@@ -483,7 +522,9 @@ module az_acq
 
   `AZ_COVER(rejected_at_start, core_clk_i, core_rst_ni, (state_q == ACQ_CHECK) && !snapshot_ok)
 
-  `AZ_COVER(record_waits, core_clk_i, core_rst_ni,
-            (state_q == ACQ_RECORD) && result_valid_q && !result_ready_i)
+  `AZ_COVER(record_waits, core_clk_i, core_rst_ni, result_valid_o && !result_ready_i)
+
+  `AZ_COVER(job_waits_for_event, core_clk_i, core_rst_ni,
+            (state_q == ACQ_IDLE) && job_fifo_valid && ev_valid_q && !ev_ready_i)
 
 endmodule

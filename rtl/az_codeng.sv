@@ -39,7 +39,8 @@ module az_codeng
     input  logic                               weil_rsp_valid_i,
     input  weil_rsp_t                          weil_rsp_i,
     output logic                               weil_rsp_ready_o,
-    output logic          [     LATENCY_W-1:0] max_refill_latency_o
+    output logic          [     LATENCY_W-1:0] max_refill_latency_o,
+    input  logic                               max_refill_clear_i
 );
 
   // Issue slots that refills may take in a row while a command pass waits
@@ -56,7 +57,7 @@ module az_codeng
   // Slot phase and cycle count
   logic                               running_q;
   logic                               issue_slot_q;
-  logic          [     LATENCY_W-1:0] cycle_q;
+  logic          [       STAMP_W-1:0] cycle_q;
 
   // Generation table
   logic          [NUM_REQUESTERS-1:0] run_live_q;
@@ -112,8 +113,8 @@ module az_codeng
   pass_tag_t                          issue_tag;
   logic          [     ADVANCE_W-1:0] issue_advance;
   logic                               request_waiting_q;
-  logic          [     LATENCY_W-1:0] request_stamp_q;
-  logic          [     LATENCY_W-1:0] request_stamp;
+  logic          [       STAMP_W-1:0] request_stamp_q;
+  logic          [       STAMP_W-1:0] request_stamp;
 
   // Context read
   logic                               read_valid_q;
@@ -150,7 +151,7 @@ module az_codeng
   logic                               pass_done_q;
   logic                               rsp_valid_q;
   refill_rsp_t                        rsp_q;
-  logic          [     LATENCY_W-1:0] rsp_stamp_q;
+  logic          [       STAMP_W-1:0] rsp_stamp_q;
   logic                               acq_rsp_valid_q;
   logic          [    HALF_CHIPS-1:0] acq_rsp_q;
   logic                               latency_valid_q;
@@ -221,7 +222,7 @@ module az_codeng
     end else begin
       running_q    <= 1'b1;
       issue_slot_q <= !issue_slot_q;
-      cycle_q      <= cycle_q + LATENCY_W'(1);
+      cycle_q      <= cycle_q + STAMP_W'(1);
     end
   end
 
@@ -608,20 +609,32 @@ module az_codeng
   assign acq_code_rsp_valid_o = acq_rsp_valid_q;
   assign acq_code_rsp_o = acq_rsp_q;
 
-  // Measure the refill latency from presentation to response
+  // Measure the refill latency from presentation to response, saturating at the field's maximum
+  logic [STAMP_W-1:0] elapsed;
+
+  assign elapsed = cycle_q - rsp_stamp_q;
+
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
       latency_valid_q <= 1'b0;
       latency_q       <= '0;
-      max_latency_q   <= '0;
     end else begin
       latency_valid_q <= rsp_valid_q;
       if (rsp_valid_q) begin
-        latency_q <= cycle_q - rsp_stamp_q;
+        latency_q <= (elapsed[STAMP_W-1:LATENCY_W] != '0) ? '1 : elapsed[LATENCY_W-1:0];
       end
-      if (latency_valid_q && latency_q > max_latency_q) begin
-        max_latency_q <= latency_q;
-      end
+    end
+  end
+
+  // Keep the longest since the last clear. A latency that lands with the clear starts the new
+  // maximum, so that no refill goes unreported.
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      max_latency_q <= '0;
+    end else if (max_refill_clear_i) begin
+      max_latency_q <= latency_valid_q ? latency_q : '0;
+    end else if (latency_valid_q && latency_q > max_latency_q) begin
+      max_latency_q <= latency_q;
     end
   end
 
@@ -710,9 +723,8 @@ module az_codeng
       command_pass_written, core_clk_i, core_rst_ni,
       jump_valid && (jump_tag.kind == PASS_SETUP || jump_tag.kind == PASS_SLEW) |-> jump_write)
 
-  `AZ_ASSERT(refill_within_deadline, core_clk_i, core_rst_ni,
-             latency_valid_q |-> 32'(latency_q) <= REFILL_DEADLINE)
-
+  `AZ_ASSERT(maximum_kept_until_clear, core_clk_i, core_rst_ni,
+             !max_refill_clear_i |=> max_latency_q >= $past(max_latency_q))
 
   `AZ_ASSERT(weil_request_taken, core_clk_i, core_rst_ni, weil_req_valid_o |-> weil_req_ready_i)
 

@@ -27,9 +27,10 @@ module az_dma
     input  meas_t meas_i,
     output logic  meas_ready_o,
 
-    input  logic        acq_valid_i,
-    input  acq_result_t acq_i,
-    output logic        acq_ready_o,
+    input  logic                    acq_valid_i,
+    input  acq_result_t             acq_i,
+    output logic                    acq_ready_o,
+    output logic        [SEQ_W-1:0] acq_seq_o,
 
     input  logic   [NUM_EVENT_SOURCES-1:0] ev_valid_i,
     input  event_t [NUM_EVENT_SOURCES-1:0] ev_i,
@@ -41,7 +42,6 @@ module az_dma
 
     output logic [NUM_RINGS-1:0] ring_irq_o,
     output logic [NUM_RINGS-1:0] ring_error_o,
-    output logic [NUM_RINGS-1:0] ring_full_o,
 
     input  logic                  rd_cmd_valid_i,
     input  logic [AXI_ADDR_W-1:0] rd_cmd_addr_i,
@@ -103,9 +103,9 @@ module az_dma
   localparam int unsigned MEAS_RING = int'(RING_MEAS);
   localparam int unsigned ACQ_RING = int'(RING_ACQ);
   localparam int unsigned EVENT_RING = int'(RING_EVENT);
-  localparam int unsigned DMA_SOURCE = int'(EVSRC_DMA);
-  localparam logic [NUM_EVENT_SOURCES-1:0] MERGE_CAN_WAIT =
-      CAN_WAIT | NUM_EVENT_SOURCES'(1 << EVSRC_DMA);
+  localparam int unsigned NUM_MERGED = NUM_EVENT_SOURCES + 1;
+  localparam int unsigned OWN_SOURCE = NUM_EVENT_SOURCES;
+  localparam logic [NUM_MERGED-1:0] MERGE_CAN_WAIT = {1'b1, CAN_WAIT};
 
   typedef logic [RECORD_WORDS-1:0][31:0] record_words_t;
   typedef logic [MAX_BEATS-1:0][AXI_DATA_W-1:0] record_beats_t;
@@ -217,6 +217,7 @@ module az_dma
   logic [NUM_RINGS-1:0][RING_IN_W-1:0] ring_in_data;
   logic [NUM_RINGS-1:0][RING_IN_W-1:0] ring_head;
   logic [NUM_RINGS-1:0][SEQ_W-1:0] ring_seq;
+  logic [NUM_RINGS-1:0][SEQ_W-1:0] entry_seq;
   logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] record_address;
   logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] copy_address;
   logic [NUM_RINGS-1:0][31:0] copy_index;
@@ -252,9 +253,9 @@ module az_dma
   logic event_valid;
   logic event_ready;
   event_t event_merged;
-  logic [NUM_EVENT_SOURCES-1:0] merge_valid;
-  event_t [NUM_EVENT_SOURCES-1:0] merge_event;
-  logic [NUM_EVENT_SOURCES-1:0] merge_ready;
+  logic [NUM_MERGED-1:0] merge_valid;
+  event_t [NUM_MERGED-1:0] merge_event;
+  logic [NUM_MERGED-1:0] merge_ready;
 
   logic [NUM_INTERNAL-1:0] raise;
   event_t [NUM_INTERNAL-1:0] raise_event;
@@ -311,6 +312,7 @@ module az_dma
         .record_grant_i   (record_grant[r]),
         .record_data_o    (head),
         .record_seq_o     (ring_seq[r]),
+        .entry_seq_o      (entry_seq[r]),
         .record_address_o (record_address[r]),
         .session_o        (session[r]),
         .copy_request_o   (copy_request[r]),
@@ -338,10 +340,16 @@ module az_dma
 
     assign ring_head[r] = head_wide;
     assign ring_error_o[r] = ring_error;
-    assign ring_full_o[r] = ring_status_o[r].full;
     assign publish[r] = response_valid && !response_tag.copy && response_tag.ring == r;
     assign copy_done[r] = response_valid && response_tag.copy && response_tag.ring == r;
   end
+
+  // Tell the acquisition engine the sequence its record gets on entry
+  assign acq_seq_o = entry_seq[ACQ_RING];
+
+  // The other rings' producers need no sequence
+  logic unused_entry_seq;
+  assign unused_entry_seq = ^{entry_seq[DUMP_RING], entry_seq[MEAS_RING], entry_seq[EVENT_RING]};
 
   // Lay out the head record of every ring
   assign record_beats[DUMP_RING] = pack_dump(dump_t'(ring_head[DUMP_RING]), ring_seq[DUMP_RING]);
@@ -503,21 +511,18 @@ module az_dma
       .raise_i      (raise),
       .raise_event_i(raise_event),
       .out_valid_o  (internal_valid),
-      .out_ready_i  (merge_ready[DMA_SOURCE]),
+      .out_ready_i  (merge_ready[OWN_SOURCE]),
       .out_o        (internal_event),
       .lost_o       (internal_lost)
   );
 
-  // Merge every event source into the events ring
-  always_comb begin
-    merge_valid = ev_valid_i;
-    merge_event = ev_i;
-    merge_valid[DMA_SOURCE] = internal_valid;
-    merge_event[DMA_SOURCE] = internal_event;
-  end
+  // Merge every event source and the block's own events into the events ring
+  assign merge_valid = {internal_valid, ev_valid_i};
+  assign merge_event = {internal_event, ev_i};
+  assign ev_ready_o  = merge_ready[NUM_EVENT_SOURCES-1:0];
 
   az_dma_event_merge #(
-      .NUM_SOURCES   (NUM_EVENT_SOURCES),
+      .NUM_SOURCES   (NUM_MERGED),
       .CAN_WAIT      (MERGE_CAN_WAIT),
       .NUM_EXTRA_LOST(NUM_INTERNAL)
   ) u_event_merge (
@@ -532,11 +537,6 @@ module az_dma
       .out_o       (event_merged),
       .lost_o      (events_lost_o)
   );
-
-  always_comb begin
-    ev_ready_o = merge_ready;
-    ev_ready_o[DMA_SOURCE] = 1'b0;
-  end
 
   // Read code and secondary loads
   az_dma_axi_read u_read (
@@ -569,8 +569,6 @@ module az_dma
       .m_axi_rvalid_i (m_axi_rvalid_i),
       .m_axi_rready_o (m_axi_rready_o)
   );
-
-  `AZ_ASSERT(dma_source_unused, core_clk_i, core_rst_ni, !ev_valid_i[DMA_SOURCE])
 
   `AZ_ASSERT(nothing_issued_after_reset, core_clk_i, core_rst_ni,
              !awake_q[1] |-> !m_axi_awvalid_o && !m_axi_wvalid_o && !m_axi_arvalid_o)

@@ -23,6 +23,7 @@ module az_dma_ring
     input  logic                  record_grant_i,
     output logic [     WIDTH-1:0] record_data_o,
     output logic [     SEQ_W-1:0] record_seq_o,
+    output logic [     SEQ_W-1:0] entry_seq_o,
     output logic [AXI_ADDR_W-1:0] record_address_o,
     output logic                  session_o,
 
@@ -66,7 +67,7 @@ module az_dma_ring
   logic queue_in_ready;
   logic queue_out_valid;
   logic queue_pop;
-  logic [$clog2(DEPTH+1)-1:0] unused_queue_level;
+  logic [$clog2(DEPTH+1)-1:0] queue_level;
 
   logic [LOW_W-1:0] base_low_q;
   logic [HIGH_W-1:0] base_high_q;
@@ -138,7 +139,7 @@ module az_dma_ring
       .out_valid_o(queue_out_valid),
       .out_ready_i(queue_pop),
       .out_data_o (record_data_o),
-      .level_o    (unused_queue_level)
+      .level_o    (queue_level)
   );
 
   // Accept or drop the input
@@ -199,6 +200,10 @@ module az_dma_ring
     record_low[LOW_W] ? base_high_next_q : base_high_q, record_low[LOW_W-1:0]
   };
   assign session_o = session_q;
+
+  // Give a record entering the queue the sequence it will be issued with, after the records ahead
+  // of it. A disabled ring discards the record, so it reads 0.
+  assign entry_seq_o = enable ? issue_q[SEQ_W-1:0] + SEQ_W'(queue_level) : '0;
 
   // Request a write-index copy
   assign copy_request_o = copy_pending_q && enable;

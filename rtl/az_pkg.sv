@@ -452,6 +452,7 @@ package az_pkg;
     EV_CMD_REJECTED         = 8'h10,
     EV_LATE_START           = 8'h11,
     EV_CMD_DONE             = 8'h12,
+    EV_ACQ_DONE             = 8'h13,
     EV_SAMPLE_DISCONTINUITY = 8'h20,
     EV_DUMP_LOST            = 8'h21,
     EV_DUMP_COPY_LOST       = 8'h22,
@@ -477,12 +478,11 @@ package az_pkg;
     EVSRC_CORR     = 3'd1,
     EVSRC_FE       = 3'd2,
     EVSRC_TIME     = 3'd3,
-    EVSRC_DMA      = 3'd4,
-    EVSRC_LOOP     = 3'd5,
-    EVSRC_BSYNC    = 3'd6,
-    EVSRC_ACQ      = 3'd7
+    EVSRC_LOOP     = 3'd4,
+    EVSRC_BSYNC    = 3'd5,
+    EVSRC_ACQ      = 3'd6
   } event_source_e;
-  localparam int unsigned NUM_EVENT_SOURCES = 8;
+  localparam int unsigned NUM_EVENT_SOURCES = 7;
 
   // Commands
   typedef enum logic [7:0] {
@@ -610,6 +610,7 @@ package az_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_TIME_MARK_LO = 12'h070;
   localparam logic [AXIL_ADDR_W-1:0] REG_TIME_MARK_HI = 12'h074;
   localparam logic [AXIL_ADDR_W-1:0] REG_TIME_MARK_PHASE = 12'h078;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CODE_REFILL_MAX = 12'h07C;
   localparam logic [AXIL_ADDR_W-1:0] REG_FE_BAND0 = 12'h080;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING0 = 12'h100;
   localparam logic [AXIL_ADDR_W-1:0] REG_CHAN_STATUS0 = 12'h400;

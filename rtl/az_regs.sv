@@ -73,6 +73,9 @@ module az_regs
     input logic                                  bsync_input_lost_i,
     input logic                                  acq_busy_i,
 
+    input  logic [15:0] refill_max_i,
+    output logic        refill_max_clear_o,
+
     output logic irq_o
 );
 
@@ -519,6 +522,9 @@ module az_regs
     end
   end
 
+  // Clear the code engine's refill maximum in the cycle that the read samples it
+  assign refill_max_clear_o = do_read && is_word(raddr, REG_CODE_REFILL_MAX);
+
   // Latch high words on low-word reads
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
@@ -636,6 +642,7 @@ module az_regs
         REG_TIME_MARK_LO: read_value = time_mark_count_i[31:0];
         REG_TIME_MARK_HI: read_value = mark_high_q;
         REG_TIME_MARK_PHASE: read_value = 32'(mark_phase_q);
+        REG_CODE_REFILL_MAX: read_value = 32'(refill_max_i);
         default: read_value = '0;
       endcase
     end

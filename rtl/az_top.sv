@@ -286,6 +286,7 @@ module az_top
   logic acq_code_rsp_valid;
   logic [HALF_CHIPS-1:0] acq_code_rsp;
   logic [15:0] max_refill_latency;
+  logic max_refill_clear;
   logic codeng_cmd_valid;
   codeng_cmd_t codeng_cmd;
   logic codeng_cmd_ready;
@@ -327,7 +328,8 @@ module az_top
       .weil_rsp_valid_i    (window_rsp_valid),
       .weil_rsp_i          (window_rsp),
       .weil_rsp_ready_o    (window_rsp_ready),
-      .max_refill_latency_o(max_refill_latency)
+      .max_refill_latency_o(max_refill_latency),
+      .max_refill_clear_i  (max_refill_clear)
   );
 
   // Acquisition engine
@@ -341,6 +343,7 @@ module az_top
   logic acq_result_valid;
   acq_result_t acq_result;
   logic acq_result_ready;
+  logic [SEQ_W-1:0] acq_result_seq;
 
   az_acq u_acq (
       .core_clk_i        (core_clk_i),
@@ -365,7 +368,12 @@ module az_top
       .code_ram_written_i(code_ram_written),
       .result_valid_o    (acq_result_valid),
       .result_o          (acq_result),
-      .result_ready_i    (acq_result_ready)
+      .result_ready_i    (acq_result_ready),
+      .result_seq_i      (acq_result_seq),
+      .sample_count_i    (sample_count),
+      .ev_valid_o        (ev_valid[EVSRC_ACQ]),
+      .ev_o              (ev[EVSRC_ACQ]),
+      .ev_ready_i        (ev_ready[EVSRC_ACQ])
   );
 
   // Code RAM
@@ -510,7 +518,6 @@ module az_top
   ring_status_t [NUM_RINGS-1:0] ring_status;
   logic [NUM_RINGS-1:0] ring_irq;
   logic [NUM_RINGS-1:0] ring_error;
-  logic [NUM_RINGS-1:0] ring_full;
   logic events_lost;
   logic dma_loss_valid;
   loss_t dma_loss;
@@ -577,6 +584,8 @@ module az_top
       .loop_input_lost_i (loop_input_lost),
       .bsync_input_lost_i(bsync_input_lost),
       .acq_busy_i        (acq_busy),
+      .refill_max_i      (max_refill_latency),
+      .refill_max_clear_o(max_refill_clear),
       .irq_o             (irq_o)
   );
 
@@ -662,13 +671,6 @@ module az_top
   );
 
   // Rings and AXI master
-  // The ring writer merges its own events inside, and a job's outcome, a rejection at start
-  // included, is its acquisition record, so these two event sources stay idle.
-  assign ev_valid[EVSRC_DMA] = 1'b0;
-  assign ev[EVSRC_DMA] = '0;
-  assign ev_valid[EVSRC_ACQ] = 1'b0;
-  assign ev[EVSRC_ACQ] = '0;
-
   az_dma u_dma (
       .core_clk_i     (core_clk_i),
       .core_rst_ni    (core_rst_n),
@@ -684,6 +686,7 @@ module az_top
       .acq_valid_i    (acq_result_valid),
       .acq_i          (acq_result),
       .acq_ready_o    (acq_result_ready),
+      .acq_seq_o      (acq_result_seq),
       .ev_valid_i     (ev_valid),
       .ev_i           (ev),
       .ev_ready_o     (ev_ready),
@@ -692,7 +695,6 @@ module az_top
       .loss_o         (dma_loss),
       .ring_irq_o     (ring_irq),
       .ring_error_o   (ring_error),
-      .ring_full_o    (ring_full),
       .rd_cmd_valid_i (rd_cmd_valid),
       .rd_cmd_addr_i  (rd_cmd_addr),
       .rd_cmd_words_i (rd_cmd_words),
@@ -741,16 +743,9 @@ module az_top
       .m_axi_rready_o (m_axi_rready_o)
   );
 
-  // Keep unused inputs and outputs visible to lint
-  logic unused;
-  assign unused = ^{
-      s_axil_awprot_i,
-      s_axil_arprot_i,
-      ring_full,
-      max_refill_latency,
-      ev_ready[EVSRC_DMA],
-      ev_ready[EVSRC_ACQ]
-  };
+  // The specification ignores the AXI4-Lite protection bits
+  logic unused_prot;
+  assign unused_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
 
   `AZ_ASSERT(sample_band_in_range, core_clk_i, core_rst_n,
              chan_cmd_valid |-> (int'(chan_cmd.band) < int'(NUM_BANDS)))

@@ -32,6 +32,7 @@
 #define AZ_TIME_MARK_LO         0x070u
 #define AZ_TIME_MARK_HI         0x074u
 #define AZ_TIME_MARK_PHASE      0x078u
+#define AZ_CODE_REFILL_MAX      0x07Cu
 #define AZ_FE_AGC_MAG(band)     (0x080u + 16u * (band))
 #define AZ_FE_AGC_SAT(band)     (0x084u + 16u * (band))
 #define AZ_FE_DC(band)          (0x088u + 16u * (band))
@@ -421,6 +422,7 @@ struct az_event_record {
 #define AZ_EV_CMD_REJECTED          0x10u
 #define AZ_EV_LATE_START            0x11u
 #define AZ_EV_CMD_DONE              0x12u
+#define AZ_EV_ACQ_DONE              0x13u
 #define AZ_EV_SAMPLE_DISCONTINUITY  0x20u
 #define AZ_EV_DUMP_LOST             0x21u
 #define AZ_EV_DUMP_COPY_LOST        0x22u
@@ -457,5 +459,9 @@ struct az_event_record {
 #define AZ_EV_SEC_APPLIED           (1u << 11)
 #define AZ_EV_SEC_MAGNITUDE_SHIFT   16u
 #define AZ_EV_TIME_MARK_PHASE_MASK  0xFu
+#define AZ_EV_ACQ_JOB_MASK          0xFFu
+#define AZ_EV_ACQ_STATUS_SHIFT      8u
+#define AZ_EV_ACQ_STATUS_MASK       0xFFu
+#define AZ_EV_ACQ_SEQ_SHIFT         16u
 
 #endif

@@ -35,6 +35,9 @@ module az_acq_directed_tb;
   logic [HALF_CHIPS-1:0] code_rsp;
   logic result_valid;
   acq_result_t result;
+  logic [SEQ_W-1:0] result_seq;
+  logic ev_valid;
+  event_t ev;
 
   az_acq dut (
       .core_clk_i        (core_clk),
@@ -59,12 +62,18 @@ module az_acq_directed_tb;
       .code_ram_written_i(1'b0),
       .result_valid_o    (result_valid),
       .result_o          (result),
-      .result_ready_i    (1'b1)
+      .result_ready_i    (1'b1),
+      .result_seq_i      (result_seq),
+      .sample_count_i    (64'(cycle / 13)),
+      .ev_valid_o        (ev_valid),
+      .ev_o              (ev),
+      .ev_ready_i        (1'b1)
   );
 
   // Count the cycles and the records
   longint unsigned cycle = 0;
   int unsigned records = 0;
+  int unsigned events = 0;
 
   always @(posedge core_clk) begin
     cycle <= cycle + 1;
@@ -139,6 +148,25 @@ module az_acq_directed_tb;
     end
   end
 
+  // Number the records as the ring does and check one ACQ_DONE per record
+  always @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      result_seq <= '0;
+    end else if (result_valid) begin
+      result_seq <= result_seq + 1'b1;
+    end
+  end
+
+  always @(posedge core_clk) begin
+    if (ev_valid && core_rst_n) begin
+      if (ev.event_type != EV_ACQ_DONE || ev.word1 != {SEQ_W'(events), record[events].status,
+                                                       record[events].job_id}) begin
+        $error("event %0d: type %0h, word 1 %0h", events, ev.event_type, ev.word1);
+      end
+      events++;
+    end
+  end
+
   // Define a job
   function automatic acq_job_t make_job(logic [7:0] id, logic capture_first, int unsigned bin_count,
                                         logic [LFSR_W-1:0] b_taps);
@@ -190,10 +218,13 @@ module az_acq_directed_tb;
     end
 
     wait (records == 2);
+    repeat (4) @(negedge core_clk);
     cycles = record_cycle[1] - record_cycle[0];
     $display("41 bins x 10 ms: %0d cycles from the search start to the record, target %0d", cycles,
              BUDGET_CYCLES);
-    if (record[1].status != 8'd0) begin
+    if (events != records) begin
+      $error("%0d ACQ_DONE events for %0d records", events, records);
+    end else if (record[1].status != 8'd0) begin
       $error("the search was rejected at start");
     end else if (cycles > BUDGET_CYCLES) begin
       $error("the search took %0d cycles", cycles);

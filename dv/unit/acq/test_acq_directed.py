@@ -10,6 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, FallingEdge, First, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
+from done_events import DoneEvents
 from env.fields import pack, unpack
 
 CLOCK_PS = 1880
@@ -115,6 +116,7 @@ class Bench:
         self.capture_counts = deque()
         self.released = 0
         self.wake = Event()
+        self.done = DoneEvents(dut, self.rng, first_seq=0xFFFD)
         self.clear()
 
     def clear(self):
@@ -155,6 +157,7 @@ class Bench:
                      "snap_first_i", "snap_count_i", "code_req_ready_i", "code_rsp_valid_i",
                      "code_rsp_i", "code_ram_written_i", "result_ready_i"):
             getattr(dut, name).value = 0
+        self.done.idle()
 
     async def reset(self, cycles=5):
         """Assert the core reset between two falling edges and drop everything in flight."""
@@ -163,9 +166,11 @@ class Bench:
         dut.core_rst_ni.value = 0
         self.idle()
         self.clear()
+        self.done.restart()
         for _ in range(cycles):
             await ReadOnly()
-            for port in ("job_ready_o", "result_valid_o", "capture_valid_o", "code_req_valid_o"):
+            for port in ("job_ready_o", "result_valid_o", "capture_valid_o", "code_req_valid_o",
+                         "ev_valid_o"):
                 if int(getattr(dut, port).value):
                     self.error(f"{port} high in reset")
             await FallingEdge(dut.core_clk_i)
@@ -190,7 +195,7 @@ class Bench:
         return not (self.jobs or self.offered or self.snap_queue or self.code_rsp or
                     self.written_pulse or self.capture_wait is not None or self.driving or
                     int(dut.capture_valid_o.value) or int(dut.code_req_valid_o.value) or
-                    int(dut.result_valid_o.value))
+                    int(dut.result_valid_o.value) or self.done.waiting())
 
     async def run(self):
         dut = self.dut
@@ -198,7 +203,8 @@ class Bench:
             if int(dut.core_rst_ni.value) and self.quiet():
                 self.wake.clear()
                 await First(RisingEdge(dut.capture_valid_o), RisingEdge(dut.code_req_valid_o),
-                            RisingEdge(dut.result_valid_o), self.wake.wait())
+                            RisingEdge(dut.result_valid_o), RisingEdge(dut.ev_valid_o),
+                            self.wake.wait())
             await FallingEdge(dut.core_clk_i)
             self.cycle = self.now()
             if not int(dut.core_rst_ni.value):
@@ -260,6 +266,7 @@ class Bench:
         self.written_pulse = False
         self.driving = driving
         dut.result_ready_i.value = int(rng.random() < self.result_ready_rate)
+        self.done.drive(self.cycle)
 
     def observe(self):
         dut = self.dut
@@ -281,8 +288,10 @@ class Bench:
         if int(dut.result_valid_o.value) and int(dut.result_ready_i.value):
             record = unpack(RESULT_FIELDS, int(dut.result_o.value))
             self.results.append((self.cycle, record))
+            self.done.record_entered(self.cycle, record)
             self.dut._log.info("record of job %d at cycle %d, status %d", record["job_id"],
                                self.cycle, record["status"])
+        self.done.observe(self.cycle)
 
 
     def start_capture(self, fields):
@@ -320,6 +329,15 @@ class Bench:
     def check_clean(self):
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
 
+    async def finish(self, budget=2_000):
+        """Let the last ACQ_DONE be taken, then check the run and the events."""
+        for _ in range(budget):
+            if len(self.done.events) >= len(self.done.entries) and not self.done.waiting():
+                break
+            await ClockCycles(self.dut.core_clk_i, 1)
+        self.check_clean()
+        self.done.check()
+
 
 async def new_bench(dut, seed):
     bench = Bench(dut, seed)
@@ -342,7 +360,7 @@ def segment_starts(bench, since):
 
 @cocotb.test()
 async def queue_full_level(dut):
-    """Eight jobs wait besides the running one, then QUEUE_FULL; records leave in order."""
+    """Eight jobs wait behind a record that is held, then QUEUE_FULL; records leave in order."""
     bench = await new_bench(dut, 11)
     bench.result_ready_rate = 0.0
     code = gold_code(0x3A6)
@@ -351,9 +369,9 @@ async def queue_full_level(dut):
     await ClockCycles(dut.core_clk_i, 200)
     await ReadOnly()
 
-    # One record waits at the output, one job waits to write its record, eight jobs queue
+    # One record waits at the output and eight jobs queue, none started before its ACQ_DONE
     dut._log.info("%d jobs accepted with the output held", len(bench.accepted))
-    assert len(bench.accepted) == ACQ_JOBS + 2, f"{len(bench.accepted)} jobs accepted"
+    assert len(bench.accepted) == ACQ_JOBS + 1, f"{len(bench.accepted)} jobs accepted"
     assert int(dut.queue_full_o.value) == 1, "queue_full_o low with eight jobs waiting"
     assert int(dut.job_ready_o.value) == 0, "job_ready_o high with eight jobs waiting"
     assert int(dut.busy_o.value) == 1, "busy_o low with jobs waiting"
@@ -372,7 +390,7 @@ async def queue_full_level(dut):
     assert int(dut.busy_o.value) == 0, "busy_o high with nothing queued"
     assert int(dut.queue_full_o.value) == 0
     assert not bench.requests, "a rejected job requested code chips"
-    bench.check_clean()
+    await bench.finish()
 
 
 @cocotb.test()
@@ -400,7 +418,7 @@ async def reject_at_start(dut):
         assert all(record[f"peak{k}_value"] == 0 for k in range(3)) and \
             record["noise_floor"] == 0, record
     assert status[1]["noise_floor"] != 0 and status[4]["noise_floor"] != 0
-    bench.check_clean()
+    await bench.finish()
 
 
 @cocotb.test()
@@ -423,7 +441,7 @@ async def segment_and_bin_timing(dut):
     dut._log.info("search from the spectrum frame to the record: %d cycles (%d frames)",
                   search, job.frames(True))
     assert search <= frame_budget(job, True)
-    bench.check_clean()
+    await bench.finish()
 
 
 @cocotb.test()
@@ -453,7 +471,7 @@ async def back_to_back_and_cache_hit(dut):
     # The same snapshot and code give the same record
     for name in ("noise_floor", "peak0_value", "peak0_code_point", "peak0_bin"):
         assert record1[name] == record2[name], f"{name} differs on a cache hit"
-    bench.check_clean()
+    await bench.finish()
 
 
 @cocotb.test()
@@ -488,7 +506,7 @@ async def cache_invalidation(dut):
     await bench.wait_results(8, 3 * 6 * POINTS)
     restarts = [c for c, restart in bench.requests if c > end and restart]
     assert len(restarts) == 2, f"{len(restarts)} restarts, the spoiled spectrum was kept"
-    bench.check_clean()
+    await bench.finish()
 
 
 @cocotb.test()
@@ -521,7 +539,62 @@ async def reset_in_mid_job(dut):
     assert delay <= 2, f"job accepted {delay} cycles after reset"
     assert first["status"] == 1 and first["snapshot_count"] == 0, "snapshot held across reset"
     assert second["status"] == 0, "capture after reset failed"
-    bench.check_clean()
+    await bench.finish()
+
+
+@cocotb.test()
+async def done_events(dut):
+    """Every record raises one ACQ_DONE with its job, status and ring sequence, and the next job
+    waits until that event is taken. A reset drops an event that waits."""
+    bench = await new_bench(dut, 17)
+    bench.result_ready_rate = 0.5
+    bench.done.ready_rate = 0.3
+    code = gold_code(0x3A6)
+
+    # Searches and rejections at start, numbered across the sequence wrap
+    first = Job(30, code, capture=True)
+    jobs = [first, Job(31, code, band=1), Job(32, code, band=1), Job(33, code),
+            Job(34, code, coh=2), Job(35, code, band=1)]
+    bench.submit(*jobs)
+    budget = capture_cycles(first) + frame_budget(first, True) + frame_budget(jobs[3], False)
+    await bench.wait_results(len(jobs), budget)
+    statuses = [record["status"] for _, record in bench.results]
+    assert statuses == [0, 1, 1, 0, 1, 1], f"statuses {statuses}"
+    await bench.finish()
+    sequences = [event["word1"] >> 16 for _, event in bench.done.events]
+    dut._log.info("ACQ_DONE sequences %s", [hex(s) for s in sequences])
+    assert sequences == [0xFFFD, 0xFFFE, 0xFFFF, 0, 1, 2]
+
+    # An ACQ_DONE that is not taken holds the next job in the queue
+    bench.done.ready_rate = 0.0
+    bench.result_ready_rate = 1.0
+    bench.submit(Job(40, code, band=1), Job(41, code))
+    await bench.wait_results(len(jobs) + 1, 2_000)
+    requests = len(bench.requests)
+    await ClockCycles(dut.core_clk_i, 3_000)
+    await ReadOnly()
+    assert len(bench.results) == len(jobs) + 1, "a record came out while ACQ_DONE waited"
+    assert int(dut.ev_valid_o.value) == 1, "ACQ_DONE withdrawn"
+    assert int(dut.busy_o.value) == 1, "busy_o low with a job queued"
+    assert len(bench.requests) == requests, "the waiting job requested code chips"
+    assert not [c for c, _ in bench.frames if c > bench.results[-1][0]], "a search started"
+    await FallingEdge(dut.core_clk_i)
+    bench.done.ready_rate = 1.0
+    await bench.wait_results(len(jobs) + 2, frame_budget(jobs[3], False))
+    await bench.finish()
+
+    # A reset drops the ACQ_DONE that waits, and no event follows
+    bench.done.ready_rate = 0.0
+    bench.submit(Job(42, code, band=1))
+    await RisingEdge(dut.ev_valid_o)
+    await ClockCycles(dut.core_clk_i, 20)
+    await bench.reset()
+    await ReadOnly()
+    assert int(dut.ev_valid_o.value) == 0, "ACQ_DONE survived the reset"
+    bench.done.ready_rate = 1.0
+    await ClockCycles(dut.core_clk_i, 200)
+    assert not bench.done.events, "an event appeared after the reset"
+    await bench.finish()
 
 
 # Fixed-point search arithmetic around the transforms, written from the specification
@@ -720,7 +793,7 @@ async def check_stages(dut, seed, job):
     dut._log.info("record peaks %s, noise %d; expected %s, noise %d", got, record["noise_floor"],
                   peaks, noise)
     assert got == peaks and record["noise_floor"] == noise
-    bench.check_clean()
+    await bench.finish()
 
 
 @cocotb.test()

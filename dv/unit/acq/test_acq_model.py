@@ -14,6 +14,7 @@ from cocotb.utils import get_sim_time
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from azmodel import acq, codes, frontend  # noqa: E402
+from done_events import DoneEvents  # noqa: E402
 from env.fields import pack, unpack  # noqa: E402
 
 CLOCK_PS = 1880
@@ -129,6 +130,7 @@ class Bench:
         self.capture_delay = (2, 40)
         self.code_latency = (4, 300)
         self.snap_gap_rate = 0.0
+        self.done = DoneEvents(dut, self.rng, first_seq=self.rng.getrandbits(16))
         self.reset_state()
 
     def reset_state(self):
@@ -174,6 +176,7 @@ class Bench:
         dut.code_rsp_i.value = 0
         dut.code_ram_written_i.value = 0
         dut.result_ready_i.value = 0
+        self.done.idle()
 
     async def reset(self, cycles=6):
         dut = self.dut
@@ -183,6 +186,7 @@ class Bench:
         self.reset_state()
         self.sent.clear()
         self.model.reset()
+        self.done.restart()
         await ClockCycles(dut.core_clk_i, cycles)
         await FallingEdge(dut.core_clk_i)
         dut.core_rst_ni.value = 1
@@ -242,14 +246,15 @@ class Bench:
                     or self.written_pulse or self.held_capture is not None
                     or self.held_code_req is not None or self.held_result is not None
                     or int(dut.capture_valid_o.value) or int(dut.code_req_valid_o.value)
-                    or int(dut.result_valid_o.value))
+                    or int(dut.result_valid_o.value) or self.done.waiting())
 
     # Skip the cycles in which no port can move, to keep the long searches fast
     async def sleep(self):
         dut = self.dut
         self.wake.clear()
         await First(RisingEdge(dut.capture_valid_o), RisingEdge(dut.code_req_valid_o),
-                    RisingEdge(dut.result_valid_o), RisingEdge(dut.core_rst_ni),
+                    RisingEdge(dut.result_valid_o), RisingEdge(dut.ev_valid_o),
+                    RisingEdge(dut.core_rst_ni),
                     self.wake.wait(), ClockCycles(dut.core_clk_i, 4096))
 
     def drive(self):
@@ -292,6 +297,7 @@ class Bench:
         dut.code_ram_written_i.value = int(self.written_pulse)
         self.written_pulse = False
         dut.result_ready_i.value = int(rng.random() < self.result_ready_rate)
+        self.done.drive(self.cycle)
 
     def observe(self):
         dut = self.dut
@@ -340,6 +346,7 @@ class Bench:
             self.held_result = word
             if int(dut.result_ready_i.value):
                 self.results.append((self.cycle, unpack(RESULT_FIELDS, word)))
+                self.done.record_entered(self.cycle, self.results[-1][1])
                 self.held_result = None
                 self.outstanding -= 1
                 self.dut._log.info("result of job %d at cycle %d",
@@ -347,6 +354,7 @@ class Bench:
         elif self.held_result is not None:
             self.error("result_valid_o dropped before result_ready_i")
             self.held_result = None
+        self.done.observe(self.cycle)
 
         # Busy while a job is queued or running
         busy = int(dut.busy_o.value)
@@ -470,6 +478,15 @@ async def start_bench(dut, seed):
     return bench
 
 
+async def check_events(bench, budget=2_000):
+    """Every record so far has its ACQ_DONE, with the record's job, status and ring sequence."""
+    for _ in range(budget):
+        if len(bench.done.events) >= len(bench.done.entries) and not bench.done.waiting():
+            break
+        await ClockCycles(bench.dut.core_clk_i, 1)
+    bench.done.check()
+
+
 async def run_jobs(bench, jobs, first=0):
     for job in jobs:
         bench.submit(job)
@@ -477,6 +494,7 @@ async def run_jobs(bench, jobs, first=0):
     failures = bench.check_results(jobs, first)
     assert not bench.errors, bench.errors[:5]
     assert failures == 0, f"{failures} of {len(jobs)} records differ from the model"
+    await check_events(bench)
 
 
 # Tests
@@ -634,6 +652,7 @@ async def test_full_queue(dut):
     await bench.wait_results(len(jobs), sum(j.cycle_budget() for j in jobs))
     assert bench.check_results(jobs) == 0
     assert not bench.errors, bench.errors[:5]
+    await check_events(bench)
     await ClockCycles(dut.core_clk_i, 8)
     assert not int(dut.busy_o.value) and not int(dut.queue_full_o.value)
 

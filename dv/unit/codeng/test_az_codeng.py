@@ -4,12 +4,14 @@ import itertools
 import random
 import sys
 from pathlib import Path
+from types import SimpleNamespace
 
 import cocotb
 import galois
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.utils import get_sim_time
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
@@ -20,6 +22,8 @@ CLOCK_PS = 1880
 HALF_CHIPS = 32
 NUM_REQUESTERS = 105
 REFILL_DEADLINE = 1456
+LATENCY_MAX = 0xFFFF
+CODE_WEIL = 1
 GEN_MASK = 0xF
 GF2 = galois.GF(2)
 
@@ -130,6 +134,7 @@ class Request:
         self.half = half
         self.expected = expected
         self.raised = raised
+        self.presented = None
 
 
 class Bench:
@@ -143,9 +148,11 @@ class Bench:
         self.errors = []
         self.queue = []
         self.latencies = []
+        self.port_latencies = []
         self.stale = 0
         self.abandon = False
         self.last_gen = {}
+        self.weil_allowed = False
 
     async def start(self):
         # Give the reset a falling edge before the first clock, whatever the start state
@@ -178,6 +185,7 @@ class Bench:
         dut.weil_rsp_i.value = 0
         dut.acq_code_req_valid_i.value = 0
         dut.acq_code_req_i.value = 0
+        dut.max_refill_clear_i.value = 0
         await ClockCycles(dut.core_clk_i, cycles)
         await FallingEdge(dut.core_clk_i)
         dut.core_rst_ni.value = 1
@@ -186,6 +194,11 @@ class Bench:
         while True:
             await FallingEdge(self.dut.core_clk_i)
             self.cycle += 1
+
+    @staticmethod
+    def now():
+        """Cycle number from the simulation time, the same in every coroutine of one edge."""
+        return int(get_sim_time(unit="ps")) // CLOCK_PS
 
     async def _monitor(self):
         dut = self.dut
@@ -197,7 +210,7 @@ class Bench:
                 self._check_refill(rsp)
             if int(dut.sec_rsp_valid_o.value):
                 self.sec_responses.append(unpack(SEC_RSP_FIELDS, int(dut.sec_rsp_o.value)))
-            if int(dut.weil_req_valid_o.value):
+            if int(dut.weil_req_valid_o.value) and not self.weil_allowed:
                 self.errors.append("Weil request raised in a build without az_weil")
 
     def _check_refill(self, rsp):
@@ -206,6 +219,10 @@ class Bench:
             self.errors.append(f"unexpected response {rsp}")
             return
         self.latencies.append(self.cycle - request.raised)
+        if request.presented is None:
+            self.errors.append(f"channel {rsp['channel']}: response before its request")
+        else:
+            self.port_latencies.append((self.now(), self.now() - request.presented))
         if rsp["gen"] != request.gen or rsp["half"] != request.half:
             self.errors.append(f"channel {rsp['channel']}: response {rsp} for another request")
         owner = request.owner
@@ -248,6 +265,8 @@ class Bench:
                 dut.refill_req_valid_i.value = 0
                 continue
             request = self.pending[current]
+            if request.presented is None:
+                request.presented = self.now()
             dut.refill_req_valid_i.value = 1
             dut.refill_req_i.value = pack(REFILL_REQ_FIELDS, {
                 "channel": current, "gen": request.gen, "half": request.half})
@@ -561,10 +580,117 @@ async def test_full_load(dut):
 
     worst = max(bench.latencies)
     port_worst = int(dut.max_refill_latency_o.value)
+    presented_worst = max(latency for _, latency in bench.port_latencies)
     dut._log.info(f"{len(bench.latencies)} refills, worst latency {worst} cycles from the request "
-                  f"being raised, {port_worst} cycles at the port, deadline {REFILL_DEADLINE}")
+                  f"being raised, {presented_worst} from its presentation, {port_worst} cycles at "
+                  f"the port, deadline {REFILL_DEADLINE}")
     assert worst <= REFILL_DEADLINE
     assert port_worst <= worst
+    assert port_worst == presented_worst, "the port maximum differs from the observed refills"
+
+
+@cocotb.test()
+async def test_refill_maximum(dut):
+    """The refill maximum follows the longest refill, clears on request and saturates at 0xFFFF."""
+    bench = await start_bench(dut)
+
+    async def settle():
+        await ClockCycles(dut.core_clk_i, 3)
+        await FallingEdge(dut.core_clk_i)
+
+    def longest(since=-1):
+        return max((latency for cycle, latency in bench.port_latencies if cycle > since), default=0)
+
+    async def clear():
+        dut.max_refill_clear_i.value = 1
+        await FallingEdge(dut.core_clk_i)
+        dut.max_refill_clear_i.value = 0
+
+    # The maximum of ordinary refills, from the times the requests were presented
+    for channel in range(4):
+        await bench.setup(channel, codes.gps_ca(channel + 1), first_chip=50 * channel)
+    await bench.stream(list(range(4)), 6)
+    await settle()
+    assert int(dut.max_refill_latency_o.value) == longest(), "maximum of LFSR refills"
+    dut._log.info(f"maximum {longest()} cycles after {len(bench.port_latencies)} refills")
+
+    # Two Weil windows held back by the code RAM side: one just below the field's limit, one past it
+    holds = {10: 65_400, 11: 66_000}
+    patterns = {10: 0x5A5A_0F0F, 11: 0x3C3C_F0F0}
+    ticket_w = len(dut.weil_rsp_i) - HALF_CHIPS
+    bench.weil_allowed = True
+    dut.weil_req_ready_i.value = 1
+    for channel in holds:
+        code = SimpleNamespace(code_type=CODE_WEIL, a_stages=2, b_stages=2, b_enable=0,
+                               length=10230, a_taps=10223, a_init=37 + channel, b_taps=100,
+                               b_init=0x34, a_short=0, b_short=0)
+        gen = 1
+        await bench.command(OP_SETUP, channel, gen, code)
+        chips = np.array([(patterns[channel] >> bit) & 1 for bit in range(HALF_CHIPS)], np.uint8)
+        bench.channels[channel] = Channel(channel, gen, chips, 0)
+        bench.last_gen[channel] = gen
+
+    async def code_ram_side():
+        waiting = []
+        while True:
+            await FallingEdge(dut.core_clk_i)
+            if int(dut.weil_req_valid_o.value):
+                word = int(dut.weil_req_o.value)
+                ticket = word >> (len(dut.weil_req_o) - ticket_w)
+                channel = ticket >> (ticket_w - 7)
+                release = bench.pending[channel].presented + holds[channel]
+                waiting.append((release, (ticket << HALF_CHIPS) | patterns[channel]))
+                waiting.sort()
+            due = waiting and waiting[0][0] <= bench.now() and int(dut.weil_rsp_ready_o.value)
+            dut.weil_rsp_valid_i.value = int(bool(due))
+            if due:
+                dut.weil_rsp_i.value = waiting.pop(0)[1]
+
+    responder = cocotb.start_soon(code_ram_side())
+    for channel in holds:
+        bench.request(channel)
+    while 10 in bench.pending:
+        await ClockCycles(dut.core_clk_i, 500)
+    await settle()
+    below = bench.port_latencies[-1][1]
+    assert below < LATENCY_MAX, f"held refill took {below} cycles, meant to stay below the limit"
+    assert int(dut.max_refill_latency_o.value) == below, "maximum near the field's limit"
+    dut._log.info(f"a Weil window held back gives a maximum of {below} cycles")
+    while 11 in bench.pending:
+        await ClockCycles(dut.core_clk_i, 500)
+    await settle()
+    beyond = bench.port_latencies[-1][1]
+    assert beyond > LATENCY_MAX, f"held refill took only {beyond} cycles"
+    assert int(dut.max_refill_latency_o.value) == LATENCY_MAX, \
+        f"a refill of {beyond} cycles reads {int(dut.max_refill_latency_o.value):#x}"
+    dut._log.info(f"a refill of {beyond} cycles saturates the maximum at {LATENCY_MAX:#x}")
+    responder.cancel()
+    dut.weil_rsp_valid_i.value = 0
+    bench.weil_allowed = False
+
+    # A clear in the cycle that a latency lands starts the new maximum with that latency
+    bench.request(0)
+    while not int(dut.refill_rsp_valid_o.value):
+        await FallingEdge(dut.core_clk_i)
+    await FallingEdge(dut.core_clk_i)
+    assert int(dut.latency_valid_q.value), "the clear missed the cycle of the measurement"
+    await clear()
+    await settle()
+    landed = bench.port_latencies[-1][1]
+    assert int(dut.max_refill_latency_o.value) == landed, \
+        f"clear with a landing latency of {landed} left {int(dut.max_refill_latency_o.value)}"
+
+    # A clear with nothing landing reads 0, then the maximum grows again from the new refills
+    await bench.drain()
+    await clear()
+    cleared_at = bench.now()
+    await settle()
+    assert int(dut.max_refill_latency_o.value) == 0, "maximum not cleared"
+    await bench.stream(list(range(4)), 4)
+    await settle()
+    assert int(dut.max_refill_latency_o.value) == longest(cleared_at), "maximum after a clear"
+    bench.check()
+    dut._log.info(f"cleared with a landing latency of {landed}, then {longest(cleared_at)} cycles")
 
 
 @cocotb.test()

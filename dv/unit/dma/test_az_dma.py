@@ -6,10 +6,10 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from dma_env import (ACQ, CAN_WAIT, DECERR, DUMP, EV_CMD_REJECTED, EV_DUMP_COPY_LOST, EV_EPOCH,
-                     EV_LOCK, EV_RING_ERROR, EV_RING_FULL, EVENTS, LOSS_RING_COPY, MEAS, RECORD_BYTES,
-                     SLVERR, SOURCE_ACQ, SOURCE_BSYNC, SOURCE_CORR, SOURCE_DISPATCH, SOURCE_FE,
-                     SOURCE_LOOP, SOURCE_TIME, Bits, expected_words, DmaEnv, random_acq, random_dump,
-                     random_event, random_meas)
+                     EV_LOCK, EV_RING_ERROR, EV_RING_FULL, EVENTS, LOSS_RING_COPY, MEAS,
+                     NUM_SOURCES, RECORD_BYTES, SLVERR, SOURCE_ACQ, SOURCE_BSYNC, SOURCE_CORR,
+                     SOURCE_DISPATCH, SOURCE_FE, SOURCE_LOOP, SOURCE_TIME, Bits, expected_words,
+                     DmaEnv, random_acq, random_dump, random_event, random_meas)
 
 CYCLES_PER_100_US = 53196
 
@@ -74,7 +74,7 @@ async def test_ring_wrap_and_full(dut):
     await env.settle(100)
     status = env.status(MEAS)
     assert status["write_index"] == 4 and status["full"] == 1, status
-    assert Bits.get(dut.ring_full_o) == 1 << MEAS
+    assert [env.status(r)["full"] for r in range(4)] == [0, 1, 0, 0]
     dut._log.info("measurement ring full after 4 records, queue holds the rest")
 
     # The full ring does not block another ring
@@ -103,6 +103,57 @@ async def test_ring_wrap_and_full(dut):
     for words in full_events:
         assert words[2] | words[3] << 32 == env.sample_count
     dut._log.info("RING_FULL raised once per filling: %s", rings)
+    env.bus.check()
+
+
+@cocotb.test()
+async def test_acq_entry_sequence(dut):
+    """The sequence offered with an acquisition record on entry is the one its record carries,
+    with records queued ahead of it, after the ring is disabled and while it is disabled."""
+    env = DmaEnv(dut)
+    await env.start()
+    env.configure(ACQ, enable=1, size_log2=2)
+    rng = random.Random(14)
+    offered = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.core_clk_i)
+            if Bits.get(dut.acq_valid_i) and Bits.get(dut.acq_ready_o):
+                offered.append(Bits.get(dut.acq_seq_o))
+
+    cocotb.start_soon(watch())
+
+    # Fill the ring, so that later records enter behind others in the queue
+    acqs = [random_acq(rng) for _ in range(7)]
+    for item in acqs:
+        env.send(ACQ, item)
+    await env.wait_index(ACQ, 4)
+    await env.settle(100)
+    assert len(offered) == 6, f"{len(offered)} records taken with the ring full"
+    expect_records(env, ACQ, acqs[:4])
+    env.configure(ACQ, read_index=4)
+    await env.wait_index(ACQ, 7)
+    await env.settle(50)
+    expect_records(env, ACQ, acqs[4:], first_index=4)
+    assert offered == list(range(7)), f"offered sequences {offered}"
+
+    # A disabled ring takes records with sequence 0, and enabling it again restarts at 0
+    env.configure(ACQ, enable=0)
+    await env.settle(10)
+    for _ in range(3):
+        env.send(ACQ, random_acq(rng))
+    await env.settle(50)
+    assert offered[7:] == [0, 0, 0], f"sequences offered to a disabled ring {offered[7:]}"
+    env.configure(ACQ, enable=1, read_index=0)
+    later = [random_acq(rng) for _ in range(3)]
+    for item in later:
+        env.send(ACQ, item)
+    await env.wait_index(ACQ, 3)
+    await env.settle(50)
+    expect_records(env, ACQ, later)
+    assert offered[10:] == [0, 1, 2], f"sequences after enabling again {offered[10:]}"
+    dut._log.info("%d acquisition records offered the sequence their records carry", len(offered))
     env.bus.check()
 
 
@@ -560,7 +611,7 @@ async def test_events_lost_and_waiting_sources(dut):
     for source, items in enumerate(env.events.accepted):
         for item in items:
             owner[item["word1"]] = source
-    received = [[] for _ in range(8)]
+    received = [[] for _ in range(NUM_SOURCES)]
     full_events = 0
     for words in records:
         if (words[0] >> 16) & 0xFF == EV_RING_FULL:
@@ -631,7 +682,7 @@ async def test_reset_mid_traffic(dut):
         closed = {name: Bits.get(getattr(dut, name)) for name in (
             "dump_ready_o", "meas_ready_o", "acq_ready_o", "ev_ready_o", "rd_cmd_ready_o",
             "m_axi_awvalid_o", "m_axi_wvalid_o", "m_axi_arvalid_o", "m_axi_bready_o",
-            "m_axi_rready_o", "ring_irq_o", "ring_error_o", "ring_full_o", "loss_valid_o",
+            "m_axi_rready_o", "ring_irq_o", "ring_error_o", "acq_seq_o", "loss_valid_o",
             "events_lost_o", "rd_data_valid_o")}
         assert not any(closed.values()), f"ports open in reset: {closed}"
     for ring in range(4):

@@ -32,6 +32,9 @@ CHAN_LOSS = chan_loss(0)
 ERR_LOOP_INPUT_LOST = 13
 ERR_BSYNC_INPUT_LOST = 14
 
+# Longest code-window refill since the last read
+CODE_REFILL_MAX = 0x07C
+
 # Opcodes under the names the host tests use
 CHAN_CODE = OP_CHAN_CODE
 CHAN_START = OP_CHAN_START
@@ -174,7 +177,7 @@ class HostEnv:
                      "events_lost_i", "chan_status_i", "phase_lock_i", "code_lock_i",
                      "bsync_running_i", "cn0_i", "corr_loss_valid_i", "corr_loss_i",
                      "dma_loss_valid_i", "dma_loss_i", "late_start_i", "loop_input_lost_i",
-                     "bsync_input_lost_i", "acq_busy_i", "codeng_cmd_ready_i",
+                     "bsync_input_lost_i", "acq_busy_i", "refill_max_i", "codeng_cmd_ready_i",
                      "codeng_cmd_done_i", "chan_cmd_ready_i", "rd_cmd_ready_i", "rd_data_valid_i",
                      "rd_data_i", "rd_data_last_i", "rd_data_error_i", "ev_ready_i",
                      "acq_job_ready_i", "acq_queue_full_i", "weil_cmd_ready_i", "weil_done_i",

@@ -72,6 +72,8 @@ module tb_host
     input  logic                                  loop_input_lost_i,
     input  logic                                  bsync_input_lost_i,
     input  logic                                  acq_busy_i,
+    input  logic         [            15:0]       refill_max_i,
+    output logic                                  refill_max_clear_o,
     output logic                                  irq_o,
 
     output logic               codeng_cmd_valid_o,
@@ -214,6 +216,8 @@ module tb_host
       .loop_input_lost_i (loop_input_lost_i),
       .bsync_input_lost_i(bsync_input_lost_i),
       .acq_busy_i        (acq_busy_i),
+      .refill_max_i      (refill_max_i),
+      .refill_max_clear_o(refill_max_clear_o),
       .irq_o             (irq_o)
   );
 

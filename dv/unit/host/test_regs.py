@@ -1,5 +1,7 @@
 """Register file tests: reset values, access types, strobes, counters, sticky bits and the interrupt."""
 
+import random
+
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
@@ -10,13 +12,13 @@ RESET_VALUES = {
     IRQ_ENABLE: 0, ERR_STATUS: 0, CMD_OPCODE: 0, CMD_STATUS: 0, CMD_OVERFLOW_COUNT: 0,
     CMD_REJECT_COUNT: 0, SAMPLE_COUNT_LO: 0, SAMPLE_COUNT_HI: 0, EPOCH_COUNT_LO: 0,
     EPOCH_COUNT_HI: 0, SAMPLE_GAP_COUNT: 0, DISCONTINUITY_COUNT: 0, EVENTS_LOST_COUNT: 0,
-    MEAS_LOST_COUNT: 0, TIME_MARK_LO: 0, TIME_MARK_HI: 0, TIME_MARK_PHASE: 0,
+    MEAS_LOST_COUNT: 0, TIME_MARK_LO: 0, TIME_MARK_HI: 0, TIME_MARK_PHASE: 0, CODE_REFILL_MAX: 0,
 }
 RESET_VALUES.update({CMD_ARG0 + 4 * a: 0 for a in range(8)})
 for _ring in range(4):
     for _offset in range(0, 0x20, 4):
         RESET_VALUES[RING_BASE + RING_STRIDE * _ring + _offset] = 1 if _offset == RING_COALESCE else 0
-UNLISTED = [0x01C, 0x07C, 0x08C, 0x09C, 0x0A0, 0x0FC, 0x180, 0x200, 0x3FC, 0x5A0, 0x5FC, 0x7A0,
+UNLISTED = [0x01C, 0x08C, 0x09C, 0x0A0, 0x0FC, 0x180, 0x200, 0x3FC, 0x5A0, 0x5FC, 0x7A0,
             0x800, 0xFFC]
 RECORD_SIZE_LOG2 = [6, 5, 6, 4]
 
@@ -332,6 +334,50 @@ async def test_clear_meets_increment(dut):
         second = (await env.read(CHAN_LOSS + 4 * 33)) >> 16
         assert first + second == 3, f"copy offset {offset}: {first} then {second}"
     dut._log.info("no increment lost at any offset")
+
+
+@cocotb.test()
+async def test_code_refill_max(dut):
+    """CODE_REFILL_MAX returns the code engine's maximum and clears exactly the value it returns."""
+    env = HostEnv(dut)
+    await env.start()
+    rng = random.Random(17)
+    cleared = []
+
+    # Change the maximum every cycle, and note its value in each cycle that the clear is asserted
+    async def vary():
+        while True:
+            await FallingEdge(dut.core_clk_i)
+            dut.refill_max_i.value = rng.randrange(1 << 16)
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.core_clk_i)
+            if int(dut.refill_max_clear_o.value):
+                cleared.append(int(dut.refill_max_i.value))
+
+    varying = cocotb.start_soon(vary())
+    cocotb.start_soon(watch())
+    returned = []
+    for _ in range(16):
+        returned.append(await env.read(CODE_REFILL_MAX))
+        await ClockCycles(dut.core_clk_i, rng.randrange(0, 4))
+    await ClockCycles(dut.core_clk_i, 2)
+    assert returned == cleared, f"read {returned}, cleared {cleared}"
+    dut._log.info("16 reads each pulsed one clear of the value they returned")
+
+    # Other reads, and writes to the register, neither clear nor change it
+    varying.cancel()
+    await FallingEdge(dut.core_clk_i)
+    dut.refill_max_i.value = 0xBEEF
+    for address in (TIME_MARK_PHASE, FE_AGC_MAG, CMD_STATUS):
+        await env.read(address)
+    assert await env.write(CODE_REFILL_MAX, 0x1234_5678) == 0
+    await ClockCycles(dut.core_clk_i, 2)
+    assert len(cleared) == 16, "a clear without a read of CODE_REFILL_MAX"
+    assert await env.read(CODE_REFILL_MAX) == 0xBEEF
+    await ClockCycles(dut.core_clk_i, 2)
+    assert cleared[16:] == [0xBEEF]
 
 
 @cocotb.test()

@@ -80,7 +80,8 @@ module az_weil_tb
       .weil_rsp_valid_i    (weil_rsp_valid),
       .weil_rsp_i          (weil_rsp),
       .weil_rsp_ready_o    (weil_rsp_ready),
-      .max_refill_latency_o(max_refill_latency_o)
+      .max_refill_latency_o(max_refill_latency_o),
+      .max_refill_clear_i  (1'b0)
   );
 
   az_weil u_weil (
