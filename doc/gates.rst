@@ -63,18 +63,18 @@ prints the number of cycles checked, and it fails the run if that is below 300.
    * - Every cycle
      - ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_bvalid_o``, ``s_axil_bresp_o``,
        ``s_axil_arready_o``, ``s_axil_rvalid_o``, ``s_axil_rresp_o``, ``m_axi_awvalid_o``,
-       ``m_axi_wvalid_o``, ``m_axi_bready_o``, ``m_axi_arvalid_o``, ``m_axi_rready_o``, ``irq_o``,
-       ``pps_o``
+       ``m_axi_wvalid_o``, ``m_axi_wlast_o``, ``m_axi_bready_o``, ``m_axi_arvalid_o``,
+       ``m_axi_rready_o``, ``irq_o``, ``pps_o``
    * - While ``m_axi_awvalid_o`` is asserted
      - every ``m_axi_aw*`` field
    * - While ``m_axi_wvalid_o`` is asserted
-     - ``m_axi_wdata_o``, ``m_axi_wstrb_o``, ``m_axi_wlast_o``
+     - ``m_axi_wdata_o``, ``m_axi_wstrb_o``
    * - While ``m_axi_arvalid_o`` is asserted
      - every ``m_axi_ar*`` field
 
 The testbench itself checks that ``s_axil_rdata_o`` is known whenever ``s_axil_rvalid_o`` is
-asserted. Note that ``m_axi_wlast_o`` is unknown in the RTL as well until the first write beat,
-because the beat register of the AXI4 write path has no reset, so it is checked only with the beat.
+asserted. The write path gates ``m_axi_wlast_o`` with
+``m_axi_wvalid_o``, because its beat register has no reset.
 
 The checker was shown to fail on the RTL with an X planted on ``irq_o``, which fired from the first
 cycle after reset, and with an X planted on ``m_axi_awqos_o`` while ``m_axi_awvalid_o`` was
@@ -107,7 +107,8 @@ synthesis used two threads and the simulation one.
      - 28 minutes
      - 15.7 GB
 
-The simulator builds the netlist in about 4 minutes with a peak of 15.4 GB, then simulates in
+These runs were made before the write path gated ``m_axi_wlast_o``, when the checker looked at
+that output only with ``m_axi_wvalid_o``. The simulator builds the netlist in about 4 minutes with a peak of 15.4 GB, then simulates in
 8.7 GB at about 0.8 core cycles per second. ``RegisterResetAndAccess`` takes 954 ns of simulated
 time, 507 core cycles. The smoke test needs about 73,000 core cycles, which is about a day at that
 speed. It was stopped after the front end had been reset and calibrated and ``ID`` and ``CONFIG``

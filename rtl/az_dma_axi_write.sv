@@ -189,7 +189,9 @@ module az_dma_axi_write
 
   assign m_axi_wdata_o = beat_out.data;
   assign m_axi_wstrb_o = beat_out.strobe;
-  assign m_axi_wlast_o = beat_out.last;
+  // Gate the last flag with valid, because the beat register has no reset and wlast must be known
+  // from reset on
+  assign m_axi_wlast_o = m_axi_wvalid_o && beat_out.last;
 
   // Register the write responses
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -61,6 +61,7 @@ module az_known_check
   // Memory port handshakes
   `AZ_ASSERT_INIT(az_m_axi_awvalid_known, core_clk_i, core_rst_ni, !$isunknown(m_axi_awvalid_o))
   `AZ_ASSERT_INIT(az_m_axi_wvalid_known, core_clk_i, core_rst_ni, !$isunknown(m_axi_wvalid_o))
+  `AZ_ASSERT_INIT(az_m_axi_wlast_known, core_clk_i, core_rst_ni, !$isunknown(m_axi_wlast_o))
   `AZ_ASSERT_INIT(az_m_axi_bready_known, core_clk_i, core_rst_ni, !$isunknown(m_axi_bready_o))
   `AZ_ASSERT_INIT(az_m_axi_arvalid_known, core_clk_i, core_rst_ni, !$isunknown(m_axi_arvalid_o))
   `AZ_ASSERT_INIT(az_m_axi_rready_known, core_clk_i, core_rst_ni, !$isunknown(m_axi_rready_o))
@@ -70,14 +71,12 @@ module az_known_check
   `AZ_ASSERT_INIT(az_pps_known, core_clk_i, core_rst_ni, !$isunknown(pps_o))
 
   // Request fields while their valid is asserted
-  // The write beat's last flag is checked with its data, because the beat register has no reset and
-  // holds an unknown flag until the first beat.
   `AZ_ASSERT_INIT(az_m_axi_aw_known, core_clk_i, core_rst_ni,
                   m_axi_awvalid_o |-> !$isunknown
                   ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o,
                     m_axi_awlock_o, m_axi_awcache_o, m_axi_awprot_o, m_axi_awqos_o}))
   `AZ_ASSERT_INIT(az_m_axi_w_known, core_clk_i, core_rst_ni,
-                  m_axi_wvalid_o |-> !$isunknown({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}))
+                  m_axi_wvalid_o |-> !$isunknown({m_axi_wdata_o, m_axi_wstrb_o}))
   `AZ_ASSERT_INIT(az_m_axi_ar_known, core_clk_i, core_rst_ni,
                   m_axi_arvalid_o |-> !$isunknown
                   ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o,
