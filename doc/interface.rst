@@ -2002,7 +2002,8 @@ hold the sample count of the slot in which the event was raised, unless the type
      - [7:0] job identifier, [15:8] status of the record (0 done, 1 rejected at start), [31:16] ring
        sequence of the job's acquisition record. Raised once per record, when the record enters the
        acquisition ring's queue, so it can arrive before the record is written to memory. A record
-       offered to a disabled ring is discarded and its event carries sequence 0.
+       offered to a disabled ring is discarded and its event carries sequence 0. The channel field
+is 0.
    * - 0x20
      - ``SAMPLE_DISCONTINUITY``
      - [0] front-end reset, [1] FIFO empty at a slot, [2] FIFO full at a push

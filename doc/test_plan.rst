@@ -123,7 +123,9 @@ Top-level tests
        held at 25%: no sample skipped and every dump delivered
    * - ``test_top_acq``
      - Two captures through the front end and three searches end to end against the model, a core
-       reset in mid-job, and rejected ACQ commands
+       reset in mid-job, and rejected ACQ commands. Every record has exactly one ``ACQ_DONE``
+       event with its job identifier, status and ring sequence, a job cut by the reset has none,
+       and queued or refused jobs have none
    * - ``test_top_acq_time``
      - A short search while 104 channels track 10.23 Mcps codes at 25% write-ready, checking the
        cycles per segment and per bin. The 41-bin search against 3.5 M cycles runs under ``make
@@ -131,7 +133,10 @@ Top-level tests
    * - ``test_top_codes``
      - Weil codes built by ``LEGENDRE_BUILD`` on both bands with the insertion across a window
        boundary and the Legendre wrap, memory codes loaded under read backpressure, a read error,
-       slots in use, a reload between two searches, and ``UNIT_ABSENT`` without az_weil
+       slots in use, a reload between two searches, and ``UNIT_ABSENT`` without az_weil.
+       ``CODE_REFILL_MAX`` with 104 channels refilling at 10.23 Mcps (half on Weil codes where
+       az_weil is built) is 0 before any channel runs, between 1 and the 1,456-cycle refill
+       deadline while they run and after they stop, and 0 on the read after that
    * - ``test_top_loop``
      - Loops closing on a synthetic signal and holding lock, bit sync and the secondary search on a
        tracked channel, and a loop update at the coincidence of a short-cycle wrap, a secondary wrap
@@ -139,7 +144,20 @@ Top-level tests
    * - ``test_top_full``
      - Every unit at once: channels with LFSR, Weil and memory codes on both bands, loops, bit sync,
        an acquisition job, a code load, epochs, PPS and time marks at 25% write-ready, both
-       invariants, each reset alone in that traffic, and every ring full and failing in turn
+       invariants, each reset alone in that traffic, and every ring full and failing in turn.
+       Each acquisition record, a failed one included, has one ``ACQ_DONE`` event in ring order
+   * - ``test_top_firmware``
+     - Firmware closes the loops of two channels on both bands from the dump ring. Each channel
+       starts 2,500 or 4,000 Hz and 0.45 chip off its signal, and after every dump the test runs
+       the model's loop engine on the record and steers the channel with ``CHAN_UPDATE``. Every
+       dump and measurement is bit-exact against the model with each update at the next
+       boundary. Over the last 80 dumps the mean carrier rate must lie within 600 Hz of the
+       signal, the prompt power within 1 dB of a model channel on the signal, the I fraction of
+       the prompt power above 0.79 and the code phase within 0.1 chip at every epoch, bounds that
+       follow from the PLL's thermal-noise jitter and the 3-bit carrier table. ``CHAN_LOOP``, a
+       ``CHAN_UPDATE`` with loop settings and a loop-enabled ``CHAN_START`` get the model's cause,
+       ``UNIT_ABSENT`` without az_loop. It runs in row ``noloop_firmware`` and, with the loops
+       not enabled, on the full build
 
 Cover points
 ============

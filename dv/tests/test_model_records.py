@@ -54,6 +54,25 @@ def test_other_records_round_trip():
     print("measurement, acquisition and event records round trip")
 
 
+def test_acq_done_event():
+    record = records.AcqRecord(0x1234, 0xA5, 1, 41, 1, 10, 777, 0, [], -10_000)
+    event = records.EventRecord.decode(record.done_event(count=5000, ring_seq=9).encode())
+    words = np.frombuffer(event.encode(), dtype="<u4")
+    assert words[0] == 9 | (0x13 << 16)
+    assert words[1] == 0xA5 | (1 << 8) | (0x1234 << 16)
+    assert event.name == "ACQ_DONE" and event.sample_count == 5000
+    assert event.fields() == dict(job_id=0xA5, status=1, acq_seq=0x1234, count=5000)
+    print("ACQ_DONE carries the job identifier, status and ring sequence of its record")
+
+
+def test_dump_record_taps():
+    sums = np.array([[1, -2], [3, -4], [5, -6], [7, -8], [9, -10]])
+    rec = records.DumpRecord(0, 1, 1, False, False, False, 0, 1, 0, 100, sums)
+    back = records.DumpRecord.decode(rec.encode())
+    assert [back.tap(n) for n in records.TAP_NAMES] == [complex(*row) for row in sums.tolist()]
+    print("dump record taps read by name")
+
+
 def test_measurement_from_channel():
     ch = Channel(9)
     ch.start(np.zeros(31, dtype=np.uint8), 0, chip=3, code_rate=1 << 30, carrier_rate=-5)

@@ -95,6 +95,23 @@ class AcqTopTest(AzTest):
                       got.noise_floor, "as the model" if not diff else "DIFFERS from the model")
         assert not diff, "; ".join(diff)
 
+    async def check_acq_done(self, expected, earliest=0):
+        """Exactly one ACQ_DONE event per acquisition record, with the record's own fields.
+
+        expected lists the model's records in ring order. Each event must be raised no earlier
+        than earliest and no later than the sample count at which the events ring is read."""
+        await self.events.drain()
+        now = await self.sample_count()
+        seen = [r for r in self.events.records if r.event_type == records.EV_ACQ_DONE]
+        want = [record.done_event() for record in expected]
+        got = [(r.word1, r.fields()) for r in seen]
+        self.progress("ACQ_DONE events: %s", [f for _, f in got])
+        assert [w for w, _ in got] == [e.word1 for e in want], \
+            f"ACQ_DONE events {[f for _, f in got]}, model {[e.fields() for e in want]}"
+        for event in seen:
+            assert earliest <= event.sample_count <= now, \
+                f"ACQ_DONE raised at sample {event.sample_count}, outside {earliest} to {now}"
+
     def capture_cycles(self, ms):
         return INPUT_PER_MS * ms * regs.FE_RATIO
 
@@ -121,6 +138,9 @@ class AcqTwoSearches(AcqTopTest):
         want = self.model_record(0, start, 1, 0, gps_chips, 1023, 1250, 500, 3, 1, 1, 11, 0)
         self.compare(got, want)
         assert got.peaks[0][2] == 1 and got.snapshot_count == start
+        done = [want]
+        first_start = start + INPUT_PER_MS
+        await self.check_acq_done(done, first_start)
 
         # Band 1 search of a 511-chip m-sequence at two periods per millisecond, LO at the IF
         lo_rate = lo_rate_word(if_hz)
@@ -131,6 +151,8 @@ class AcqTwoSearches(AcqTopTest):
         want = self.model_record(band1, start, 1, lo_rate, mseq_chips, 1022, -3000, 250, 5, 1, 1,
                                  12, 1)
         self.compare(got, want)
+        done.append(want)
+        await self.check_acq_done(done, first_start)
 
         # The held snapshot again, other bins, no capture
         await self.acq(band1, mseq, 1022, -2500, 125, 3, job_id=13, capture=False, stage=False)
@@ -138,6 +160,8 @@ class AcqTwoSearches(AcqTopTest):
         want = self.model_record(band1, start, 1, lo_rate, mseq_chips, 1022, -2500, 125, 3, 1, 1,
                                  13, 2, capture=False)
         self.compare(got, want)
+        done.append(want)
+        await self.check_acq_done(done, first_start)
 
 
 @pyuvm.test(timeout_time=6_000, timeout_unit="us")
@@ -183,6 +207,7 @@ class AcqCoreResetMidJob(AcqTopTest):
         await self.wait_samples(2000)
         await ring.poll_once()
         assert [r.job_id for r in ring.records] == [23], "a job from before the reset ran"
+        await self.check_acq_done([acq.AcqEngine().run(23, 0, 1, 1, 0, 500, 1, chips, 1023, 0)])
 
 
 @pyuvm.test(timeout_time=3_000, timeout_unit="us")
@@ -211,3 +236,8 @@ class AcqRejected(AcqTopTest):
         status = await self.axil.read(regs.STATUS)
         assert status & 1 << 12, f"STATUS 0x{status:x} does not show the acquisition busy"
         self.progress("NO_CODE, BAD_ARGUMENT, QUEUE_FULL and CHANNEL_BUSY as specified")
+
+        # Neither the refused jobs nor the waiting ones have a record, so none has an ACQ_DONE
+        await self.rings[regs.RING_ACQ].poll_once()
+        assert not self.rings[regs.RING_ACQ].records, "a job finished before its capture"
+        await self.check_acq_done([])

@@ -450,3 +450,65 @@ class LoadsDuringSearch(CodesTest):
         for channel in (33, 46):
             assert len(self.scoreboard.dumps[(channel, 1)]) >= 2, f"channel {channel} has no dumps"
         self.progress("%d dumps bit-exact on the channels of slots 30 and 40", compared)
+
+
+# Refill deadline of a window half at 10.23 Mcps, as the formal verification document states it
+REFILL_DEADLINE_CYCLES = 1456
+REFILL_CHANNELS = 104
+REFILL_RUN_SAMPLES = 1500
+
+
+@pyuvm.test(timeout_time=1_500, timeout_unit="us")
+class RefillMax(CodesTest):
+    """CODE_REFILL_MAX with every channel refilling at 10.23 Mcps (half of them on Weil codes in
+    a build with az_weil): 0 before any channel runs, nonzero and within the refill deadline
+    while they run and once they have stopped, and 0 on the next read, because no refill ran
+    between the two reads. Every channel starts on the same chip and sample with the same tap
+    spacing, so all of them free a window half in the same slot and the refills queue behind
+    each other."""
+
+    async def read_refill_max(self, name):
+        value = await self.axil.read(regs.CODE_REFILL_MAX)
+        assert value >> 16 == 0, f"CODE_REFILL_MAX 0x{value:08x} {name}: bits above 15 set"
+        self.progress("CODE_REFILL_MAX %s: %d cycles", name, value)
+        return value
+
+    async def body(self):
+        await self.bring_up()
+        idle = await self.read_refill_max("before any channel")
+        assert idle == 0, f"CODE_REFILL_MAX {idle} before any refill"
+        if self.has_weil:
+            await self.build_table(TABLE_SLOTS[0])
+
+        # Start every channel on chip 2, whose first window needs no slew
+        band1 = 1 if self.num_bands > 1 else 0
+        start = await self.sample_count() + 5000
+        for channel in range(REFILL_CHANNELS):
+            if self.has_weil and channel % 2:
+                code = codes.weil(PRIME, 1 + 97 * channel, 9213 - channel, table_slot=TABLE_SLOTS[0])
+            else:
+                code = codes.gps_ca(channel % 32 + 1)
+            self.numbers.append(await self.push_numbered(commands.chan_code(channel, code)))
+            self.numbers.append(await self.push_numbered(commands.chan_start(
+                channel, channel % 2 * band1, rate(0.0001 * (channel % 9)), rate(0.25), 0, 2,
+                start, spacing=7)))
+        await self.expect_taken()
+        ready = await self.sample_count()
+        assert ready < start, f"dispatcher busy until sample {ready}, channels start at {start}"
+        self.progress("%d channels start at sample %d", REFILL_CHANNELS, start)
+
+        # Read while the channels run, then after they all stopped and their refills landed
+        await self.wait_count(start + REFILL_RUN_SAMPLES)
+        running = await self.read_refill_max("while the channels run")
+        for channel in range(REFILL_CHANNELS):
+            self.numbers.append(await self.push_numbered(commands.chan_stop(channel)))
+        await self.expect_taken()
+        await self.wait_samples(2 * REFILL_DEADLINE_CYCLES // regs.FE_RATIO + 100)
+        active = [c for c in range(REFILL_CHANNELS) if await self.axil.read(regs.chan_status(c)) & 1]
+        assert not active, f"channels {active} still active after CHAN_STOP"
+        stopped = await self.read_refill_max("after the stops")
+        again = await self.read_refill_max("read again")
+        for name, value in (("while the channels run", running), ("after the stops", stopped)):
+            assert 0 < value <= REFILL_DEADLINE_CYCLES, \
+                f"CODE_REFILL_MAX {name} {value}, expected 1 to {REFILL_DEADLINE_CYCLES} cycles"
+        assert again == 0, f"CODE_REFILL_MAX {again} on a second read with no channel running"

@@ -232,6 +232,14 @@ class FullTest(CodesTest):
     def events_of(self, *types):
         return [r for r in self.events.records if r.event_type in types]
 
+    def check_acq_done(self, expected):
+        """One ACQ_DONE per acquisition record in ring order, failed records included."""
+        seen = [r.fields() for r in self.events_of(records.EV_ACQ_DONE)]
+        want = [record.done_event().fields() for record in expected]
+        for fields in seen + want:
+            fields.pop("count")
+        assert seen == want, f"ACQ_DONE events {seen}, model {want}"
+
     def check_quiet(self, allowed=()):
         noisy = [r for r in self.events.records if r.event_type in QUIET_EVENTS
                  and r.event_type not in allowed]
@@ -372,8 +380,8 @@ class EverythingAtOnce(FullTest):
         i, q = self.harness.samples(capture, INPUT_PER_MS, 0)
         self.acq_model.capture(0, capture, i, q, 0, 1)
         got = await self.wait_acq(1, INPUT_PER_MS * regs.FE_RATIO + 800_000)
-        self.compare_acq(got, self.acq_expected(1, 0, *ACQ_BINS, codes.code_chips(ACQ_CODE),
-                                                1023, 0))
+        searched = self.acq_expected(1, 0, *ACQ_BINS, codes.code_chips(ACQ_CODE), 1023, 0)
+        self.compare_acq(got, searched)
         now = await self.sample_count()
         await self.wait_count(max(firsts.values()) + 500)
         compared = await self.check_dumps(margin_samples=1500)
@@ -403,6 +411,7 @@ class EverythingAtOnce(FullTest):
         done = {r.fields()["opcode"] for r in self.events_of(records.EV_CMD_DONE)}
         assert done == {commands.OP_SECONDARY_LOAD, commands.OP_LEGENDRE_BUILD,
                         commands.OP_CODE_LOAD}, f"CMD_DONE opcodes {done}"
+        self.check_acq_done([searched])
 
         # Check losses, error bits and the interrupt
         losses = [c for c in range(CHANNELS) if await self.axil.read(regs.chan_loss(c))]
@@ -671,6 +680,8 @@ class EverythingAtOnce(FullTest):
             expected = self.acq_model.run(record.job_id, 0, 1, 1, *ACQ_BINS, codes.code_chips(ACQ_CODE),
                                           1023, record.ring_seq)
             self.compare_acq(record, expected)
+        self.check_acq_done([self.acq_model.run(job, 0, 1, 1, *ACQ_BINS, codes.code_chips(ACQ_CODE),
+                                                1023, k) for k, job in enumerate(want)])
         seen = {r.fields()["number"] for r in self.events_of(records.EV_CMD_REJECTED)
                 if r.fields()["cause"] == 1}
         missing = [n for n in self.rejections if n not in seen]

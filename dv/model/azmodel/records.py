@@ -17,6 +17,7 @@ RECORD_BYTES = {0: 64, 1: 32, 2: 64, 3: 16}
 EV_CMD_REJECTED = 0x10
 EV_LATE_START = 0x11
 EV_CMD_DONE = 0x12
+EV_ACQ_DONE = 0x13
 EV_SAMPLE_DISCONTINUITY = 0x20
 EV_DUMP_LOST = 0x21
 EV_DUMP_COPY_LOST = 0x22
@@ -29,6 +30,7 @@ EV_EPOCH = 0x40
 EV_TIME_MARK = 0x41
 EVENT_NAMES = {
     EV_CMD_REJECTED: "CMD_REJECTED", EV_LATE_START: "LATE_START", EV_CMD_DONE: "CMD_DONE",
+    EV_ACQ_DONE: "ACQ_DONE",
     EV_SAMPLE_DISCONTINUITY: "SAMPLE_DISCONTINUITY", EV_DUMP_LOST: "DUMP_LOST",
     EV_DUMP_COPY_LOST: "DUMP_COPY_LOST", EV_RING_FULL: "RING_FULL", EV_RING_ERROR: "RING_ERROR",
     EV_LOCK: "LOCK", EV_BITSYNC: "BITSYNC", EV_SECONDARY: "SECONDARY", EV_EPOCH: "EPOCH",
@@ -37,6 +39,7 @@ EVENT_NAMES = {
 BITSYNC_DECIDED = 1
 BITSYNC_UNDECIDED = 2
 BITSYNC_ABORTED = 3
+TAP_NAMES = ("very_early", "early", "prompt", "late", "very_late")
 
 M32 = 0xFFFF_FFFF
 
@@ -98,6 +101,9 @@ class DumpRecord:
     def key(self):
         return (self.channel, self.gen, self.short, self.long, self.lost_before, self.tag,
                 self.periods, self.seq, self.boundary_count, tuple(self.sums.reshape(-1).tolist()))
+
+    def tap(self, name):
+        return complex(*(int(v) for v in self.sums[TAP_NAMES.index(name)]))
 
 
 @dataclass
@@ -171,6 +177,9 @@ class AcqRecord:
         return cls(w[0] & 0xFFFF, w[0] >> 24, w[1] & 0xFF, (w[1] >> 8) & 0xFF, coh,
                    (w[1] >> 20) & 0xFF, w[2] | (w[3] << 32), w[4], peaks, _sign(w[11], 32))
 
+    def done_event(self, count=0, ring_seq=0):
+        return acq_done(self.job_id, self.status, self.ring_seq, count, ring_seq)
+
 
 @dataclass
 class EventRecord:
@@ -196,6 +205,8 @@ class EventRecord:
             return dict(gen=w1 & 0xF, number=w1 >> 16)
         if t == EV_CMD_DONE:
             return dict(opcode=w1 & 0xFF, number=w1 >> 16)
+        if t == EV_ACQ_DONE:
+            return dict(job_id=w1 & 0xFF, status=(w1 >> 8) & 0xFF, acq_seq=w1 >> 16, count=w23)
         if t == EV_SAMPLE_DISCONTINUITY:
             return dict(fe_reset=w1 & 1, fifo_empty=(w1 >> 1) & 1, fifo_full=(w1 >> 2) & 1)
         if t in (EV_DUMP_LOST, EV_DUMP_COPY_LOST):
@@ -241,6 +252,12 @@ def cmd_rejected(number, opcode, cause, count=0, ring_seq=0):
 def cmd_done(number, opcode, count=0, ring_seq=0):
     return EventRecord(ring_seq, EV_CMD_DONE, 0, (opcode & 0xFF) | ((number & 0xFFFF) << 16),
                        count)
+
+
+# One per acquisition record, carrying the record's own ring sequence
+def acq_done(job_id, status, acq_seq, count=0, ring_seq=0):
+    return EventRecord(ring_seq, EV_ACQ_DONE, 0,
+                       (job_id & 0xFF) | ((status & 0xFF) << 8) | ((acq_seq & 0xFFFF) << 16), count)
 
 
 def late_start(channel, gen, number, count=0, ring_seq=0):

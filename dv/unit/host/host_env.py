@@ -32,9 +32,6 @@ CHAN_LOSS = chan_loss(0)
 ERR_LOOP_INPUT_LOST = 13
 ERR_BSYNC_INPUT_LOST = 14
 
-# Longest code-window refill since the last read
-CODE_REFILL_MAX = 0x07C
-
 # Opcodes under the names the host tests use
 CHAN_CODE = OP_CHAN_CODE
 CHAN_START = OP_CHAN_START
