@@ -1,0 +1,286 @@
+Code coverage
+#############
+
+Line and branch coverage of the RTL, and the hit count of every ``AZ_COVER`` cover point, are
+measured in Verilator, because the simulator counts no coverage. The rows of ``dv/tests.txt`` run
+there with the same cocotb testbench, tests and seed as in ``make test``. The target is 90% of the
+lines and of the branches in ``rtl/``, every exclusion with a reason, and every cover point hit.
+
+Running it
+==========
+
+``make coverage`` runs every row that has an RTL top level (all rows but ``model``, which runs
+pytest only), writes each test module's data to ``build/coverage/<row>/<module>/coverage.dat``,
+merges the data and prints the report. It fails when a test fails under Verilator, when total
+line or branch coverage is under 90%, when a cover point is never hit or is in no model that ran,
+when an exclusion matches nothing or has no reason, and when an input cannot be read. You can set
+these variables on the command line:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``COVERAGE_ROWS``
+     - every RTL row
+     - rows of ``dv/tests.txt`` to run and to merge
+   * - ``COVERAGE_JOBS``
+     - 3
+     - test modules that run at once
+   * - ``COVERAGE_TIMEOUT``
+     - 2400
+     - seconds allowed to one test module
+   * - ``COVERAGE_INITIAL_STATE``
+     - ``random``
+     - ``random`` starts every variable from a random value (seed 1), ``zero`` from zero
+   * - ``COVERAGE_MAKE_JOBS``
+     - 3
+     - compiler jobs for one model
+
+``make coverage-report`` merges and reports the data that the rows last wrote, without running
+them. Name the runner logs of the rows in ``COVERAGE_LOGS`` when they ran in parts.
+
+The hook ``dv/code_coverage/verilator.py`` builds each model the way cocotb's Verilator flow does,
+with cocotb's main loop and VPI library, and adds ``--timing``, ``--assert``, ``--coverage-line``
+and ``--coverage-user``. Testbench files are compiled without coverage. A model is kept in
+``build/coverage/models/`` under a hash of its sources, parameters and options, so that rows with
+the same design share it and a second run builds only what changed. The 44 rows need 39 models.
+The full top level takes about 9 minutes to build on two cores at ``-O1``, a small unit about a
+minute.
+
+.. list-table:: Files in ``build/coverage/``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``tests.log``
+     - output of the test runner
+   * - ``merged.dat``
+     - every test module's data, merged by ``verilator_coverage``
+   * - ``line.info``, ``branch.info``
+     - lcov files of the line points and of the branch points
+   * - ``report.txt``
+     - coverage per file, per unit and in total, and the hit count of every cover point
+   * - ``uncovered.txt``
+     - every line and branch that no test reached
+
+What is counted
+===============
+
+A line is covered when a test runs it. Lines come from the lcov records of Verilator's line and
+branch points, so a line inside an ``if`` arm counts once. Continuous assignments without a
+condition carry no point, so ``az_top.sv`` and the packages without functions do not appear.
+
+A branch is one arm of a decision. Verilator 5.052 records the two arms of a plain ``if`` and of
+``?:`` as branch points, including the implicit ``else``, but it records the arms of an
+``if``-``else if`` chain and every ``case`` item as line points. The report counts all of them as
+branches. It reads them from ``merged.dat``, because Verilator's lcov output carries branch records
+only where two points share a line.
+
+The points of every instance and every parameter set of a module are merged by source location,
+so an arm counts as covered when any instance takes it. Code in a generate branch that no run
+elaborates has no points, and it counts neither way.
+
+Cover points are the ``AZ_COVER`` properties in ``rtl/``, matched by file and label. The report
+lists each one with its hit count.
+
+Exclusions
+==========
+
+Exclusions are listed in ``dv/code_coverage/exclusions.txt``, one a line, as a file, what to
+exclude and the reason. What to exclude is a line or a range of lines (``N`` or ``N-M``), a regular
+expression that selects lines (``/pattern/``), or a function from its header to its
+``endfunction`` (``function:NAME``). Exclude only code that cannot run by design, and prefer
+``function:NAME`` or a pattern to line numbers, which move when the file changes.
+
+The file excludes 13 constant functions, 91 lines and 58 branches. Each one is called only from
+parameters, localparams or generate conditions, so it runs during elaboration and never during
+simulation: the RAM macro choice in ``az_ram_pkg.sv``, the context array size in
+``az_corr_pkg.sv``, the stage widths, depths and offsets of ``az_acqfft.sv``, and the ring queue
+shapes of ``az_dma.sv``.
+
+Results
+=======
+
+These figures come from ``make coverage``, run in three parts and reported with ``make
+coverage-report`` as the last section describes. Each unit is the file list in ``rtl/`` that names
+its files, and ``az_pkg`` is the shared package.
+
+.. list-table:: Coverage per unit
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``az_acq``
+     - 759 of 789 (96.2%)
+     - 260 of 289 (90.0%)
+   * - ``az_acqfft``
+     - 1,190 of 1,190 (100%)
+     - 1,141 of 1,141 (100%)
+   * - ``az_bsync``
+     - 627 of 634 (98.9%)
+     - 255 of 262 (97.3%)
+   * - ``az_codeng``
+     - 380 of 381 (99.7%)
+     - 150 of 151 (99.3%)
+   * - ``az_corr``
+     - 736 of 742 (99.2%)
+     - 303 of 310 (97.7%)
+   * - ``az_dispatch``
+     - 592 of 592 (100%)
+     - 287 of 291 (98.6%)
+   * - ``az_dma``
+     - 311 of 316 (98.4%)
+     - 95 of 102 (93.1%)
+   * - ``az_fe`` (with az_time)
+     - 405 of 418 (96.9%)
+     - 131 of 139 (94.2%)
+   * - ``az_loop``
+     - 716 of 719 (99.6%)
+     - 256 of 260 (98.5%)
+   * - ``az_macros_sim`` (RAM models)
+     - 48 of 48 (100%)
+     - 36 of 36 (100%)
+   * - ``az_pkg``
+     - 4 of 12 (33.3%)
+     - 0 of 8 (0%)
+   * - ``az_regs``
+     - 291 of 299 (97.3%)
+     - 141 of 150 (94.0%)
+   * - ``az_weil``
+     - 362 of 364 (99.5%)
+     - 154 of 156 (98.7%)
+   * - ``az_wrappers``
+     - 152 of 152 (100%)
+     - 75 of 75 (100%)
+   * - Total
+     - 6,573 of 6,656 (98.8%)
+     - 3,284 of 3,370 (97.4%)
+
+The transform's twiddle table (``az_acqfft_twiddle.sv``, generated) holds 1,028 of the lines and
+1,026 of the branches, all covered. Without it the totals are 5,545 of 5,628 lines (98.5%) and
+2,258 of 2,344 branches (96.3%).
+
+The test plan names seven cover points. Every one was hit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 35 20
+
+   * - Case
+     - Cover point
+     - Hits
+   * - A sample discontinuity
+     - ``discontinuity_seen`` in ``az_fe.sv``
+     - 6
+   * - A full asynchronous FIFO
+     - ``write_side_full`` in ``az_async_fifo.sv``
+     - 37,788
+   * - A push into a full command FIFO
+     - ``push_refused_seen`` in ``az_regs.sv``
+     - 7
+   * - A clearing read meeting an increment
+     - ``clear_meets_increment`` in ``az_regs.sv``
+     - 2
+   * - A W1C write meeting a new set
+     - ``w1c_meets_set`` in ``az_regs.sv``
+     - 2
+   * - An epoch token
+     - ``epoch_marked`` in ``az_time.sv``
+     - 85
+   * - A PPS edge
+     - ``pps_edge`` in ``az_time.sv``
+     - 39
+
+The RTL carries 82 cover points, and 77 were hit. The report fails on the five that no test
+reaches:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Case
+   * - ``group_exponent_rises`` in ``az_acq_accum.sv``
+     - a later segment of a coherent group whose block exponent is above the group's
+   * - ``update_meets_apply`` in ``az_corr_control.sv``
+     - an update written to a context in the cycle in which a boundary applies its pending set
+   * - ``internal_event_lost`` in ``az_dma.sv``
+     - one of the block's own events raised while its one-deep slot is still full
+   * - ``slot_lost`` in ``az_dma_event_slots.sv``
+     - the same case, seen in the slots
+   * - ``five_reads`` in ``az_weil_window.sv``
+     - a Weil window that reads five code RAM words
+
+The uncovered lines and branches are listed in ``build/coverage/uncovered.txt``. Most are
+saturation arms (``az_fe.sv``, ``az_acq_accum.sv``, ``az_acq_product.sv``, ``az_loop_monitor.sv``),
+abort paths of the secondary-code search, the ``default`` arms of complete state machines, the
+rate and dump-length fields of an update that meets a pending one in ``az_corr_control.sv``, and
+the FIFO-empty and lost-sample paths of the slot sequencer in ``az_fe.sv``.
+
+Differences from the simulator
+==============================
+
+The simulator starts every variable unknown, and the testbenches drive each reset low from time
+zero. Under Verilator's random initial state that first value is not an edge, so the reset
+synchronizers and the flops behind them keep random values until the first clock edge, and the
+concurrent assertions sample them at that edge. ``test_top_smoke`` reports 178 assertion failures
+at the first core clock edge (0.94 ns) and then passes. The unit rows ``wrap_fifo_ram_flops``,
+``wrap_fifo_ram_macro``, ``fe_phase0``, ``fe_phase_mid``, ``fe_phase_end`` and ``fe_jitter`` fail
+the same way at their first clock edge. No assertion fails after the first edge. A testbench that
+drives each reset high at time zero and low one step later, before the first clock edge, avoids
+this.
+
+Verilator 5.052 counts no hit on a ``case`` arm that ends in ``return`` inside a function, although
+it counts the function's body on every call. The arms of ``carrier_cos`` and ``carrier_sin`` in
+``az_pkg.sv``, of ``quarter_sine`` in ``az_acq_feed.sv`` and of ``record_bytes_log2`` in
+``az_dma.sv`` therefore stay uncovered in the figures (51 lines and 34 branches), although every
+test that passes through them depends on their values.
+
+What was run
+============
+
+The rows ran in three parts at once, within three cores, from one working tree. Test modules that
+ran at the same time shared the machine with other work, so the wall times are only a guide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 14 20 20
+
+   * - Rows
+     - Initial state
+     - Jobs
+     - Result
+     - Wall time
+   * - the 39 unit rows
+     - ``random``
+     - 1
+     - 210 passed, 6 failed
+     - 69 minutes, with 35 model builds
+   * - ``full``
+     - ``zero``
+     - 2
+     - 38 passed, 1 skipped
+     - 55 minutes
+   * - ``nb1``, ``noweil``, ``noloop``, ``noweil_codes``
+     - ``zero``
+     - 2
+     - 7 passed
+     - 18 minutes, with 3 model builds
+
+The six failures are the first-edge reports described above, and those rows still ran to the end,
+so their data is included. The top level ran from zero, because from a random start each of its
+test modules fails on the first-edge reports. ``test_top_smoke`` was rerun from a random start and
+fails at that edge only. The longest top-level modules were
+``test_top_acq`` (27 minutes), ``test_top_codes`` (17 minutes) and ``test_top_acq_time`` (13
+minutes).
+
+Not run: ``AcqTime41Bins``, which ``make acq-time`` runs and ``make test`` skips, the 500 bit-sync
+trials of ``make bsync-trials`` (the 32-trial subset in ``bsync_model`` ran), and the ``model`` row,
+which has no RTL. The full and reduced top levels were not run from a random start, apart from
+``test_top_smoke``.

@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+# Verilator hook for the test runner, with line, branch and cover-point coverage
+
+import hashlib
+import os
+import re
+import subprocess
+import sys
+
+NAME = "verilator"
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+RTL = os.path.join(ROOT, "rtl") + os.sep
+MAKE_JOBS = os.environ.get("COVERAGE_MAKE_JOBS", "3")
+INITIAL_STATES = {"random": "2", "zero": "0"}
+
+# Verilator prints each $error, $fatal and failed assertion with a % tag
+ERROR_LINE = re.compile(r"%(Error|Fatal)\b")
+
+VERILATOR_FLAGS = [
+    "--timescale", "1ns/1ps", "--timing", "--assert",
+    "--coverage-line", "--coverage-user",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+]
+
+# Compile the per-cycle code at -O1 to keep the top-level build short, and leave the run-once
+# initialization code unoptimized, as Verilator does
+CXX_OPTIMIZATION = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
+
+
+def _cocotb(*words):
+    return subprocess.run(["cocotb-config", *words], check=True, capture_output=True,
+                          text=True).stdout.strip()
+
+
+def _source_files(sources):
+    """Return the design files and include folders named by an absolute file list."""
+    files = []
+    includes = []
+    with open(sources) as listing:
+        for word in listing.read().split():
+            if word.startswith("+incdir+"):
+                includes += [d for d in word[8:].split("+") if d]
+            elif not word.startswith(("+", "-")):
+                files.append(word)
+    return files, includes
+
+
+def _model_key(top, sources, params):
+    """Hash everything that goes into a model, so that rows with the same design share it."""
+    files, includes = _source_files(sources)
+    digest = hashlib.sha256()
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
+    for word in [version, top, *VERILATOR_FLAGS,
+                 *sorted(f"{k}={v}" for k, v in params.items()), *files]:
+        digest.update(word.encode() + b"\0")
+    included = [os.path.join(folder, name) for folder in includes if os.path.isdir(folder)
+                for name in sorted(os.listdir(folder)) if name.endswith((".svh", ".vh"))]
+    for path in files + included:
+        with open(path, "rb") as source:
+            digest.update(source.read())
+    return digest.hexdigest()[:16]
+
+
+def _build_model(top, sources, params, build_dir):
+    """Verilate and compile as cocotb's Verilator flow does, or reuse a model already built."""
+    models = os.path.join(os.path.dirname(os.path.abspath(build_dir)), "models")
+    model = os.path.join(models, f"{top}-{_model_key(top, sources, params)}")
+    link = os.path.join(build_dir, "model")
+    if os.path.isfile(os.path.join(model, top)):
+        print(f"reusing {os.path.relpath(model, ROOT)}", flush=True)
+    else:
+        scratch = f"{model}.partial"
+        subprocess.run(["rm", "-rf", scratch], check=True)
+        os.makedirs(scratch)
+
+        # Count coverage in the RTL only
+        files, _ = _source_files(sources)
+        config = os.path.join(scratch, "coverage.vlt")
+        with open(config, "w") as vlt:
+            vlt.write("`verilator_config\n")
+            for path in files:
+                if not path.startswith(RTL):
+                    vlt.write(f'coverage_off -file "{path}"\n')
+
+        # Verilate with cocotb's main loop and VPI library
+        library = _cocotb("--lib-dir")
+        command = ["verilator", "-cc", "--exe", "-Mdir", scratch, "--top-module", top,
+                   "--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", top,
+                   "-LDFLAGS", f"-Wl,-rpath,{library} -L{library} -lcocotbvpi_verilator",
+                   *VERILATOR_FLAGS, *(f"-G{k}={v}" for k, v in params.items()),
+                   config, os.path.join(_cocotb("--share"), "lib", "verilator", "verilator.cpp"),
+                   "-f", sources]
+        print("$ " + " ".join(command), flush=True)
+        subprocess.run(command, check=True)
+
+        # Compile the model
+        subprocess.run(["make", "-j", MAKE_JOBS, "-C", scratch, "-f", "Vtop.mk",
+                        *CXX_OPTIMIZATION], check=True, stdout=subprocess.DEVNULL)
+        os.rename(scratch, model)
+        print(f"built {os.path.relpath(model, ROOT)}", flush=True)
+
+    # Point the row at its model
+    if os.path.lexists(link):
+        os.remove(link)
+    os.symlink(model, link)
+
+
+def _run_model(binary, seed, cocotb):
+    """Start a test from a fresh coverage file, with random initial state unless told otherwise."""
+    if os.path.exists("coverage.dat"):
+        os.remove("coverage.dat")
+    env = dict(os.environ)
+    state = env.get("COVERAGE_INITIAL_STATE", "random")
+    if state not in INITIAL_STATES:
+        sys.exit(f"COVERAGE_INITIAL_STATE must be {' or '.join(INITIAL_STATES)}, not {state}")
+    print(f"initial state {state}, seed {seed}", flush=True)
+
+    # Run a testbench without cocotb with no GPI users, so that cocotb's library only logs that
+    # it has none and loads no test module
+    if not cocotb:
+        for name in ("GPI_USERS", "COCOTB_TEST_MODULES"):
+            env.pop(name, None)
+    else:
+        env.setdefault("COCOTB_TRUST_INERTIAL_WRITES", "1")
+
+    # Keep running after an assertion fails, so that the remaining tests still count coverage
+    os.execvpe(binary, [binary, f"+verilator+rand+reset+{INITIAL_STATES[state]}",
+                        f"+verilator+seed+{seed}", "+verilator+error+limit+10000",
+                        f"+verilator+coverage+file+{os.path.abspath('coverage.dat')}"], env)
+
+
+def build(top, sources, params, build_dir):
+    """Command that builds the row's model once."""
+    return [sys.executable, os.path.abspath(__file__), "build", top, sources, build_dir,
+            *(f"{k}={v}" for k, v in params.items())]
+
+
+def run(top, sources, params, build_dir, seed, cocotb):
+    """Command that runs one test module; its coverage lands in its own folder."""
+    binary = os.path.join(os.path.dirname(sources), "model", top)
+    return [sys.executable, os.path.abspath(__file__), "run", binary, str(seed),
+            "1" if cocotb else "0"]
+
+
+if __name__ == "__main__":
+    if sys.argv[1] == "build":
+        _build_model(sys.argv[2], sys.argv[3],
+                     dict(word.split("=", 1) for word in sys.argv[5:]), sys.argv[4])
+    elif sys.argv[1] == "run":
+        _run_model(sys.argv[2], int(sys.argv[3]), sys.argv[4] == "1")
+    else:
+        sys.exit(f"unknown step {sys.argv[1]}")
