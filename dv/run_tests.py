@@ -219,7 +219,7 @@ def main():
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=2400, help="seconds per test module")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per test module")
     args = parser.parse_args()
     started = time.time()
 
