@@ -1,6 +1,7 @@
 # Azurite-GNSS layout configuration for OpenROAD-flow-scripts on ASAP7
 
-export DESIGN_NAME = az_top
+# Lay out the whole top from its sources, or one unit (AZ_UNIT) from its netlist (AZ_NETLIST)
+export DESIGN_NAME = $(or $(AZ_UNIT),az_top)
 export DESIGN_NICKNAME = azurite
 export PLATFORM = asap7
 
@@ -12,8 +13,14 @@ export VERILOG_FILES := $(shell cd $(AZ_HOME) && sources() { sed 's#//.*##' "$$1
 export VERILOG_INCLUDE_DIRS = $(AZ_HOME)/rtl
 export SDC_FILE = $(AZ_HOME)/syn/constraints.sdc
 
+# Take a unit's netlist and its constraints in place of the sources
+ifneq ($(AZ_UNIT),)
+export SYNTH_NETLIST_FILES = $(abspath $(AZ_NETLIST))
+export SDC_FILE = $(AZ_HOME)/syn/unit.sdc
+endif
+
 # Place the RAM macros that the wrappers instantiate
-AZ_MACROS = $(basename $(notdir $(shell grep -v '^\s*//' $(AZ_HOME)/rtl/az_macros_sim.f)))
+AZ_MACROS := $(basename $(notdir $(shell grep -v '^\s*//' $(AZ_HOME)/rtl/az_macros_sim.f)))
 export ADDITIONAL_LEFS = $(foreach m,$(AZ_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(AZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2
@@ -28,3 +35,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Size the core
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# Let pins take every track, because the register unit has more pins than every second track of
+# its die edge gives
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Repair hold to 10 ps, because hold slack moves by a few picoseconds between the global-route
+# estimate and the extracted layout
+export HOLD_SLACK_MARGIN = 10
+
+# Repair hold again after the clock tree, with a larger buffer budget
+export POST_CTS_TCL = $(AZ_HOME)/pnr/hold.tcl

@@ -1,0 +1,172 @@
+Layout
+######
+
+The design is laid out unit by unit on ASAP7. The full build synthesizes to 1,131,255 cells, far
+more than one layout run takes, so ``make pnr`` takes one unit at a time from its RTL to a routed
+layout with GDS, checks its timing at the slow and the fast corner, and proves the routed netlist
+equal to the RTL. Every unit uses the same layout configuration (``syn/config.mk``) and the same
+constraints (``syn/unit.sdc``). The tools that run each step and their versions are listed in
+``tools/README.rst``. The target runs outside CI.
+
+Running a layout
+================
+
+You name the unit and, where it has them, the parameters that it has inside the full design::
+
+    make pnr UNIT=az_codeng
+
+The target prints a line as each step starts:
+
+1. It copies ``rtl/`` into the unit's folder, so that synthesis and the equivalence check read the
+   same text even if ``rtl/`` changes during the run.
+2. Synthesis maps the unit at the slow corner (SS, RVT cells) against ``syn/unit.sdc``, with the
+   script of ``make synth-unit``. RAM and register-file macros enter as black boxes with their
+   Liberty timing. Synthesis also writes its inner stages, which guide the proof and leave the
+   netlist unchanged.
+3. OpenROAD-flow-scripts places, routes and fills the netlist and writes GDS, with the router as
+   its OpenROAD executable. It repairs timing at both corners, slow (WC: SS, 0.63 V, 100 C) and
+   fast (BC: FF, 0.77 V, 25 C).
+4. ``pnr/report.tcl`` loads the routed layout with its extracted parasitics and propagated clocks
+   at both corners and writes ``pnr_summary.txt``.
+5. The equivalence checker proves the routed netlist equal to the copied RTL.
+
+The target then prints the summary and the wall time. It fails unless every check below passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Variable
+     - Meaning
+   * - ``UNIT``
+     - The unit. A file list in ``rtl/`` must name ``rtl/<unit>.sv``.
+   * - ``PARAMS``
+     - Parameters of the unit, as for ``make synth-unit``.
+   * - ``PNR_OUT``
+     - The folder that holds one folder for each unit, ``build/pnr`` by default.
+   * - ``PNR_CORES``
+     - Threads of the layout steps, 3 by default.
+
+Checks
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Passes when
+   * - nets routed
+     - Every net that joins two or more pins has a wire.
+   * - router DRC violations
+     - The detailed router's last report (``5_route_drc.rpt``) lists none.
+   * - worst setup and hold slack, slow and fast corner
+     - None is negative. Paths are timed on parasitics extracted from the routed wires, with
+       propagated clocks, and include recovery and removal of the asynchronous resets.
+   * - constraint gaps
+     - The timer finds no unclocked register, no port without a minimum or maximum delay, no
+       unconstrained endpoint and no combinational loop.
+   * - equivalence
+     - The routed netlist is proved equal to the RTL. An undecided proof, a time-out (3,600 s) or
+       a refused input fails.
+   * - standard cells, macros, cell area, die
+     - Reported only. Fillers and tap cells are not counted.
+
+The constraints put one clock of 1,880 ps with 40 ps of uncertainty on the unit's core clock port.
+Every other input has a maximum delay of 30% and a minimum delay of 5% of the period, and every
+output a maximum of 30% and a minimum of -5%, so that 5% is left to the logic around the unit for
+hold.
+
+The proof lets registers be merged, copied or moved, and takes the RTL to power up in whatever
+state serves. Macros are compared at their pins. Where the RTL leaves a value open (the default of
+a ``unique case``, for example), the netlist may take any value there, and the summary line of the
+proof says so. In a unit with two clocks the proof does not look for glitches on clocks and resets,
+and clock-domain crossings are not part of the claim.
+
+Results
+=======
+
+The folder of each unit holds these results, below ``build/pnr/<unit>/``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - File
+     - Contents
+   * - ``flow/reports/asap7/azurite/base/pnr_summary.txt``
+     - every figure of the checks, and the misses
+   * - ``flow/reports/asap7/azurite/base/pnr_worst_<setup|hold>_<WC|BC>.txt``
+     - the worst path of each check at each corner
+   * - ``flow/reports/asap7/azurite/base/pnr_check_setup.txt``
+     - the constraint gaps, by pin
+   * - ``flow/results/asap7/azurite/base/6_final.v``, ``6_final.def``, ``6_final.gds``
+     - the routed netlist, the layout and its GDS
+   * - ``equivalence/run.log``
+     - the proof
+
+You can reproduce each row with the command in it. Every unit was laid out whole, with the
+parameters that it has inside the full design. One correlator slice stands for all eight. Every net
+of every unit is routed, with no router DRC violation. Slacks are the worst over all paths of the
+corner, including the reset's recovery and removal checks. The wall time is that of the whole
+target with 3 cores, on a machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 11 13 11 11 10 10
+
+   * - Command
+     - Cells, synthesized
+     - Cells, routed (macros)
+     - Setup, slow and fast (ps)
+     - Hold, slow and fast (ps)
+     - Proof
+     - Wall time
+ROWS
+
+Every routed netlist was proved equal to its RTL. The RTL of every unit but ``az_codeng``,
+``az_fe`` and the forward transform leaves values open, so those proofs let the netlist take any
+value there. The proof of ``az_fe`` has two clocks and leaves out the guard against glitches.
+
+Two units fail ``make pnr``:
+
+- ``az_bsync`` misses hold at the fast corner by 0.8 ps, from ``p2_sum_q[18]`` through one
+  inverter to the write data (``wd_in[18]``) of the amplitude buffer macro
+  ``u_buffer.gen_macros.gen_row[3].gen_column[0]``. The macro's 50 ps hold time and a clock that
+  reaches it 27 ps later than the register leave the path short after routing, although the repair
+  had left it 10 ps long.
+- ``az_fe`` fails on constraint gaps, because ``syn/unit.sdc`` clocks only the core clock port. Its
+  front-end side (313 register clock pins on ``fe_clk_i``) is unclocked, so its paths are not
+  timed, and 316 endpoints are unconstrained. The unit needs a front-end clock of 13 core periods
+  in the unit constraints, with the same crossing exceptions as ``syn/constraints.sdc``.
+
+Hold at the fast corner
+=======================
+
+The 40 ps of clock uncertainty also applies to hold. At the fast corner a register's clock-to-output
+delay is about 40 ps, so most register-to-register paths with little logic between them miss hold
+before repair, and the repair adds buffers to each. In ``az_dma``, with 12,586 registers, 11,966
+endpoints start short and the repair adds 28,019 hold buffers, most of its growth from 42,347 to
+76,240 cells.
+The flow's own hold repair stops at 20% more instances, too few for ``az_dma``, so
+``pnr/hold.tcl`` repeats the repair with a larger budget after the clock tree. Hold is repaired to
+10 ps (``HOLD_SLACK_MARGIN``) because the hold slack moves by up to 8 ps between the global-route
+estimate and the extracted layout.
+
+Units not laid out
+==================
+
+Units past 40,000 cells were laid out whole, because the flow took them in minutes. A slice can
+also go at a reduced size: with 5 contexts it synthesizes to 37,948 cells and passes (``make pnr
+UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=5 NUM_BANDS=2"``, setup +176.1 ps and +770.3 ps,
+hold +55.3 ps and +7.8 ps).
+
+These were not laid out:
+
+- ``az_acq`` with both transforms inside (209,764 cells). Both transforms pass on their own, and
+  the rest of the unit is small: its sample feed, product, accumulators and peak search
+  synthesize to 5,529, 4,151, 5,421 and 6,999 cells (``make synth-unit UNIT=az_acq_feed`` and so
+  on).
+- ``az_corr`` with its 8 slices and ``az_top`` (1,131,255 cells). They are made of the units above.
+- ``az_time``, which has no file list of its own and so cannot be named as ``UNIT``. It is laid
+  out only inside ``az_top``.
