@@ -128,8 +128,9 @@ Top-level tests
        and queued or refused jobs have none
    * - ``test_top_acq_time``
      - A short search while 104 channels track 10.23 Mcps codes at 25% write-ready, checking the
-       cycles per segment and per bin. The 41-bin search against 3.5 M cycles runs under ``make
-       acq-time``
+       cycles per segment and per bin. Under ``make acq-time``, a 10 ms capture, then 104 channels
+       and a 41-bin search of the held snapshot timed against 3.5 M cycles, with its record and
+       every dump checked against the model
    * - ``test_top_codes``
      - Weil codes built by ``LEGENDRE_BUILD`` on both bands with the insertion across a window
        boundary and the Legendre wrap, memory codes loaded under read backpressure, a read error,

@@ -4,9 +4,9 @@ ACQ_TIME_OUT := build/acq-time
 
 .PHONY: acq-time
 
-# Run the 41-bin search of the time target alone; it takes about an hour
+# Run the 41-bin search of the time target alone; it takes about three and a half hours
 acq-time: $(DESIGN) $(MACROS) dv/tb/tb.f
 	@mkdir -p $(ACQ_TIME_OUT)
 	@echo "full az_tb rtl/az_macros_sim.f,rtl/az_top.f,dv/tb/tb.f dv/tests/test_top_acq_time.py -" > $(ACQ_TIME_OUT)/tests.txt
 	AZ_ACQ_TIME=full COCOTB_TEST_FILTER=AcqTime41Bins $(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) \
-	  --table $(ACQ_TIME_OUT)/tests.txt --out $(ACQ_TIME_OUT) --timeout 14400 test_top_acq_time
+	  --table $(ACQ_TIME_OUT)/tests.txt --out $(ACQ_TIME_OUT) --timeout 21600 test_top_acq_time
