@@ -1,9 +1,8 @@
 Layout
 ######
 
-The design is laid out unit by unit on ASAP7. The full build synthesizes to 1,131,255 cells, far
-more than one layout run takes, so ``make pnr`` takes one unit at a time from its RTL to a routed
-layout with GDS, checks its timing at the slow and the fast corner, and proves the routed netlist
+The design is laid out unit by unit on ASAP7, because the full build synthesizes to 1,131,255
+cells. ``make pnr`` takes one unit at a time from its RTL to a routed layout with GDS, checks its timing at the slow and the fast corner, and proves the routed netlist
 equal to the RTL. Every unit uses the same layout configuration (``syn/config.mk``) and the same
 constraints (``syn/unit.sdc``). The tools that run each step and their versions are listed in
 ``tools/README.rst``. The target runs outside CI.
@@ -122,11 +121,94 @@ target with 3 cores, on a machine shared with other jobs.
      - Hold, slow and fast (ps)
      - Proof
      - Wall time
-ROWS
+   * - ``make pnr UNIT=az_codeng``
+     - 22,721
+     - 29,390 (5)
+     - +82.4, +692.4
+     - +17.1, +7.7
+     - proved, 13 s
+     - 111 s
+   * - ``make pnr UNIT=az_weil``
+     - 28,201
+     - 40,919 (64)
+     - +305.6, +845.3
+     - +49.9, +4.7
+     - proved, 27 s
+     - 266 s
+   * - ``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
+     - 69,795
+     - 93,378 (9)
+     - +194.5, +754.2
+     - +54.7, +8.0
+     - proved, 36 s
+     - 309 s
+   * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=0"``
+     - 85,742
+     - 104,471 (33)
+     - +135.9, +852.3
+     - +58.5, +4.3
+     - proved, 92 s
+     - 403 s
+   * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=1"``
+     - 89,430
+     - 126,091 (47)
+     - +65.8, +733.6
+     - +26.0, +6.6
+     - proved, 358 s
+     - 1,281 s
+   * - ``make pnr UNIT=az_loop``
+     - 69,229
+     - 111,099 (23)
+     - +101.4, +462.2
+     - +32.5, +3.9
+     - proved, 44 s
+     - 315 s
+   * - ``make pnr UNIT=az_bsync``
+     - 137,249
+     - 201,031 (130)
+     - +142.4, +757.7
+     - +51.9, -0.8
+     - proved, 89 s
+     - 631 s
+   * - ``make pnr UNIT=az_time``
+     - 3,345
+     - 5,554 (0)
+     - +110.5, +915.1
+     - +20.9, +9.3
+     - proved, 2 s
+     - 92 s
+   * - ``make pnr UNIT=az_fe``
+     - 4,489
+     - 6,313 (0)
+     - +342.8, +605.4 (core clock only)
+     - +27.8, +5.9 (core clock only)
+     - proved, 14 s
+     - 185 s
+   * - ``make pnr UNIT=az_dispatch``
+     - 15,067
+     - 23,245 (3)
+     - +245.6, +549.5
+     - +27.8, +2.1
+     - proved, 29 s
+     - 308 s
+   * - ``make pnr UNIT=az_dma``
+     - 42,326
+     - 77,229 (0)
+     - +248.7, +512.1
+     - +36.9, +8.8
+     - proved, 27 s
+     - 220 s
+   * - ``make pnr UNIT=az_regs``
+     - 25,434
+     - 36,268 (7)
+     - +286.2, +596.1
+     - +27.9, +9.4
+     - proved, 39 s
+     - 390 s
 
 Every routed netlist was proved equal to its RTL. The RTL of every unit but ``az_codeng``,
-``az_fe`` and the forward transform leaves values open, so those proofs let the netlist take any
-value there. The proof of ``az_fe`` has two clocks and leaves out the guard against glitches.
+``az_acqfft``, ``az_time`` and ``az_fe`` leaves values open, so those proofs let the netlist take
+any value there. The proof of ``az_fe`` has two clocks and leaves out the guard against glitches.
 
 Two units fail ``make pnr``:
 
@@ -145,16 +227,15 @@ Hold at the fast corner
 
 The 40 ps of clock uncertainty also applies to hold. At the fast corner a register's clock-to-output
 delay is about 40 ps, so most register-to-register paths with little logic between them miss hold
-before repair, and the repair adds buffers to each. In ``az_dma``, with 12,586 registers, 11,966
-endpoints start short and the repair adds 28,019 hold buffers, most of its growth from 42,347 to
-76,240 cells.
-The flow's own hold repair stops at 20% more instances, too few for ``az_dma``, so
+before repair, and the repair adds buffers to each. In ``az_dma``, with 12,586 registers, 11,862
+endpoints start short and the repair adds 28,778 hold buffers, most of its growth from 42,326 to
+77,229 cells. The flow's own hold repair stops at 20% more instances, too few for ``az_dma``, so
 ``pnr/hold.tcl`` repeats the repair with a larger budget after the clock tree. Hold is repaired to
-10 ps (``HOLD_SLACK_MARGIN``) because the hold slack moves by up to 8 ps between the global-route
-estimate and the extracted layout.
+10 ps (``HOLD_SLACK_MARGIN``) because the hold slack moves by several picoseconds between the
+global-route estimate and the extracted layout, by 10.8 ps on the path that ``az_bsync`` misses.
 
-Units not laid out
-==================
+Large units
+===========
 
 Units past 40,000 cells were laid out whole, because the flow took them in minutes. A slice can
 also go at a reduced size: with 5 contexts it synthesizes to 37,948 cells and passes (``make pnr
@@ -168,5 +249,3 @@ These were not laid out:
   synthesize to 5,529, 4,151, 5,421 and 6,999 cells (``make synth-unit UNIT=az_acq_feed`` and so
   on).
 - ``az_corr`` with its 8 slices and ``az_top`` (1,131,255 cells). They are made of the units above.
-- ``az_time``, which has no file list of its own and so cannot be named as ``UNIT``. It is laid
-  out only inside ``az_top``.
