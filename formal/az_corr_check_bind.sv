@@ -1,7 +1,20 @@
 // Correlator checker binds
 
+// Hold every time bound to the refill deadline unless a proof names its own
 `ifndef AZ_REFILL_BOUND
 `define AZ_REFILL_BOUND az_pkg::REFILL_DEADLINE
+`endif
+`ifndef AZ_ISSUE_BOUND
+`define AZ_ISSUE_BOUND az_pkg::REFILL_DEADLINE
+`endif
+`ifndef AZ_BEYOND_BOUND
+`define AZ_BEYOND_BOUND az_pkg::REFILL_DEADLINE
+`endif
+`ifndef AZ_REQUEST_WAIT
+`define AZ_REQUEST_WAIT az_pkg::REFILL_DEADLINE
+`endif
+`ifndef AZ_RESPONSE_LATENCY
+`define AZ_RESPONSE_LATENCY az_pkg::REFILL_DEADLINE
 `endif
 
 // Bind every checker in simulation, and one group per proof
@@ -39,14 +52,40 @@ bind az_corr_slice az_corr_rotation_check #(
 bind az_corr_slice az_corr_refill_check #(
     .SLICE_INDEX (SLICE_INDEX),
     .CONTEXTS    (CONTEXTS),
-    .REFILL_BOUND(`AZ_REFILL_BOUND)
+    .REFILL_BOUND(`AZ_REFILL_BOUND),
+    .ISSUE_BOUND (`AZ_ISSUE_BOUND),
+    .BEYOND_BOUND(`AZ_BEYOND_BOUND)
 ) u_refill_check (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .gen_i             (gen),
+    .armed_i           (armed),
+    .active_i          (active),
     .need_i            (need_q),
     .loaded_i          (loaded_q),
     .outstanding_i     (outstanding_q),
+    .start_i           (cmd_start),
+    .start_context_i   (cmd_context),
+    .start_gen_i       (u_control.cmd_q.gen),
+    .activate_i        (p2_starting),
+    .activate_context_i(p2_context_q),
+    .free_i            (trigger_valid),
+    .free_context_i    (trigger_context),
+    .slot_start_i      (token_valid_i && token_i.present),
+    .sequence_valid_i  (sequence_busy_q),
+    .sequence_context_i(sequence_context_q),
+    .stored_i          (u_state_ram.gen_flops.memory_q),
+    .stage_valid_i     ({p3_valid_q, p2_valid_q, p1_valid_q}),
+    .stage_context_i   ({p3_context_q, p2_context_q, p1_context_q}),
+    .stage_position_i  ({p3_state_q.window_pos, p2_state_q.window_pos, p1_state.window_pos}),
+    .read_valid_i      (u_datapath.p4_valid_q),
+    .read_alive_i      (u_datapath.p4_alive),
+    .read_context_i    (u_datapath.p4_context_q),
+    .read_position_i   (u_datapath.p4_state_q.window_pos),
+    .next_position_i   (u_datapath.p4_next.window_pos),
+    .write_valid_i     (state_write),
+    .write_context_i   (state_write_context),
+    .write_position_i  (state_write_data.window_pos),
     .issue_i           (refill_issue),
     .issue_context_i   (refill_issue_context),
     .issue_half_i      (refill_issue_half),
@@ -55,6 +94,7 @@ bind az_corr_slice az_corr_refill_check #(
     .request_i         (refill_req_o),
     .response_valid_i  (refill_rsp_valid_i),
     .response_context_i(refill_rsp_context_i),
+    .response_i        (refill_rsp_i),
     .tap_read_i        (u_datapath.p4_alive),
     .tap_context_i     (u_datapath.window_context_o),
     .leading_half_i    (u_datapath.leading_half),
@@ -62,8 +102,10 @@ bind az_corr_slice az_corr_refill_check #(
 );
 
 bind az_corr az_corr_refill_port_check #(
-    .NUM_SLICES(NUM_SLICES),
-    .CONTEXTS  (CONTEXTS_PER_SLICE)
+    .NUM_SLICES      (NUM_SLICES),
+    .CONTEXTS        (CONTEXTS_PER_SLICE),
+    .REQUEST_WAIT    (`AZ_REQUEST_WAIT),
+    .RESPONSE_LATENCY(`AZ_RESPONSE_LATENCY)
 ) u_refill_port_check (
     .clk_i           (core_clk_i),
     .rst_ni          (core_rst_ni),

@@ -31,8 +31,8 @@ module az_corr_refill_fv (
   az_corr_fv_env #(
       .NUM_SLICES        (2),
       .CONTEXTS_PER_SLICE(2),
-      .REQUEST_WAIT      (4),
-      .RESPONSE_LATENCY  (8)
+      .REQUEST_WAIT      (`AZ_REQUEST_WAIT),
+      .RESPONSE_LATENCY  (`AZ_RESPONSE_LATENCY)
   ) u_env (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),

@@ -2,11 +2,17 @@
 
 `include "az_assert.svh"
 
+`ifndef AZ_REFILL_LAYERED
+`define AZ_REFILL_PORT_CHECK assert
+`endif
+
 module az_corr_refill_port_check
   import az_pkg::*;
 #(
     parameter int unsigned NUM_SLICES = 8,
     parameter int unsigned CONTEXTS = 13,
+    parameter int unsigned REQUEST_WAIT = 4,
+    parameter int unsigned RESPONSE_LATENCY = 8,
     localparam int unsigned NUM_CHANNELS = NUM_SLICES * CONTEXTS,
     localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
 ) (
@@ -28,17 +34,36 @@ module az_corr_refill_port_check
     input logic [ CONTEXT_W-1:0] routed_context_i
 );
 
+  localparam int unsigned HOLD = REQUEST_WAIT + 1;
+  localparam int unsigned HOLD_LIMIT = (NUM_SLICES - 1) * HOLD + REQUEST_WAIT;
+  localparam int unsigned BEYOND_LIMIT = HOLD + RESPONSE_LATENCY + 1;
+  localparam int HOLD_W = $clog2(HOLD_LIMIT + 2);
+  localparam int BEYOND_W = $clog2(BEYOND_LIMIT + 2);
+  localparam int WAIT_W = $clog2(REQUEST_WAIT + 2);
+  localparam int LATENCY_W = $clog2(RESPONSE_LATENCY + 2);
+  localparam int PASSED_W = $clog2(NUM_SLICES + 1);
+
   logic        [NUM_CHANNELS-1:0] in_merge_q;
   logic        [NUM_CHANNELS-1:0] at_memory_q;
   logic        [NUM_CHANNELS-1:0] routing_q;
   refill_req_t                    request_q     [NUM_CHANNELS];
+  logic        [  HOLD_W-1:0]     hold_q        [NUM_SLICES];
+  logic        [PASSED_W-1:0]     passed_q      [NUM_SLICES];
+  logic        [BEYOND_W-1:0]     beyond_q      [NUM_CHANNELS];
+  logic        [LATENCY_W-1:0]    latency_q     [NUM_CHANNELS];
+  logic        [  WAIT_W-1:0]     wait_q;
   logic        [NUM_CHANNELS-1:0] entering;
   logic        [NUM_CHANNELS-1:0] leaving;
   logic        [NUM_CHANNELS-1:0] answered;
   logic        [NUM_CHANNELS-1:0] routed;
+  logic        [  NUM_SLICES-1:0] passing;
   logic                           merge_free;
   logic                           port_expected;
   logic                           route_exact;
+  logic                           answer_expected;
+  logic                           port_wait;
+  logic        [  NUM_SLICES-1:0] hold_bound;
+  logic        [NUM_CHANNELS-1:0] beyond_bound;
 
   // Name the channel of each transfer
   always_comb begin
@@ -52,6 +77,14 @@ module az_corr_refill_port_check
       leaving[ch]  = request_valid_i && request_ready_i && 32'(request_i.channel) == ch;
       answered[ch] = response_valid_i && 32'(response_i.channel) == ch;
       routed[ch]   = routed_valid_i[ch/CONTEXTS] && 32'(routed_context_i) == ch % CONTEXTS;
+    end
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      passing[s] = 1'b0;
+      for (int unsigned other = 0; other < NUM_SLICES; other++) begin
+        if (other != s && slice_valid_i[other] && slice_ready_i[other]) begin
+          passing[s] = 1'b1;
+        end
+      end
     end
   end
 
@@ -76,19 +109,109 @@ module az_corr_refill_port_check
     end
   end
 
+  // Time each slice's waiting request, the merge's request and each request after its slice
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        hold_q[s] <= '0;
+        passed_q[s] <= '0;
+      end
+      for (int unsigned ch = 0; ch < NUM_CHANNELS; ch++) begin
+        beyond_q[ch] <= '0;
+        latency_q[ch] <= '0;
+      end
+    end else begin
+      if (!request_valid_i || request_ready_i) begin
+        wait_q <= '0;
+      end else if (wait_q < WAIT_W'(REQUEST_WAIT + 1)) begin
+        wait_q <= wait_q + 1'b1;
+      end
+
+      // Count the other slices' requests that the merge takes ahead of a waiting one
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        if (!slice_valid_i[s] || slice_ready_i[s]) begin
+          hold_q[s]   <= '0;
+          passed_q[s] <= '0;
+        end else begin
+          if (hold_q[s] < HOLD_W'(HOLD_LIMIT + 1)) begin
+            hold_q[s] <= hold_q[s] + 1'b1;
+          end
+          if (passing[s] && passed_q[s] < PASSED_W'(NUM_SLICES)) begin
+            passed_q[s] <= passed_q[s] + 1'b1;
+          end
+        end
+      end
+
+      for (int unsigned ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (entering[ch] || !(in_merge_q[ch] || at_memory_q[ch] || routing_q[ch])) begin
+          beyond_q[ch] <= '0;
+        end else if (beyond_q[ch] < BEYOND_W'(BEYOND_LIMIT + 1)) begin
+          beyond_q[ch] <= beyond_q[ch] + 1'b1;
+        end
+
+        if (leaving[ch] || !at_memory_q[ch]) begin
+          latency_q[ch] <= '0;
+        end else if (latency_q[ch] < LATENCY_W'(RESPONSE_LATENCY + 1)) begin
+          latency_q[ch] <= latency_q[ch] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Properties, each true in every cycle out of reset
   assign merge_free = ((in_merge_q | at_memory_q | routing_q) & entering) == '0;
   assign port_expected = !(request_valid_i && request_ready_i) ||
       (32'(request_i.channel) < NUM_CHANNELS && in_merge_q[request_i.channel] &&
        request_i == request_q[request_i.channel]);
   assign route_exact = routed == routing_q;
+  assign answer_expected = !response_valid_i || (32'(response_i.channel) < NUM_CHANNELS &&
+      at_memory_q[response_i.channel] && response_i.gen == request_q[response_i.channel].gen &&
+      response_i.half == request_q[response_i.channel].half);
+  assign port_wait = wait_q <= WAIT_W'(REQUEST_WAIT);
+
+  // Bound a slice's wait by the merge's current request and those that it lets pass
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      if (!slice_valid_i[s]) begin
+        hold_bound[s] = 1'b1;
+      end else if (!request_valid_i) begin
+        hold_bound[s] = hold_q[s] == '0 && passed_q[s] == '0;
+      end else begin
+        hold_bound[s] = 32'(passed_q[s]) < NUM_SLICES &&
+            32'(hold_q[s]) <= HOLD * 32'(passed_q[s]) + 32'(wait_q);
+      end
+    end
+  end
+
+  // Bound each request's time after its slice by its place
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (in_merge_q[ch]) begin
+        beyond_bound[ch] = beyond_q[ch] <= BEYOND_W'(wait_q);
+      end else if (at_memory_q[ch]) begin
+        beyond_bound[ch] = latency_q[ch] <= LATENCY_W'(RESPONSE_LATENCY) &&
+            32'(beyond_q[ch]) <= HOLD + 32'(latency_q[ch]);
+      end else if (routing_q[ch]) begin
+        beyond_bound[ch] = beyond_q[ch] <= BEYOND_W'(BEYOND_LIMIT);
+      end else begin
+        beyond_bound[ch] = 1'b1;
+      end
+    end
+  end
 
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
-      refill_merge_free : assert (merge_free);
-      refill_port_expected : assert (port_expected);
-      refill_route_exact : assert (route_exact);
+`ifdef AZ_REFILL_PORT_CHECK
+      refill_merge_free : `AZ_REFILL_PORT_CHECK (merge_free);
+      refill_port_expected : `AZ_REFILL_PORT_CHECK (port_expected);
+      refill_route_exact : `AZ_REFILL_PORT_CHECK (route_exact);
+      refill_answer_expected : `AZ_REFILL_PORT_CHECK (answer_expected);
+      refill_port_wait : `AZ_REFILL_PORT_CHECK (port_wait);
+      refill_port_hold : `AZ_REFILL_PORT_CHECK (&hold_bound);
+      refill_port_beyond : `AZ_REFILL_PORT_CHECK (&beyond_bound);
+`endif
     end
   end
 `else
@@ -100,6 +223,18 @@ module az_corr_refill_port_check
       request_valid_i && request_ready_i |-> 32'(request_i.channel) < NUM_CHANNELS && in_merge_q[request_i.channel] && request_i == request_q[request_i.channel])
 
   `AZ_ASSERT(refill_route_exact, clk_i, rst_ni, routed == routing_q)
+
+  `AZ_ASSERT(refill_answer_expected, clk_i, rst_ni, answer_expected)
+
+  `AZ_ASSERT(refill_port_wait, clk_i, rst_ni, wait_q <= WAIT_W'(REQUEST_WAIT))
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice
+    `AZ_ASSERT(refill_port_hold, clk_i, rst_ni, hold_bound[s])
+  end
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : gen_channel
+    `AZ_ASSERT(refill_port_beyond, clk_i, rst_ni, beyond_bound[ch])
+  end
 `endif
 
 endmodule
