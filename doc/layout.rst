@@ -2,8 +2,8 @@ Layout
 ######
 
 The design is laid out unit by unit on ASAP7, because the full build synthesizes to 1,131,255
-cells. ``make pnr`` takes one unit at a time from its RTL to a routed layout with GDS, checks its timing at the slow and the fast corner, and proves the routed netlist
-equal to the RTL. Every unit uses the same layout configuration (``syn/config.mk``) and the same
+cells. ``make pnr`` takes one unit at a time from its RTL to a routed layout with GDS, checks its
+timing at the slow and the fast corner, and proves the routed netlist equal to the RTL. Every unit uses the same layout configuration (``syn/config.mk``) and the same
 constraints (``syn/unit.sdc``). The tools that run each step and their versions are listed in
 ``tools/README.rst``. The target runs outside CI.
 
@@ -123,124 +123,121 @@ target with 3 cores, on a machine shared with other jobs.
      - Wall time
    * - ``make pnr UNIT=az_codeng``
      - 22,721
-     - 29,390 (5)
-     - +82.4, +692.4
-     - +17.1, +7.7
-     - proved, 13 s
-     - 111 s
+     - 31,250 (5)
+     - +75.4, +689.3
+     - +37.8, +15.7
+     - proved, 19 s
+     - 209 s
    * - ``make pnr UNIT=az_weil``
      - 28,201
-     - 40,919 (64)
-     - +305.6, +845.3
-     - +49.9, +4.7
-     - proved, 27 s
-     - 266 s
+     - 43,062 (64)
+     - +282.0, +836.9
+     - +75.1, +15.9
+     - proved, 18 s
+     - 221 s
    * - ``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
      - 69,795
-     - 93,378 (9)
-     - +194.5, +754.2
-     - +54.7, +8.0
-     - proved, 36 s
-     - 309 s
+     - 106,175 (9)
+     - +167.1, +753.6
+     - +76.2, +16.3
+     - proved, 42 s
+     - 338 s
    * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=0"``
      - 85,742
-     - 104,471 (33)
-     - +135.9, +852.3
-     - +58.5, +4.3
-     - proved, 92 s
-     - 403 s
+     - 111,510 (33)
+     - +111.6, +840.7
+     - +58.7, +12.7
+     - proved, 86 s
+     - 380 s
    * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=1"``
      - 89,430
-     - 126,091 (47)
-     - +65.8, +733.6
-     - +26.0, +6.6
-     - proved, 358 s
-     - 1,281 s
+     - 133,057 (47)
+     - +83.0, +744.3
+     - +36.2, +8.9
+     - proved, 91 s
+     - 419 s
    * - ``make pnr UNIT=az_loop``
      - 69,229
-     - 111,099 (23)
-     - +101.4, +462.2
-     - +32.5, +3.9
-     - proved, 44 s
-     - 315 s
+     - 116,804 (23)
+     - +78.0, +467.3
+     - +33.6, +1.7
+     - proved, 51 s
+     - 414 s
    * - ``make pnr UNIT=az_bsync``
      - 137,249
-     - 201,031 (130)
-     - +142.4, +757.7
-     - +51.9, -0.8
-     - proved, 89 s
-     - 631 s
+     - 205,792 (130)
+     - +113.0, +750.1
+     - +59.2, +6.2
+     - proved, 155 s
+     - 945 s
    * - ``make pnr UNIT=az_time``
      - 3,345
-     - 5,554 (0)
-     - +110.5, +915.1
-     - +20.9, +9.3
-     - proved, 2 s
-     - 92 s
+     - 5,746 (0)
+     - +105.8, +903.8
+     - +32.0, +15.9
+     - proved, 6 s
+     - 167 s
    * - ``make pnr UNIT=az_fe``
      - 4,489
-     - 6,313 (0)
-     - +342.8, +605.4 (core clock only)
-     - +27.8, +5.9 (core clock only)
-     - proved, 14 s
-     - 185 s
+     - 6,786 (0)
+     - +306.8, +644.3 (core clock only)
+     - +37.2, +14.8 (core clock only)
+     - proved, 6 s
+     - 100 s
    * - ``make pnr UNIT=az_dispatch``
      - 15,067
-     - 23,245 (3)
-     - +245.6, +549.5
-     - +27.8, +2.1
-     - proved, 29 s
-     - 308 s
+     - 24,727 (3)
+     - +242.8, +588.6
+     - +46.9, +11.8
+     - proved, 10 s
+     - 163 s
    * - ``make pnr UNIT=az_dma``
      - 42,326
-     - 77,229 (0)
-     - +248.7, +512.1
-     - +36.9, +8.8
+     - 85,186 (0)
+     - +200.1, +469.3
+     - +61.0, +15.6
      - proved, 27 s
-     - 220 s
+     - 192 s
    * - ``make pnr UNIT=az_regs``
      - 25,434
-     - 36,268 (7)
-     - +286.2, +596.1
-     - +27.9, +9.4
-     - proved, 39 s
-     - 390 s
+     - 39,411 (7)
+     - +284.4, +599.4
+     - +31.0, +13.4
+     - proved, 26 s
+     - 216 s
 
 Every routed netlist was proved equal to its RTL. The RTL of every unit but ``az_codeng``,
 ``az_acqfft``, ``az_time`` and ``az_fe`` leaves values open, so those proofs let the netlist take
 any value there. The proof of ``az_fe`` has two clocks and leaves out the guard against glitches.
 
-Two units fail ``make pnr``:
-
-- ``az_bsync`` misses hold at the fast corner by 0.8 ps, from ``p2_sum_q[18]`` through one
-  inverter to the write data (``wd_in[18]``) of the amplitude buffer macro
-  ``u_buffer.gen_macros.gen_row[3].gen_column[0]``. The macro's 50 ps hold time and a clock that
-  reaches it 27 ps later than the register leave the path short after routing, although the repair
-  had left it 10 ps long.
-- ``az_fe`` fails on constraint gaps, because ``syn/unit.sdc`` clocks only the core clock port. Its
-  front-end side (313 register clock pins on ``fe_clk_i``) is unclocked, so its paths are not
-  timed, and 316 endpoints are unconstrained. The unit needs a front-end clock of 13 core periods
-  in the unit constraints, with the same crossing exceptions as ``syn/constraints.sdc``.
+Every unit but ``az_fe`` passes ``make pnr``. ``az_fe`` fails on constraint gaps, because
+``syn/unit.sdc`` clocks only the core clock port. Its front-end side (313 register clock pins on
+``fe_clk_i``) is unclocked, so its paths are not timed, and 316 endpoints are unconstrained. The
+unit needs a front-end clock of 13 core periods in the unit constraints, with the same crossing
+exceptions as ``syn/constraints.sdc``.
 
 Hold at the fast corner
 =======================
 
 The 40 ps of clock uncertainty also applies to hold. At the fast corner a register's clock-to-output
 delay is about 40 ps, so most register-to-register paths with little logic between them miss hold
-before repair, and the repair adds buffers to each. In ``az_dma``, with 12,586 registers, 11,862
-endpoints start short and the repair adds 28,778 hold buffers, most of its growth from 42,326 to
-77,229 cells. The flow's own hold repair stops at 20% more instances, too few for ``az_dma``, so
+before repair, and the repair adds buffers to each. In ``az_dma`` 12,882 endpoints start short of
+the repair's aim, and the repair adds 36,735 hold buffers, most of the growth from 42,326 to 85,186
+cells. The flow's own hold repair stops at 20% more instances, too few for ``az_dma``, so
 ``pnr/hold.tcl`` repeats the repair with a larger budget after the clock tree. Hold is repaired to
-10 ps (``HOLD_SLACK_MARGIN``) because the hold slack moves by several picoseconds between the
-global-route estimate and the extracted layout, by 10.8 ps on the path that ``az_bsync`` misses.
+20 ps (``HOLD_SLACK_MARGIN``) because the hold slack moves by several picoseconds between the
+global-route estimate and the extracted layout. With an aim of 10 ps, ``az_bsync`` ended 0.8 ps
+short on a path into the write data of a macro, whose 50 ps hold time and later clock leave little
+room. The closest path now is of the same kind, in ``az_loop`` (+1.7 ps, into ``wd_in[54]`` of a
+settings macro).
 
 Large units
 ===========
 
 Units past 40,000 cells were laid out whole, because the flow took them in minutes. A slice can
 also go at a reduced size: with 5 contexts it synthesizes to 37,948 cells and passes (``make pnr
-UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=5 NUM_BANDS=2"``, setup +176.1 ps and +770.3 ps,
-hold +55.3 ps and +7.8 ps).
+UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=5 NUM_BANDS=2"``, setup +170.7 ps and +768.7 ps,
+hold +37.2 ps and +12.0 ps).
 
 These were not laid out:
 

@@ -40,9 +40,9 @@ export PLACE_DENSITY = 0.60
 # its die edge gives
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Repair hold to 10 ps, because hold slack moves by a few picoseconds between the global-route
+# Repair hold to 20 ps, because hold slack moves by several picoseconds between the global-route
 # estimate and the extracted layout
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 20
 
 # Repair hold again after the clock tree, with a larger buffer budget
 export POST_CTS_TCL = $(AZ_HOME)/pnr/hold.tcl
