@@ -259,6 +259,50 @@ def test_secondary_search_applies_the_code():
           f"{len(tail)} dumps after sample {last + PERIOD} carry the secondary code")
 
 
+def test_secondary_applies_from_the_accepted_search():
+    rng = np.random.default_rng(27)
+    code = codes.CodeDef(codes.CODE_LFSR, 15, a_stages=4, a_taps=TAPS4, a_init=0x9, sec_slot=1)
+    m = len(SEC_CODE)
+
+    # The search skips the dump closing at 1,020, correlates four dumps up to 1,260 and its
+    # phase applies at the boundary of 1,320
+    plan = [(0, commands.secondary_load(1, 0x1000, m)),
+            (0, commands.chan_code(7, code)),
+            (0, commands.chan_start(7, 0, 0, QUARTER, 0, 0, 600)),
+            (0, commands.chan_code(8, code)),
+            (0, commands.chan_start(8, 0, 0, QUARTER, 0, 0, 600)),
+            (700, commands.secondary_search(8, 2)),
+            (1000, commands.secondary_search(7, 4, apply=True)),
+            (1100, commands.secondary_search(7, 4)),
+            (1100, commands.chan_update(7, sec_index=m)),
+            (1290, commands.secondary_search(7, 4, apply=True)),
+            (1290, commands.secondary_load(1, 0x1000, m)),
+            (1290, commands.chan_update(7, sec_index=m)),
+            (1290, commands.chan_update(7, sec_index=m - 1)),
+            (1300, commands.secondary_search(8, 2, apply=True)),
+            (1310, commands.secondary_search(8, 2)),
+            (1500, commands.chan_stop(7)),
+            (1500, commands.chan_stop(8)),
+            (1500, commands.chan_start(7, 0, 0, QUARTER, 0, 0, 2000)),
+            (1500, commands.secondary_load(1, 0x1000, m)),
+            (1600, commands.secondary_search(7, 2))]
+    block, numbers = short_block(frontend.noise(rng, 2400), plan)
+    found = block.event_records({records.EV_SECONDARY})
+    assert [(e.channel, e.fields()["applied"], e.words23) for e in found] == [
+        (8, 0, 840), (7, 1, 1260), (8, 1, 1440), (7, 0, 2180)], found
+
+    # Inside the window, while the search runs and after its event, the channel applies
+    assert rejections(block) == [
+        (numbers[7], commands.REJ_BAD_ARGUMENT), (numbers[8], commands.REJ_BAD_ARGUMENT),
+        (numbers[9], commands.REJ_BAD_ARGUMENT), (numbers[10], commands.REJ_SLOT_IN_USE),
+        (numbers[11], commands.REJ_BAD_ARGUMENT), (numbers[14], commands.REJ_BAD_ARGUMENT)]
+    applied = [n for n, pending in block.channels[7].applied
+               if any(p.source == "secondary" for p in pending)]
+    assert applied == [1320], applied
+    print("a second search, a load of the slot and an index past the slot are refused from "
+          "the accepted search with apply, before the phase applies at 1,320")
+
+
 def test_secondary_search_aborted_by_stop():
     rng = np.random.default_rng(23)
     code = codes.CodeDef(codes.CODE_LFSR, 15, a_stages=4, a_taps=TAPS4, a_init=0x9, sec_slot=1)

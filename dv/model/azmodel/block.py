@@ -92,6 +92,7 @@ class Block:
         self.lost = set()
         self.lost_pending = set()
         self.secondary = {}
+        self.sec_applying = set()
         self.code_ram = codes.CodeRam()
         self.dc = [DcRemoval() for _ in range(2)]
         self.agc = [Agc(12) for _ in range(2)]
@@ -400,6 +401,10 @@ class Block:
                                 sec_index=f["sec_index"], band=f["band"], ram=self.code_ram,
                                 gen=self.gen[ch])
         self.started_code[ch] = code
+        if code.sec_enable:
+            self.sec_applying.add(ch)
+        else:
+            self.sec_applying.discard(ch)
         self.loop_enable[ch] = bool(f["loop_enable"])
         self.lost_pending.discard(ch)
         self.staged_loop.pop(ch, None)
@@ -417,6 +422,7 @@ class Block:
             return
         channel.stop(t)
         channel.active = False
+        self.sec_applying.discard(ch)
         self.loops.pop(ch, None)
         self.staged_loop.pop(ch, None)
         self._abort_jobs(ch)
@@ -436,8 +442,9 @@ class Block:
         _check(f["dump_periods"] is None or f["dump_periods"] >= 1, REJ_BAD_ARGUMENT)
         channel = self.channels[ch]
         _check(channel.active, REJ_CHANNEL_IDLE)
-        if f["sec_index"] is not None and channel.sec_enabled:
-            _check(f["sec_index"] < len(channel.secondary), REJ_BAD_ARGUMENT)
+        if f["sec_index"] is not None and ch in self.sec_applying:
+            slot = self.started_code[ch].sec_slot
+            _check(f["sec_index"] < len(self.secondary.get(slot, [])), REJ_BAD_ARGUMENT)
         tag = channel.update(t, carrier_rate=f["carrier_rate"], code_rate=f["code_rate"],
                              spacing=f["spacing"], dump_periods=f["dump_periods"],
                              sec_index=f["sec_index"])
@@ -482,9 +489,8 @@ class Block:
     def _secondary_load(self, t, number, f):
         slot = f["slot"]
         _check(f["src"] % 8 == 0, REJ_BAD_ARGUMENT)
-        busy = any(ch.active and ch.sec_enabled
-                   and self.started_code[n].sec_slot == slot
-                   for n, ch in enumerate(self.channels))
+        busy = any(self.channels[n].active and self.started_code[n].sec_slot == slot
+                   for n in self.sec_applying)
         _check(not busy, REJ_SLOT_IN_USE)
         self.secondary[slot] = self._read_memory(f["src"], f["chips"])
         self.events.append(records.cmd_done(number, OP_SECONDARY_LOAD, t))
@@ -529,13 +535,18 @@ class Block:
         channel = self.channels[ch]
         _check(channel.active, REJ_CHANNEL_IDLE)
         chips = self.secondary.get(self.started_code[ch].sec_slot)
-        _check(not channel.sec_enabled and chips is not None, REJ_BAD_ARGUMENT)
+        _check(ch not in self.sec_applying and chips is not None, REJ_BAD_ARGUMENT)
         _check(self.secondary_job is None, REJ_QUEUE_FULL)
         for job in [j for j in self.bitsync_jobs if j.ch == ch and j.gen != self.gen[ch]]:
             self._abort_bitsync(job)
         self.secondary_job = SecondaryJob(ch, self.gen[ch], t, periods=f["periods"],
                                           apply=bool(f["apply"]),
                                           chips=np.array(chips, dtype=np.uint8))
+
+        # The dispatcher counts the channel as applying from the accepted search, before the
+        # phase reaches the correlator
+        if f["apply"]:
+            self.sec_applying.add(ch)
 
     def _epoch(self, t, number, f):
         _check(f["period"] == 0 or f["first"] > t, REJ_BAD_ARGUMENT)
