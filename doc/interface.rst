@@ -127,7 +127,8 @@ between them is unknown. Each reset is synchronized into its own clock domain an
        freezes (it counts samples) and no channel advances. Registers, channels, rings and the AXI
        ports keep working. When the front end leaves reset, the sequencer realigns to the front-end
        clock (`Slot sequencer`_), sample counting resumes from the frozen value, and a
-       ``SAMPLE_DISCONTINUITY`` event is raised.
+       ``SAMPLE_DISCONTINUITY`` event is raised. An acquisition job that is capturing, or waiting
+       for its capture start, ends with status 2 (`Acquisition`_).
 
 The first AXI4-Lite handshake after ``core_rst_ni`` rises can complete at the fifth core clock edge
 after the release (two edges synchronize the release, two more open the register port).
@@ -231,7 +232,9 @@ Global registers
      - RO
      - 0
      - [0] samples flowing, [1] dispatcher busy, [7:2] command FIFO level, [11:8] ring full (bit per
-       ring), [12] acquisition busy
+       ring), [12] acquisition busy (a job queued or running, or its record not yet in the ring
+       queue). A front-end reset ends a capturing job, so the bit never stays set because the front
+       end is held in reset.
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -900,7 +903,7 @@ Queues an acquisition job (8 entries) for the code staged for pseudo-channel 104
      - bins (1 to 64)
    * - ARG3
      - [13:0]
-     - chips per millisecond (the code length must divide it)
+     - chips per millisecond (256 to 16,383, and the code length must divide it)
    * - ARG4
      - [31:0]
      - snapshot LO rate for a capture (band IF removal, cycles per input sample x 2^32)
@@ -921,7 +924,7 @@ number names it. The checks, in this order, are:
      - The build has no acquisition engine, or the band is 1 in a one-band build
    * - ``BAD_ARGUMENT``
      - ``noncoh`` is 0 or above 16, ``coh`` x ``noncoh`` is above 16, bins is 0 or above 64, or
-       chips per millisecond is 0
+       chips per millisecond is below 256
    * - ``NO_CODE``
      - No code is staged for pseudo-channel 104
    * - ``BAD_ARGUMENT``
@@ -1149,6 +1152,23 @@ raises one ``ACQ_DONE`` event, which names its job, status and ring sequence. ``
 set while a job is queued or running, and ``CHAN_CODE`` of pseudo-channel 104 is rejected with
 ``CHANNEL_BUSY`` during that time, so every queued job searches the code staged when it was queued.
 
+A job's record status is one of these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Status
+     - Meaning
+   * - 0
+     - Done. The snapshot was searched and the record holds its peaks and noise floor.
+   * - 1
+     - Rejected at start. No snapshot of the job's band and length was held, so nothing was
+       searched.
+   * - 2
+     - Front-end reset during the capture (`Snapshot capture`_). Nothing was searched and no
+       snapshot is held afterwards.
+
 Snapshot capture
 ================
 
@@ -1168,6 +1188,21 @@ to 4 bits::
 
 The first sample count of the snapshot is the count of input sample 0. Tracking is not affected by a
 capture.
+
+An invalid input sample (``fe_valid_i`` low) enters the capture as 0 after DC removal, like any
+other, and is counted. The held snapshot keeps that count, and every record that reports the
+snapshot's first sample count gives it in word 12. It cannot exceed 654,720 (16 x 40,920).
+
+The capture depends on the front end. A job whose capture has been requested is ended by a front-end
+reset (``fe_rst_ni`` low, as seen in the core clock) at any time until its last input sample has
+been taken, whether it is waiting for its start count or already capturing. This includes a front
+end that is already held in reset when the job leaves the queue, which ends the job as soon as it
+requests its capture. The job is not searched. Its record has status 2, and its peaks, noise floor,
+first sample count and words 12 and 13 are 0. It raises ``ACQ_DONE`` with status 2 like any other
+record, and the next queued job then starts as usual. No snapshot is held after it, because a
+capture drops the held snapshot when it starts, so a later job without the capture bit is rejected
+at start (status 1) until a capture completes. A reset after the last input sample of a capture has
+been taken does not affect the job.
 
 Search
 ======
@@ -1380,7 +1415,7 @@ Eight jobs can wait in the queue besides the one that runs. A job leaves the que
 so ``ACQ`` gets ``QUEUE_FULL`` while eight jobs wait. ``STATUS[12]`` stays set until the record of
 the last job has been handed to the acquisition ring's queue, so it can read 0 while that record's
 ``ACQ_DONE`` event still waits for the events queue. A job rejected at start reports the
-first sample count of the held snapshot, or 0 when none is held.
+first sample count and the invalid-sample count of the held snapshot, or 0 when none is held.
 
 The unit caches two code spectra, each tagged with the whole code definition and the chips per
 millisecond. A job whose tag matches a valid entry skips the spectrum pass and requests no chips.
@@ -1466,9 +1501,10 @@ Peaks and noise floor
 ---------------------
 
 A cell (b, n) is a candidate unless a cell (b, (n + d) mod 8192) or (b, (n - d) mod 8192) with
-1 <= d <= 15 and d x chips per ms < 8192 has a larger value. The record gives the three candidates
+1 <= d <= 31 and d x chips per ms < 8192 has a larger value. The record gives the three candidates
 with the largest values, largest first. Among equal values the lower bin comes first, then the lower
-point. Note that below 547 chips per ms the suppression reaches only 15 points, less than one chip.
+point. Because ``ACQ`` takes no chip rate below 256 chips per ms, the suppression covers every
+point less than one chip away (31 points at 256 chips per ms, 16 at 511 and 8 at 1,023).
 
 The noise floor is floor(sum of the 8,192 values of the last bin / 8192).
 
@@ -1958,7 +1994,8 @@ Acquisition record (ring 2, 64 bytes)
    * - 0
      - [15:0] ring sequence, [23:16] type 0x03, [31:24] job identifier
    * - 1
-     - [7:0] status (0 done, 1 rejected at start), [15:8] bins, [19:16] ``coh`` - 1, [27:20] noncoh
+     - [7:0] status (0 done, 1 rejected at start, 2 front-end reset during the capture), [15:8]
+       bins, [19:16] ``coh`` - 1, [27:20] noncoh
    * - 2, 3
      - sample count of the snapshot's first sample
    * - 4
@@ -1971,7 +2008,14 @@ Acquisition record (ring 2, 64 bytes)
      - peak 3
    * - 11
      - first Doppler bin in Hz
-   * - 12 to 15
+   * - 12
+     - invalid input samples in the capture of the snapshot (`Snapshot capture`_)
+   * - 13
+     - [15:0] frames of the job flagged as saturated by a transform (`Transform arithmetic`_),
+       saturating at 0xFFFF. The spectrum frame on a cache miss and every segment are counted on
+       leaving the forward transform, and every segment again on leaving the inverse transform.
+       The zero frames that follow the last segment are not counted. [31:16] reserved, 0
+   * - 14, 15
      - reserved, 0
 
 Event record (ring 3, 16 bytes)
@@ -1999,7 +2043,7 @@ hold the sample count of the slot in which the event was raised, unless the type
        ``LEGENDRE_BUILD`` only)
    * - 0x13
      - ``ACQ_DONE``
-     - [7:0] job identifier, [15:8] status of the record (0 done, 1 rejected at start), [31:16] ring
+     - [7:0] job identifier, [15:8] status of the record (0, 1 or 2, `Acquisition`_), [31:16] ring
        sequence of the job's acquisition record. Raised once per record, when the record enters the
        acquisition ring's queue, so it can arrive before the record is written to memory. A record
        offered to a disabled ring is discarded and its event carries sequence 0. The channel field
@@ -2079,6 +2123,9 @@ Requests that meet
      - Both take effect. Fullness uses the new read index from the next cycle.
    * - A W1C write and a new status event on the same bit
      - The bit stays set.
+   * - A front-end reset and an acquisition capture
+     - The job ends with status 2 if the reset is seen in the core clock before the capture has
+       taken its last input sample, and is not affected otherwise.
    * - Two channels' dumps on the collector
      - Round robin between slices, so the order between channels is free. One channel's dumps stay
        in order.

@@ -308,6 +308,7 @@
 #define AZ_ACQ_BINS_MASK            0x7Fu
 #define AZ_ACQ_ARG_CHIPS_PER_MS     3u
 #define AZ_ACQ_CHIPS_PER_MS_MASK    0x3FFFu
+#define AZ_ACQ_MIN_CHIPS_PER_MS     256u
 #define AZ_ACQ_ARG_LO_RATE          4u
 #define AZ_ACQ_ARG_START_LO         5u
 #define AZ_ACQ_ARG_START_HI         6u
@@ -400,13 +401,17 @@ struct az_acq_record {
     uint32_t noise_floor;
     struct az_acq_peak peaks[3];
     int32_t first_bin_hz;
-    uint32_t reserved[4];
+    uint32_t invalid_samples;  /* invalid input samples in the snapshot's capture */
+    uint32_t saturated;        /* [15:0] frames flagged as saturated by a transform */
+    uint32_t reserved[2];
 };
 
 #define AZ_ACQ_REC_JOB_SHIFT        24u
 #define AZ_ACQ_STATUS_MASK          0xFFu
 #define AZ_ACQ_STATUS_DONE          0u
 #define AZ_ACQ_STATUS_REJECTED      1u
+#define AZ_ACQ_STATUS_FE_RESET      2u
+#define AZ_ACQ_SATURATED_MASK       0xFFFFu
 #define AZ_ACQ_PEAK_POINT_MASK      0x1FFFu
 #define AZ_ACQ_PEAK_BIN_SHIFT       16u
 #define AZ_ACQ_PEAK_BIN_MASK        0x7Fu
