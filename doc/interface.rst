@@ -339,9 +339,13 @@ Global registers
      - ``CODE_REFILL_MAX``
      - RC
      - 0
-     - [15:0] longest code-window refill since the last read, in core cycles from the request's
-       arrival at the code engine to its response leaving it (saturates at 0xFFFF). The wait in a
-       slice's request queue and in the refill merge is not included.
+     - [15:0] longest code-window refill since the last read, over every correlator slice, in core
+       cycles from the first cycle in which a slice presents the refill request
+       (``refill_req_valid_o``) to the cycle in which the response reaches that slice
+       (``refill_rsp_valid_i``, the window is written at the end of it). Saturates at 0xFFFF. Every
+       response counts, including one answered with zero chips for a stopped run. A refill enters
+       the maximum four cycles after its response, and a read that meets a new value returns the old
+       maximum and keeps the new value.
    * - 0x080 + 16b
      - ``FE_AGC_MAG`` (band b)
      - RO
@@ -357,6 +361,12 @@ Global registers
      - RO
      - 0
      - [7:0] DC estimate d of I, [15:8] of Q, two's complement
+   * - 0x0A0 + 4r
+     - ``RING_DROP_COUNT`` (ring r)
+     - RC
+     - 0
+     - Records of ring r dropped because the ring was disabled (saturates at 0xFFFF_FFFF). See
+       "Disabling a ring".
 
 Ring registers
 ==============
@@ -393,7 +403,8 @@ Ring r (0 dumps, 1 measurements, 2 acquisition results, 3 events) has eight regi
      - ``RING_WRITE_INDEX``
      - RO
      - 0
-     - Records published since the ring was enabled (free running, 32 bits)
+     - Records published since the ring was last enabled (free running, 32 bits). Kept while the
+       ring is disabled.
    * - 0x10
      - ``RING_READ_INDEX``
      - RW
@@ -1911,15 +1922,44 @@ record after the ring is enabled, counting every record including failed ones), 
 
 Each ring has its own input queue, so a full or failing ring never blocks another. When a ring is
 full, its queue waits, ``STATUS`` shows it, and a ``RING_FULL`` event is raised once each time the
-ring becomes full. A disabled ring discards its records and counts nothing, so enable rings before
-starting channels. Records already queued when the ring is disabled are discarded one per core
-cycle, so a ring disabled for fewer cycles than it had queued records writes the rest after it is
-enabled again.
+ring becomes full. Enable rings before starting channels, because a disabled ring drops what it is
+offered.
 
 A record whose write gets SLVERR or DECERR on any beat is not retried. Its slot is skipped (the index
 advances past it), ``RING_FAIL_COUNT`` counts it, ``RING_LAST_FAIL`` holds its index,
 ``ERR_STATUS[8+r]`` is set and, except for the events ring, a ``RING_ERROR`` event is raised. A failed
 write of the events ring raises no event, because that event could fail again without end.
+
+Disabling a ring
+================
+
+A ring is disabled from the second core cycle after the write that clears ``RING_CTRL[0]``. A disable
+of any length, one cycle included, has the same outcome:
+
+- Every record whose burst was issued before the disable is written and published as usual. The
+  write index, its memory copy, ``RING_FAIL_COUNT``, ``RING_LAST_FAIL``, ``ERR_STATUS[8+r]`` and
+  ``RING_ERROR`` events follow those records as if the ring were still enabled.
+- Every record in the ring's queue at the disable is dropped, and so is every record offered to the
+  ring while it is disabled. Each dropped record is counted once in ``RING_DROP_COUNT``. No dropped
+  record is ever written, whenever the ring is enabled again.
+- Interrupt coalescing stops. The count and timer clear, and ``IRQ_STATUS[r]`` is not set while the
+  ring is disabled. ``STATUS[8+r]`` reads 0.
+- One ``RING_DISABLED`` event is raised, carrying the number of records dropped from the queue at the
+  disable (0 to the queue depth, 8 for dumps, measurements and events, 2 for acquisition results).
+  Records offered later are counted in ``RING_DROP_COUNT`` only. The events ring's own disable raises
+  no ``RING_DISABLED`` event, because that ring is the one disabled.
+
+``RING_WRITE_INDEX`` keeps its value while the ring is disabled, so once the issued records are
+answered it gives the number of records published since the ring was last enabled. Producers are
+never stalled by a disabled ring, and an acquisition record offered to it gives its ``ACQ_DONE``
+event sequence 0.
+
+Setting ``RING_CTRL[0]`` starts the ring once every write it issued before the disable (records and
+write-index copies) has been answered and its queue has been emptied, one record per cycle. Until
+then the ring stays disabled. When it starts, the write index, the sequence number and the
+coalescing count begin again from 0. A ring that is enabled in the cycle after the disable is
+therefore still disabled for at least one cycle and drops its queue exactly as a long disable does.
+The base, size and copy offset are taken as they stand when the ring starts.
 
 Interrupt coalescing
 ====================
@@ -2063,6 +2103,10 @@ is 0.
    * - 0x24
      - ``RING_ERROR``
      - [1:0] ring, [2] DECERR (else SLVERR); words 2 and 3: failed record index, 0
+   * - 0x25
+     - ``RING_DISABLED``
+     - [1:0] ring (0 to 2), [31:16] records dropped from the ring's queue at the disable
+       (saturating)
    * - 0x30
      - ``LOCK``
      - [0] phase lock, [1] code lock, [7:4] generation
@@ -2085,7 +2129,7 @@ Sources that can wait (the dispatcher, acquisition, bit sync) stall until their 
 The acquisition engine starts no further job until the ``ACQ_DONE`` event of its last record is
 accepted.
 Sources that cannot wait (sample discontinuities, dump and copy losses, lock changes, epochs, time
-marks, ring full and ring error) find the events queue full, count the event in
+marks, ring full, ring error and ring disable) find the events queue full, count the event in
 ``EVENTS_LOST_COUNT`` and set ``ERR_STATUS[6]``. Their causes stay visible in the status bits and
 counters.
 
@@ -2119,6 +2163,8 @@ Requests that meet
      - The order between rings is free. Records of one ring are written and published in order.
    * - An AXI4-Lite read and write in the same cycle
      - Both proceed. A read of a register written in the same cycle returns the old value.
+   * - A disable of a ring and its queued or issued records
+     - Issued records publish, queued ones are dropped and counted, as "Disabling a ring" states.
    * - A firmware write of ``RING_READ_INDEX`` and a record publication
      - Both take effect. Fullness uses the new read index from the next cycle.
    * - A W1C write and a new status event on the same bit

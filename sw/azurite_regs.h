@@ -36,6 +36,7 @@
 #define AZ_FE_AGC_MAG(band)     (0x080u + 16u * (band))
 #define AZ_FE_AGC_SAT(band)     (0x084u + 16u * (band))
 #define AZ_FE_DC(band)          (0x088u + 16u * (band))
+#define AZ_RING_DROP_COUNT(ring) (0x0A0u + 4u * (ring))
 
 #define AZ_BLOCK_ID             0x415A4731u
 #define AZ_CMD_ARGS             8u
@@ -433,6 +434,7 @@ struct az_event_record {
 #define AZ_EV_DUMP_COPY_LOST        0x22u
 #define AZ_EV_RING_FULL             0x23u
 #define AZ_EV_RING_ERROR            0x24u
+#define AZ_EV_RING_DISABLED         0x25u
 #define AZ_EV_LOCK                  0x30u
 #define AZ_EV_BITSYNC               0x31u
 #define AZ_EV_SECONDARY             0x32u
@@ -451,6 +453,8 @@ struct az_event_record {
 #define AZ_EV_DISC_FIFO_FULL        (1u << 2)
 #define AZ_EV_RING_MASK             0x3u
 #define AZ_EV_RING_DECERR           (1u << 2)
+#define AZ_EV_RING_DROPPED_SHIFT    16u
+#define AZ_EV_RING_DROPPED_MASK     0xFFFFu
 #define AZ_EV_LOCK_PHASE            (1u << 0)
 #define AZ_EV_LOCK_CODE             (1u << 1)
 #define AZ_EV_BSYNC_STATUS_MASK     0x3u
