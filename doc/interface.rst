@@ -1741,8 +1741,8 @@ Bit synchronization
 
 az_bsync forms sums x_i of ``tint`` (1 or 3) consecutive 1 ms prompt I values, starting with the first
 dump that starts after the command is executed. The sums are scaled to the reference method's scale (a whole bit
-in a 3 ms sum is +3 or -3) by an amplitude estimate, the mean of |x_i| / ``tint`` over the first
-minimum-number of sums. For alignment a (0 to ppb - 1, ppb = periods per
+in a 3 ms sum is +3 or -3) by an amplitude estimate, the mean of |x_i| / ``tint`` over a head of
+the first H = min(N, 32) sums, N being the minimum number of sums. For alignment a (0 to ppb - 1, ppb = periods per
 bit) and a data sequence d, millisecond m belongs to bit floor((m - a - 1) / ppb) + 1 and the template
 value of a sum is the sum of its milliseconds' bits. The squared-error metric of a hypothesis is
 Sigma (x_i - template_i)^2. A 40-state trellis (alignment times current sign) keeps, for each state,
@@ -1795,14 +1795,18 @@ Sum x_i is the exact sum of ``tint`` consecutive 28-bit prompt I values (30 bits
 Scaling
 -------
 
-The amplitude estimate is S, the sum of |x_i| over the first N sums (exact, below 2^38). Every sum is
-then scaled to y_i, in units of 1/256 of a normalized millisecond (a whole bit in a 3 ms sum is near
-+/-768)::
+The amplitude estimate is S, the sum of |x_i| over the head of H = min(N, 32) sums, i = 0 to
+H - 1 (exact, below 2^34). Sums after the head do not change S, even when N is larger. Every sum,
+the head included, is then scaled to y_i, in units of 1/256 of a normalized millisecond (a whole bit
+in a 3 ms sum is near +/-768)::
 
-    y_i = saturate(round(256 x tint x N x x_i / S), -32767, +32767)
+    y_i = saturate(round(256 x tint x H x x_i / S), -32767, +32767)
 
 The rounding is to nearest, with halves away from zero. S = 0 gives y_i = 0 for every sum. The
-trellis needs S before it can take sum 0, so the first N sums wait in a buffer of 512 sums per slot.
+trellis needs S before it can take sum 0, so the head waits in the slot's buffer, which holds 32
+sums. Once S is known, the head enters the trellis in order, and every later sum follows as it
+arrives. For example, with N = 333 the trellis runs sums 0 to 31 once sum 31 is in, then sums 32
+to 332 one by one, and the first decision can come after the 333rd sum.
 
 Metric
 ------
@@ -1863,6 +1867,14 @@ the search follows. A dump that finds the queue full is lost, and ``input_lost_o
 Dumps that no slot follows are dropped without a count. The engine hands one queued dump to one slot
 per cycle, so a dump that two slots follow takes two cycles. A trellis step of one slot takes 34
 cycles, and steps of different slots overlap, up to one step per cycle.
+
+A slot's sums wait in its buffer of 32 from the dump that completes them until their trellis step
+has finished. A sum that completes while 32 sums of its slot are waiting ends the slot with status
+aborted, because the buffer cannot hold it.
+At the specified rate of one 1 ms dump per channel and millisecond this never happens. The head
+leaves the buffer within 32 steps (about 1,100 cycles with all 32 slots busy), long before the next
+dump, and every later sum is taken before the one after it arrives. The buffer can only fill when a
+slot's sums arrive faster than one per 34 cycles.
 
 Secondary search
 ----------------
