@@ -71,8 +71,11 @@ Checks
    * - standard cells, macros, cell area, die
      - Reported only. Fillers and tap cells are not counted.
 
-The constraints put one clock of 1,880 ps with 40 ps of uncertainty on the unit's core clock port.
-Every other input has a maximum delay of 30% and a minimum delay of 5% of the period, and every
+The constraints put a clock of 1,880 ps on the unit's core clock port and, where the unit has one
+(``az_fe``), a clock of 13 core periods on its front-end clock port, with the crossing exceptions
+of ``syn/constraints.sdc``. Setup is checked with 40 ps of clock uncertainty and hold with 10 ps,
+because once the clock tree is built and propagated a hold check needs only a margin for skew and
+variation, not the jitter. Every other input has a maximum delay of 30% and a minimum delay of 5% of the period, and every
 output a maximum of 30% and a minimum of -5%, so that 5% is left to the logic around the unit for
 hold.
 

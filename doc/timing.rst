@@ -15,7 +15,8 @@ parameters that it has inside the full design, for example::
     make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"
 
 The unit's constraints are in ``syn/unit.sdc``. They put one clock of 1,880 ps with 40 ps of
-uncertainty on the unit's clock port and leave 30% of the period to the logic around the unit at
+setup uncertainty on the unit's clock port (and a front-end clock of 13 periods on a unit that has
+one) and leave 30% of the period to the logic around the unit at
 every input and output. RAM and register-file macros enter as black boxes with their Liberty
 timing. The reports go to ``build/synth/<unit>/``:
 

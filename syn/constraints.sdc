@@ -3,10 +3,17 @@
 set core_period 1880
 set fe_period [expr {13 * $core_period}]
 
+# Setup keeps 40 ps for jitter and the skew of an unbuilt clock tree. Hold needs only the skew and
+# on-chip variation left once the tree is built and propagated, so it gets 10 ps; the jitter of one
+# edge cancels in a same-edge hold check.
+set setup_uncertainty 40
+set hold_uncertainty 10
+
 # Define the clocks
 create_clock -name core_clk -period $core_period [get_ports core_clk_i]
 create_clock -name fe_clk -period $fe_period [get_ports fe_clk_i]
-set_clock_uncertainty 40 [get_clocks {core_clk fe_clk}]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks {core_clk fe_clk}]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks {core_clk fe_clk}]
 
 # Group the ports by clock
 set fe_inputs [get_ports {fe_rst_ni fe_valid_i fe_sample_i*}]

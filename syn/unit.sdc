@@ -1,15 +1,48 @@
 # Azurite-GNSS unit timing constraints (picoseconds)
 
 set core_period 1880
+set fe_period [expr {13 * $core_period}]
+
+# Setup keeps 40 ps for jitter and the skew of an unbuilt clock tree. Hold needs only the skew and
+# on-chip variation left once the tree is built and propagated, so it gets 10 ps; the jitter of one
+# edge cancels in a same-edge hold check.
+set setup_uncertainty 40
+set hold_uncertainty 10
 
 # Clock the unit from its core clock port
 create_clock -name core_clk -period $core_period [get_ports -quiet {clk_i core_clk_i}]
-set_clock_uncertainty 40 [get_clocks core_clk]
+set unit_clocks [get_clocks core_clk]
 
-# Budget 30% of the period to the logic around the unit, and at least 5% for hold
+# Clock the front-end side of a unit that has one
+set fe_clock_port [get_ports -quiet fe_clk_i]
+if {[llength $fe_clock_port] > 0} {
+  create_clock -name fe_clk -period $fe_period $fe_clock_port
+  set unit_clocks [get_clocks {core_clk fe_clk}]
+}
+set_clock_uncertainty -setup $setup_uncertainty $unit_clocks
+set_clock_uncertainty -hold $hold_uncertainty $unit_clocks
+
+# Group the ports by clock
+set fe_inputs [get_ports -quiet {fe_rst_ni fe_valid_i fe_sample_i*}]
 set unit_inputs [all_inputs -no_clocks]
 set unit_outputs [all_outputs]
+
+# Budget 30% of the period to the logic around the unit, and at least 5% for hold
 set_input_delay -max [expr {0.30 * $core_period}] -clock core_clk $unit_inputs
 set_input_delay -min [expr {0.05 * $core_period}] -clock core_clk $unit_inputs
 set_output_delay -max [expr {0.30 * $core_period}] -clock core_clk $unit_outputs
 set_output_delay -min [expr {-0.05 * $core_period}] -clock core_clk $unit_outputs
+
+# Retime the front-end inputs to their own clock, which replaces the core-clock delays set above
+if {[llength $fe_clock_port] > 0} {
+  set_input_delay -max [expr {0.30 * $fe_period}] -clock fe_clk $fe_inputs
+  set_input_delay -min [expr {0.05 * $fe_period}] -clock fe_clk $fe_inputs
+
+  # Cross between the clocks only into the synchronizer wrappers (instances named u_*_sync)
+  set_false_path -from [get_clocks fe_clk] -to [get_cells -hierarchical *_sync.*]
+  set_false_path -from [get_clocks core_clk] -to [get_cells -hierarchical *_sync.*]
+
+  # The sample FIFO word is read two synchronizer stages after its write, so it is stable by then
+  set_false_path -from [get_clocks fe_clk] -through [get_pins -hierarchical *memory_q*/Q*] \
+    -to [get_clocks core_clk]
+}
