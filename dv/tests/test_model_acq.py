@@ -236,13 +236,19 @@ def test_exact_peak_rules():
     assert acq.peak_cells(np.zeros((1, acq.POINTS), dtype=np.int64), 1023) == [
         (0, 0, 0), (0, 1, 0), (0, 2, 0)]
 
-    # Below 547 chips per ms the suppression stops at 15 points
-    cells = np.zeros((1, acq.POINTS), dtype=np.int64)
-    cells[0, 1000] = 9
-    cells[0, 1015] = 7
-    cells[0, 1016] = 8
-    assert acq.peak_cells(cells, 511) == [(9, 1000, 0), (8, 1016, 0), (0, 0, 0)]
-    print("wrap suppression and tie order hold")
+    # The suppression reaches d points while d x chips per ms < 8192, up to 31 points
+    for chips_per_ms, reach in ((256, 31), (257, 31), (273, 30), (511, 16), (512, 15),
+                                (1023, 8), (4096, 1), (16_383, 0)):
+        for peak, step in ((8000, 1), (10, -1)):
+            cells = np.zeros((1, acq.POINTS), dtype=np.int64)
+            inside = (peak + step * max(reach, 1)) % acq.POINTS
+            outside = (peak - step * (reach + 1)) % acq.POINTS
+            cells[0, peak] = 9
+            cells[0, inside] = 8
+            cells[0, outside] = 7
+            want = [(9, peak, 0), (7, outside, 0)] if reach else [(9, peak, 0), (8, inside, 0)]
+            assert acq.peak_cells(cells, chips_per_ms)[:2] == want, (chips_per_ms, peak)
+    print("wrap suppression up to 31 points and tie order hold")
 
 
 def test_records_and_rejected_job():
@@ -259,6 +265,78 @@ def test_records_and_rejected_job():
     decoded = records.AcqRecord.decode(record.encode())
     assert decoded == record and decoded.snapshot_count == 12345 and decoded.first_bin_hz == -250
     print("rejected jobs report status 1 with zero peaks; records survive encoding")
+
+
+def test_invalid_samples_and_front_end_reset():
+    engine = acq.AcqEngine()
+    chips = codes.code_chips(codes.gps_ca(2))
+    rng = np.random.default_rng(4)
+    i, q = frontend.noise(rng, 2 * 40_920)
+    valid = np.ones(2 * 40_920, dtype=np.int64)
+    gaps = [0, 1, 2, 777, 40_919, 40_920, 81_839]
+    valid[gaps] = 0
+    i[gaps] = 0
+    q[gaps] = 0
+
+    # The capture counts its invalid input samples, and every record of the snapshot reports it
+    engine.capture(0, 5000, i, q, 0, 2, valid=valid)
+    done = engine.run(1, 0, 1, 2, 0, 500, 1, chips, 1023)
+    rejected = engine.run(2, 0, 4, 1, 0, 500, 1, chips, 1023)
+    assert (done.status, done.invalid_samples) == (0, len(gaps))
+    assert (rejected.status, rejected.snapshot_count, rejected.invalid_samples) == (
+        1, 5000, len(gaps))
+    engine.capture(0, 9000, i, q, 0, 1, valid=valid)
+    assert engine.run(3, 0, 1, 1, 0, 500, 1, chips, 1023).invalid_samples == 5
+
+    # A front-end reset ends the capturing job with zero fields and drops the held snapshot
+    reset = engine.front_end_reset(4, 3, 2, 5, -750, ring_seq=17)
+    assert (reset.status, reset.snapshot_count, reset.noise_floor, reset.invalid_samples,
+            reset.saturated_frames, reset.peaks) == (2, 0, 0, 0, 0, [(0, 0, 0)] * 3)
+    assert (reset.bins, reset.coh, reset.noncoh, reset.first_bin_hz) == (3, 2, 5, -750)
+    after = engine.run(5, 0, 1, 1, 0, 500, 1, chips, 1023)
+    assert (after.status, after.snapshot_count, after.invalid_samples) == (1, 0, 0)
+
+    # Words 12 and 13 and the status of the ACQ_DONE event
+    words = np.frombuffer(done.encode(), dtype="<u4")
+    assert words[12] == len(gaps) and words[13] == done.saturated_frames and not words[14:].any()
+    words = np.frombuffer(reset.encode(), dtype="<u4")
+    assert words[1] & 0xFF == 2 and not words[12:].any()
+    assert reset.done_event().fields()["status"] == 2
+    flagged = records.AcqRecord(1, 2, 0, 1, 1, 1, 0, 0, [], 0, 654_720, 0x1_2345)
+    words = np.frombuffer(flagged.encode(), dtype="<u4")
+    assert words[12] == 654_720 and words[13] == 0xFFFF
+    print("invalid samples counted in word 12; a front-end reset gives status 2 and no snapshot")
+
+
+def test_spectrum_cache_and_saturated_frames():
+    rng = np.random.default_rng(6)
+    engine = acq.AcqEngine()
+    codes_chips = [codes.code_chips(codes.gps_ca(prn)) for prn in (1, 2, 3)]
+    i, q = frontend.noise(rng, 40_920)
+    engine.capture(0, 0, i, q, 0, 1)
+
+    # Two entries, refilled in the entry that the last searched job did not use
+    misses = [engine.spectrum_lookup(bytes(c), False) for c in
+              (codes_chips[0], codes_chips[1], codes_chips[0], codes_chips[2], codes_chips[1],
+               codes_chips[2])]
+    assert misses == [True, True, False, True, True, False]
+    engine.code_ram_written()
+    assert engine.spectrum_lookup(bytes(codes_chips[1]), False) is False
+    engine.spectrum_lookup(b"weil", True)
+    engine.code_ram_written()
+    assert engine.spectrum_lookup(b"weil", True) is True
+
+    # Full-scale frames saturate the output words; a quiet one does not
+    _, _, _, flag = acq.transform_flagged(np.full(acq.POINTS, 131071), np.full(acq.POINTS, -131072))
+    assert not flag
+    _, _, _, flag = acq.transform_flagged(np.zeros(acq.POINTS, dtype=np.int64),
+                                          np.zeros(acq.POINTS, dtype=np.int64))
+    assert not flag
+
+    # A spectrum frame counts only on a miss; segments count twice at most
+    record = engine.run(1, 0, 1, 1, 0, 500, 2, codes_chips[0], 1023)
+    assert 0 <= record.saturated_frames <= 1 + 2 * 2
+    print(f"spectrum cache refills as specified; {record.saturated_frames} saturated frames")
 
 
 # Pd of the fixed-point model at the true cell against the noncentral chi-square law

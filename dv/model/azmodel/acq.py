@@ -176,6 +176,12 @@ def frame_exponent(re, im):
 
 def transform(re, im, inverse=False):
     """One frame of az_acqfft: the output words in output order and the frame exponent."""
+    out_re, out_im, exponent, _ = transform_flagged(re, im, inverse)
+    return out_re, out_im, exponent
+
+
+def transform_flagged(re, im, inverse=False):
+    """transform() and whether the frame saturated anywhere (out_saturated_o)."""
     a_re = np.asarray(re, dtype=np.int64).copy()
     a_im = np.asarray(im, dtype=np.int64).copy()
     exponent = frame_exponent(a_re, a_im)
@@ -207,8 +213,12 @@ def transform(re, im, inverse=False):
             a_re, a_im = (_round_shift(a_re * c - a_im * d, h),
                           _round_shift(a_re * d + a_im * c, h))
     shift = exponent + FRACTION_BITS
-    return (_saturate(_round_shift(a_re, shift), WORD_BITS),
-            _saturate(_round_shift(a_im, shift), WORD_BITS), exponent)
+    word_re = _round_shift(a_re, shift)
+    word_im = _round_shift(a_im, shift)
+    out_re = _saturate(word_re, WORD_BITS)
+    out_im = _saturate(word_im, WORD_BITS)
+    saturated = bool(np.any(out_re != word_re) or np.any(out_im != word_im))
+    return out_re, out_im, exponent, saturated
 
 
 def fft_forward(re, im):
@@ -230,7 +240,12 @@ PRODUCT_SHIFT = 9
 PRODUCT_EXPONENT = 26
 COHERENT_BITS = 22
 RECORD_SHIFT = 24
-SUPPRESS_MAX = 15
+SUPPRESS_MAX = 31
+MIN_CHIPS_PER_MS = 256
+STATUS_DONE = 0
+STATUS_REJECTED = 1
+STATUS_FE_RESET = 2
+SATURATED_MAX = 0xFFFF
 
 
 def _table(function):
@@ -269,20 +284,33 @@ def replica_points(chips, chips_per_ms):
 
 
 def code_spectrum(chips, chips_per_ms):
+    re, im, exponent, _ = code_spectrum_flagged(chips, chips_per_ms)
+    return re, im, exponent
+
+
+def code_spectrum_flagged(chips, chips_per_ms):
     points = replica_points(chips, chips_per_ms)
-    return fft_forward(points, np.zeros_like(points))
+    return transform_flagged(points, np.zeros_like(points))
 
 
 def correlate_segment(snap_i, snap_q, segment, hz, spectrum):
     """Circular correlation of one segment in natural point order, with its exponent x."""
-    code_re, code_im, code_exp = spectrum
-    data_re, data_im, data_exp = fft_forward(*wipe_segment(snap_i, snap_q, segment, hz))
+    out_re, out_im, exponent, _ = correlate_segment_flagged(snap_i, snap_q, segment, hz, spectrum)
+    return out_re, out_im, exponent
+
+
+def correlate_segment_flagged(snap_i, snap_q, segment, hz, spectrum):
+    """correlate_segment() and the number of its two transform frames flagged as saturated."""
+    code_re, code_im, code_exp = spectrum[:3]
+    data_re, data_im, data_exp, data_flag = transform_flagged(
+        *wipe_segment(snap_i, snap_q, segment, hz))
     product_re = data_re * code_re + data_im * code_im
     product_im = data_im * code_re - data_re * code_im
     z_re = _saturate(_round_shift(product_re, PRODUCT_SHIFT), WORD_BITS)
     z_im = _saturate(_round_shift(product_im, PRODUCT_SHIFT), WORD_BITS)
-    out_re, out_im, out_exp = fft_inverse(z_re, z_im)
-    return out_re, out_im, data_exp + code_exp + out_exp - PRODUCT_EXPONENT
+    out_re, out_im, out_exp, out_flag = transform_flagged(z_re, z_im, inverse=True)
+    return (out_re, out_im, data_exp + code_exp + out_exp - PRODUCT_EXPONENT,
+            int(data_flag) + int(out_flag))
 
 
 def coherent_power(g_re, g_im, exponent, coh):
@@ -299,11 +327,21 @@ def coherent_power(g_re, g_im, exponent, coh):
 
 def search_bin(snap_i, snap_q, hz, spectrum, coh, noncoh):
     """Cell values of one bin (unsigned 32-bit, saturated)."""
+    return search_bin_flagged(snap_i, snap_q, hz, spectrum, coh, noncoh)[0]
+
+
+def search_bin_flagged(snap_i, snap_q, hz, spectrum, coh, noncoh):
+    """search_bin() and the number of the bin's transform frames flagged as saturated."""
     cells = np.zeros(POINTS, dtype=np.int64)
+    flagged = 0
     for group in range(noncoh):
-        g_re, g_im, g_exp = correlate_segment(snap_i, snap_q, group * coh, hz, spectrum)
+        g_re, g_im, g_exp, flags = correlate_segment_flagged(snap_i, snap_q, group * coh, hz,
+                                                             spectrum)
+        flagged += flags
         for k in range(1, coh):
-            y_re, y_im, x = correlate_segment(snap_i, snap_q, group * coh + k, hz, spectrum)
+            y_re, y_im, x, flags = correlate_segment_flagged(snap_i, snap_q, group * coh + k, hz,
+                                                             spectrum)
+            flagged += flags
             t = max(g_exp, x)
             g_re = _saturate(_round_shift(g_re, t - g_exp) + _round_shift(y_re, t - x),
                              COHERENT_BITS)
@@ -311,12 +349,12 @@ def search_bin(snap_i, snap_q, hz, spectrum, coh, noncoh):
                              COHERENT_BITS)
             g_exp = t
         cells = np.minimum(cells + coherent_power(g_re, g_im, g_exp, coh), M32)
-    return cells
+    return cells, flagged
 
 
 def peak_cells(cells, chips_per_ms, count=3):
     """Three strongest cells as (value, point, bin). A cell counts unless a cell of its bin at
-    1 to 15 points, less than one chip away circularly, is larger. Equal values rank by bin,
+    1 to 31 points, less than one chip away circularly, is larger. Equal values rank by bin,
     then point."""
     cells = np.asarray(cells, dtype=np.int64)
     reach = min(SUPPRESS_MAX, -(-POINTS // chips_per_ms) - 1)
@@ -336,30 +374,40 @@ class ExactResult:
     peaks: list
     noise_floor: int
     cells: np.ndarray
+    saturated_frames: int = 0
 
 
 def search_exact(snap_i, snap_q, chips, chips_per_ms, first_bin_hz, step_hz, bins, coh=1,
-                 noncoh=1):
+                 noncoh=1, spectrum_pass=True):
+    """Search of a held snapshot. Saturated frames count the spectrum frame only when the
+    spectrum pass runs (a cache miss)."""
     if coh * noncoh > 16 or len(snap_i) < SEGMENT_SAMPLES * coh * noncoh:
         raise ValueError("the snapshot is shorter than coh x noncoh milliseconds")
-    spectrum = code_spectrum(chips, chips_per_ms)
-    cells = np.stack([search_bin(snap_i, snap_q, bin_hz(first_bin_hz, step_hz, b), spectrum, coh,
-                                 noncoh) for b in range(bins)])
+    spectrum = code_spectrum_flagged(chips, chips_per_ms)
+    flagged = int(spectrum[3]) if spectrum_pass else 0
+    rows = []
+    for b in range(bins):
+        cells, flags = search_bin_flagged(snap_i, snap_q, bin_hz(first_bin_hz, step_hz, b),
+                                          spectrum, coh, noncoh)
+        rows.append(cells)
+        flagged += flags
+    cells = np.stack(rows)
     noise = int(cells[-1].sum()) >> LOG2_POINTS
-    return ExactResult(peak_cells(cells, chips_per_ms), noise, cells)
+    return ExactResult(peak_cells(cells, chips_per_ms), noise, cells,
+                       min(flagged, SATURATED_MAX))
 
 
 # Acquisition records
 
 def job_record(job_id, status, bins, coh, noncoh, snapshot_count, first_bin_hz, result=None,
-               ring_seq=0):
+               ring_seq=0, invalid_samples=0):
     from .records import AcqRecord
     if result is None:
-        peaks, noise = [(0, 0, 0)] * 3, 0
+        peaks, noise, saturated = [(0, 0, 0)] * 3, 0, 0
     else:
-        peaks, noise = result.peaks, result.noise_floor
+        peaks, noise, saturated = result.peaks, result.noise_floor, result.saturated_frames
     return AcqRecord(ring_seq, job_id, status, bins, coh, noncoh, snapshot_count, noise,
-                     list(peaks), first_bin_hz)
+                     list(peaks), first_bin_hz, invalid_samples, saturated)
 
 
 @dataclass
@@ -369,29 +417,77 @@ class Snapshot:
     ms: int
     i: np.ndarray
     q: np.ndarray
+    invalid_samples: int = 0
+
+
+def invalid_count(valid, ms):
+    """Input samples of a capture of ms milliseconds with the front end's valid bit low."""
+    valid = np.asarray(valid)[:40_920 * ms]
+    return min(int(np.count_nonzero(valid == 0)), M32)
+
+
+SPECTRUM_ENTRIES = 2
 
 
 class AcqEngine:
-    """Jobs in queue order against one held snapshot."""
+    """Jobs in queue order against one held snapshot and a cache of two code spectra."""
 
     def __init__(self):
-        self.snapshot = None
+        self.reset()
 
     def reset(self):
         self.snapshot = None
+        self.spectra = [None] * SPECTRUM_ENTRIES
+        self.last_entry = None
 
-    def capture(self, band, first_count, i, q, lo_rate, ms):
+    def capture(self, band, first_count, i, q, lo_rate, ms, valid=None):
+        """The snapshot of a capture that completed; valid gives the front end's valid bit of
+        each input sample (all valid when None)."""
         snap_i, snap_q = capture_exact(i, q, lo_rate, ms)
-        self.snapshot = Snapshot(band, first_count, ms, snap_i, snap_q)
+        invalid = 0 if valid is None else invalid_count(valid, ms)
+        self.snapshot = Snapshot(band, first_count, ms, snap_i, snap_q, invalid)
         return self.snapshot
 
+    def front_end_reset(self, job_id, bins, coh, noncoh, first_bin_hz, ring_seq=0):
+        """Record of a capturing job ended by a front-end reset. The held snapshot is gone."""
+        self.snapshot = None
+        return job_record(job_id, STATUS_FE_RESET, bins, coh, noncoh, 0, first_bin_hz, None,
+                          ring_seq)
+
+    def code_ram_written(self):
+        """A code RAM write drops the cached spectra of Weil and memory codes."""
+        self.spectra = [None if entry is not None and entry[1] else entry
+                        for entry in self.spectra]
+
+    def spectrum_lookup(self, tag, in_code_ram=False):
+        """True when the job's spectrum pass runs (a miss). A miss fills the lower invalid entry,
+        else the entry that the last searched job did not use."""
+        for k, entry in enumerate(self.spectra):
+            if entry is not None and entry[0] == tag:
+                self.last_entry = k
+                return False
+        empty = [k for k, entry in enumerate(self.spectra) if entry is None]
+        if empty:
+            k = empty[0]
+        else:
+            k = 1 - self.last_entry if self.last_entry is not None else 0
+        self.spectra[k] = (tag, in_code_ram)
+        self.last_entry = k
+        return True
+
     def run(self, job_id, band, coh, noncoh, first_bin_hz, step_hz, bins, chips, chips_per_ms,
-            ring_seq=0):
+            ring_seq=0, code_tag=None, in_code_ram=False):
+        """Record of the next job. code_tag names the code definition for the spectrum cache
+        (the chips when None)."""
         snap = self.snapshot
         if snap is None or snap.band != band or snap.ms < coh * noncoh:
-            count = 0 if snap is None else snap.first_count
-            return job_record(job_id, 1, bins, coh, noncoh, count, first_bin_hz, None, ring_seq)
+            count, invalid = (0, 0) if snap is None else (snap.first_count, snap.invalid_samples)
+            return job_record(job_id, STATUS_REJECTED, bins, coh, noncoh, count, first_bin_hz,
+                              None, ring_seq, invalid)
+        if code_tag is None:
+            code_tag = bytes(np.asarray(chips, dtype=np.uint8))
+        miss = self.spectrum_lookup((code_tag, chips_per_ms), in_code_ram)
         result = search_exact(snap.i, snap.q, chips, chips_per_ms, first_bin_hz, step_hz, bins,
-                              coh, noncoh)
-        return job_record(job_id, 0, bins, coh, noncoh, snap.first_count, first_bin_hz, result,
-                          ring_seq)
+                              coh, noncoh, spectrum_pass=miss)
+        return job_record(job_id, STATUS_DONE, bins, coh, noncoh, snap.first_count, first_bin_hz,
+                          result, ring_seq, snap.invalid_samples)

@@ -16,6 +16,7 @@ from .frontend import Agc, DcRemoval
 
 NUM_CHANNELS = 104
 ACQ_CHANNEL = 104
+ACQ_MIN_CHIPS_PER_MS = 256
 START_IN_TIME = 2048
 BITSYNC_SLOTS = 32
 ERR_CMD_REJECTED = 1
@@ -509,6 +510,7 @@ class Block:
         _check(f["band"] < self.num_bands, REJ_UNIT_ABSENT)
         _check(1 <= f["noncoh"] <= 16 and coh * f["noncoh"] <= 16, REJ_BAD_ARGUMENT)
         _check(1 <= f["bins"] <= 64, REJ_BAD_ARGUMENT)
+        _check(f["chips_per_ms"] >= ACQ_MIN_CHIPS_PER_MS, REJ_BAD_ARGUMENT)
         code = self.staged.get(ACQ_CHANNEL)
         if code is not None:
             _check(f["chips_per_ms"] % code.length == 0, REJ_BAD_ARGUMENT)

@@ -157,6 +157,8 @@ class AcqRecord:
     noise_floor: int
     peaks: list = field(default_factory=list)
     first_bin_hz: int = 0
+    invalid_samples: int = 0
+    saturated_frames: int = 0
 
     def encode(self):
         words = [_header(self.ring_seq, REC_ACQ, self.job_id),
@@ -165,7 +167,8 @@ class AcqRecord:
                  self.snapshot_count & M32, self.snapshot_count >> 32, self.noise_floor]
         for value, point, bin_index in (list(self.peaks) + [(0, 0, 0)] * 3)[:3]:
             words += [value, (point & 0x1FFF) | ((bin_index & 0x7F) << 16)]
-        words += [self.first_bin_hz & M32, 0, 0, 0, 0]
+        words += [self.first_bin_hz & M32, min(self.invalid_samples, M32),
+                  min(self.saturated_frames, 0xFFFF), 0, 0]
         return _pack(words)
 
     @classmethod
@@ -175,7 +178,8 @@ class AcqRecord:
                  for j in range(3)]
         coh = ((w[1] >> 16) & 0xF) + 1
         return cls(w[0] & 0xFFFF, w[0] >> 24, w[1] & 0xFF, (w[1] >> 8) & 0xFF, coh,
-                   (w[1] >> 20) & 0xFF, w[2] | (w[3] << 32), w[4], peaks, _sign(w[11], 32))
+                   (w[1] >> 20) & 0xFF, w[2] | (w[3] << 32), w[4], peaks, _sign(w[11], 32),
+                   w[12], w[13] & 0xFFFF)
 
     def done_event(self, count=0, ring_seq=0):
         return acq_done(self.job_id, self.status, self.ring_seq, count, ring_seq)
