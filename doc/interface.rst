@@ -779,11 +779,17 @@ Two updates that reach the same boundary apply together: a field set by both tak
 and the dumps carry the later tag. Rejections: ``BAD_CHANNEL``, ``BAD_ARGUMENT``, ``CHANNEL_IDLE``,
 ``UNIT_ABSENT`` (loop settings without az_loop).
 
+An update that sets the carrier or code rate also reseeds the channel's loop filter at the boundary
+where it applies, so a running loop continues from the commanded rates instead of overwriting them
+(`Reseed`_). In a build with az_loop the dispatcher therefore sends every update with ARG0 [8], [9]
+or [13] set to az_loop, before the correlator, with its tag.
+
 CHAN_LOOP
 =========
 
 Stages loop settings for channel c. They do nothing until a ``CHAN_UPDATE`` of c with ARG0 [13] set,
-which carries them to az_loop in order with the dumps. The coefficient format is in `Loops`_.
+which carries them to az_loop in order with the dumps. The coefficient format and the conversion
+from loop bandwidths are in `Coefficients`_.
 
 .. list-table::
    :header-rows: 1
@@ -1531,17 +1537,21 @@ early E, late L and the previous prompt:
 - code error e_c: (|E| - |L|) / (|E| + |L|).
 
 Errors are in units of 2^-16 (cycles, cycles per dump, or the normalized code error). Each
-coefficient word holds a signed mantissa m in [23:0] and a right shift s in [28:24]. The filter states
-are held with 16 more fraction bits than the NCO rates (2^-48 cycles or chips per sample), and the
-product of a coefficient with an error e is (m x e + 2^(s-1)) >>> s in those units, rounded to nearest
-(no rounding term when s is 0). The second-order state v (start: the carrier rate at ``CHAN_START``
-times 2^16) and the third-order state a (start: 0) update as::
+coefficient word holds a signed mantissa m in [23:0] and a right shift s in [28:24] (`Coefficients`_).
+The filter states are held with 16 more fraction bits than the NCO rates (2^-48 cycles or chips per
+sample), and the product of a coefficient with an error e is (m x e + 2^(s-1)) >>> s in those units,
+rounded to nearest (no rounding term when s is 0). The second-order state v and the third-order state
+a update as::
 
     a  = a + K3 e_p + F2 e_f              (third order only, F2 only with FLL assist)
     v  = v + a + K2 e_p + F1 e_f          (F1 only with FLL assist)
     carrier rate = (v + K1 e_p + 2^15) >>> 16
-    code rate    = code rate at start + ((carrier rate - carrier rate at start) x R + 2^19) >>> 20
+    code rate    = code base + ((carrier rate - carrier reference) x R + 2^19) >>> 20
                    + (D1 e_c + 2^15) >>> 16
+
+``CHAN_START`` sets v to its carrier rate times 2^16, a to 0, the carrier reference to its carrier
+rate and the code base to its code rate. A ``CHAN_UPDATE`` that sets a rate reseeds v, the carrier
+reference and the code base at its boundary (`Reseed`_).
 
 The code loop is carrier aided through R and first order in its own error.
 
@@ -1551,6 +1561,44 @@ declared when the window's normalized cos 2 e_p estimate exceeds the phase-lock 
 code lock when the power ratio exceeds the code-lock threshold / 2^4. Each change of either lock
 raises a ``LOCK`` event. Whenever a ``CHAN_UPDATE`` applies at a boundary, the loop's rates for that
 boundary are discarded, even if the update changes no rate.
+
+Coefficients
+============
+
+A coefficient word holds the gain m / 2^s in filter-state units per error unit, with the signed
+mantissa m in [23:0] and the right shift s (0 to 31) in [28:24]. Bits [31:29] are ignored. The word
+spans gains from 2^-31 to 2^23 - 1.
+
+You get the words from the loop bandwidths in three steps. First compute the gains from the noise
+bandwidths B_n (PLL), B_f (FLL) and B_d (DLL) in Hz and the dump time T in seconds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Loop
+     - Gains
+   * - second-order PLL
+     - w = B_n / 0.53, K1 = sqrt(2) w, K2 = w^2 T, K3 = 0
+   * - third-order PLL
+     - w = B_n / 0.7845, K1 = 2.4 w, K2 = 1.1 w^2 T, K3 = w^3 T^2
+   * - FLL assist, second-order PLL
+     - F1 = B_f / 0.25, F2 = 0
+   * - FLL assist, third-order PLL
+     - w_f = B_f / 0.53, F1 = sqrt(2) w_f, F2 = w_f^2 T
+   * - DLL at spacing field p
+     - D1 = 4 B_d max(1 - (p + 1) / 16, 1 / 16)
+
+F1 and F2 are 0 without FLL assist. Then scale each gain g (hertz per cycle, hertz per cycle per
+dump, or chips per second per unit of normalized code error) to filter-state units,
+G = g x 2^32 / 40.92 MHz. Finally take the largest s of 31 or less for which
+abs(round(G x 2^s)) <= 2^23 - 1, and m = round(G x 2^s).
+
+For PLL bandwidths of 1 to 50 Hz of either order, FLL bandwidths of 1 to 30 Hz, DLL bandwidths of
+0.05 to 5 Hz at any spacing and dumps of 1 to 20 ms, the largest gain is K2 of a 50 Hz second-order
+PLL with 20 ms dumps (G = 18,683, s = 8) and the smallest is K3 of a 1 Hz third-order PLL with 1 ms
+dumps (G = 0.000217, s = 31, m = 466,848). Every word of that range therefore keeps at least 19
+significant bits, and the largest stays 449 times below the top of the word.
 
 Loop arithmetic
 ===============
@@ -1571,8 +1619,9 @@ stopped channel.
    * - ``START``
      - ``CHAN_START``
      - Sets the generation and the loop enable of ``CHAN_START``, v = carrier rate x 2^16, a = 0,
-       and records the start carrier and code rates. It drops every staged, bound and active setting,
-       clears the C/N0 window, the previous prompt and the previous boundary, and sets the C/N0
+       and sets the carrier reference, the code base and the last rates to the start rates. It drops
+       every staged, bound and active setting and a waiting reseed, clears the C/N0 window, the
+       previous prompt and the previous boundary, and sets the C/N0
        output and both lock bits to 0 without an event.
    * - ``STOP``
      - ``CHAN_STOP``
@@ -1581,9 +1630,10 @@ stopped channel.
      - ``CHAN_LOOP``
      - Stores the settings as the staged set. Nothing else changes.
    * - ``BIND``
-     - ``CHAN_UPDATE`` with the loop bit
-     - Makes the staged set the bound set with the update's tag t, and leaves nothing staged. A
-       ``BIND`` with nothing staged since the last ``BIND`` or ``START`` is ignored.
+     - ``CHAN_UPDATE`` with the loop, carrier-rate or code-rate bit
+     - With the loop bit, makes the staged set the bound set with the update's tag t and leaves
+       nothing staged. This part is ignored when nothing was staged since the last ``BIND`` with the
+       loop bit or ``START``. With a rate bit, makes a reseed wait with tag t (`Reseed`_).
 
 The engine takes operations ahead of dumps that wait in its input queue. A dump still queued at a
 ``STOP`` is therefore ignored, one queued at a ``START`` carries the old generation, and one queued
@@ -1603,7 +1653,47 @@ A dump is processed when the channel's loop is enabled, an active set exists and
 short. Every other dump of the channel only records its boundary count and clears the previous
 prompt. This includes every dump that arrives before the channel's first set applies, so a loop
 enabled at ``CHAN_START`` waits, with its start rates, for the ``CHAN_UPDATE`` that binds its first
-settings. A processed dump produces exactly one rate write, which carries the channel's generation.
+settings. A processed dump produces one rate write, which carries the channel's generation, unless a
+reseed waits for a later tag.
+
+Reseed
+------
+
+A ``BIND`` with a carrier rate C or a code rate K makes a reseed wait for the channel with the
+update's tag t. A second such ``BIND`` before any dump reaches the waiting tag adds its rates to the
+waiting reseed, a rate carried by both taking the later value, and moves the tag to its own. The
+reseed applies at the first dump of the channel whose tag d satisfies (d - t) mod 256 < 128, whether
+or not the dump is short or processed. It changes the filter before the dump is processed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - State
+     - Rate commanded
+     - Rate not commanded
+   * - v
+     - C x 2^16, with C taken as signed
+     - kept
+   * - carrier reference
+     - C
+     - last carrier rate
+   * - code base
+     - K
+     - last code rate
+
+The state a is kept and the previous prompt is cleared, so the dump's e_f is 0. The last rates are
+the start rates after ``START``, the carrier reference and code base after a reseed, and the rates
+that every processed dump computes, whether or not it writes them. With C alone the code rate
+therefore stays where the loop had it, and with K alone the code loop starts from K without an
+aiding step.
+
+While a reseed waits, a processed dump whose tag precedes it ((d - t) mod 256 >= 128) is processed as
+usual, but its rate write is dropped. Because the dispatcher sends the ``BIND`` before the update
+reaches the correlator, such a write would apply at the update's boundary, where it is discarded, or
+after it, where it would overwrite the commanded rates. The commanded rates therefore hold from the
+update's boundary until the rate write of the first processed dump with the new tag, which starts
+from them.
 
 CORDIC
 ------
@@ -1659,15 +1749,15 @@ Errors are integers in units of 2^-16. Reducing a 16-bit value w modulo 2^16 mea
 The difference of the two quantized angles stands for atan2(cross, dot), and fold stands for the
 halving into the Costas range. The previous prompt angle theta_prev is that of the channel's last
 processed dump. It exists only when the dump just before the current one was processed in the same
-run, so a short or skipped dump, a ``START`` and a settings change that disables the loop all clear
-it.
+run, so a short or skipped dump, a ``START``, a reseed and a settings change that disables the loop
+all clear it.
 
 Filter widths
 -------------
 
 The products and the filter follow `Loops`_ with these widths. v and a are 48-bit two's complement
 and wrap. The carrier rate is bits [47:16] of (v + K1 e_p + 2^15) taken as a signed 32-bit value,
-the aiding term multiplies the exact 33-bit difference of it and the start carrier rate by the
+the aiding term multiplies the exact 33-bit difference of it and the carrier reference by the
 unsigned 16-bit R, and the code rate wraps modulo 2^32. The K3 and F2 terms enter a only with the
 third-order bit, and a enters v in every dump, so a switch back to second order keeps the last a.
 
@@ -1733,7 +1823,7 @@ Input queue and rates
 az_loop takes every dump of every channel into a 128-entry queue and keeps ``dump_ready_o`` high
 out of reset. A dump that finds the queue full is dropped and sets ``ERR_STATUS[13]``. The engine
 takes a new dump or operation every 4 core cycles, and a channel's next dump or operation starts
-at least 20 cycles after its previous one. A rate write reaches the correlator about 52 cycles
+at least 36 cycles after its previous one. A rate write reaches the correlator about 52 cycles
 after its dump leaves the queue, so it applies at the channel's next boundary after that.
 
 Bit synchronization
