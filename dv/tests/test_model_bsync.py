@@ -108,3 +108,30 @@ def test_secondary_search():
     found, magnitude = bsync.secondary_search(noisy, chips)
     assert found == phase and magnitude > 60
     print(f"secondary phase {found} found with correlation {magnitude}")
+
+
+@pytest.mark.parametrize("tint,min_sums", [(3, 50), (1, 32), (3, 7), (1, 1)])
+def test_amplitude_from_head_of_32_sums(tint, min_sums):
+    from fractions import Fraction
+    rng = np.random.default_rng(tint * 1000 + min_sums)
+    count = min_sums + 40
+    sums = [int(v) for v in rng.integers(-(1 << 29), 1 << 29, count)]
+
+    # Sums after the head are ten times larger, so they would move an estimate over all N
+    head = min(min_sums, 32)
+    sums = sums[:head] + [10 * v for v in sums[head:]]
+    job = bsync.BitSyncJob(tint, 20, 1 << 30, min_sums, count)
+    fed = []
+    for value in sums:
+        job.push_sum(value)
+        fed.append(len(job.scaled))
+
+    # Nothing enters the trellis before the head is complete, then every sum as it arrives
+    assert fed[:head - 1] == [0] * (head - 1) and fed[head - 1:] == list(range(head, count + 1))
+    total = sum(abs(v) for v in sums[:head])
+    for value, scaled in zip(sums, job.scaled):
+        exact = Fraction(256 * tint * head * value, total)
+        nearest = int(abs(exact) + Fraction(1, 2)) * (1 if exact >= 0 else -1)
+        assert scaled == max(-32767, min(32767, nearest))
+    assert job.result.status == bsync.UNDECIDED
+    print(f"tint {tint}, N {min_sums}: S over the first {head} sums, {count} sums scaled")

@@ -190,6 +190,7 @@ def signs_word(bits):
 SCALE_BITS = 8
 MARGIN_BITS = 8
 SCALED_MAX = 32767
+HEAD_SUMS = 32
 
 
 def _round_div(numerator, denominator):
@@ -207,7 +208,7 @@ class BitSyncJob:
         self.margin = int(margin)
         self.min_sums = min_sums
         self.max_sums = max_sums
-        self.estimate_sums = max(min_sums, 1)
+        self.estimate_sums = head_sums(min_sums)
         self.partial = []
         self.sums = []
         self.scaled = []
@@ -260,8 +261,8 @@ class BitSyncJob:
     def _scale(self, x):
         if self.total == 0:
             return 0
-        scaled = _round_div(x * (self.tint * len(self.sums[:self.estimate_sums]) << SCALE_BITS),
-                            self.total)
+        head = len(self.sums[:self.estimate_sums])
+        scaled = _round_div(x * (self.tint * head << SCALE_BITS), self.total)
         return max(-SCALED_MAX, min(SCALED_MAX, scaled))
 
     def margin_units(self):
@@ -289,9 +290,15 @@ def bitsync(x, tint=3, ppb=20, margin=4.0, min_sums=10, max_sums=None):
     return BitSyncResult(UNDECIDED, sums=max_sums)
 
 
+# Amplitude estimate from the first min(N, 32) sums
+def head_sums(min_sums):
+    return min(max(min_sums, 1), HEAD_SUMS)
+
+
 # Vectorized scaling of many streams' sums, as _scale does one value
-def scale_array(sums, tint, estimate_sums):
+def scale_array(sums, tint, min_sums):
     sums = np.asarray(sums, dtype=np.int64)
+    estimate_sums = head_sums(min_sums)
     total = np.abs(sums[:, :estimate_sums]).sum(axis=1, keepdims=True)
     numerator = sums * (tint * estimate_sums << SCALE_BITS)
     safe = np.maximum(total, 1)
