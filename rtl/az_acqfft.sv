@@ -14,7 +14,8 @@ module az_acqfft
     output logic                      out_valid_o,
     output logic                      out_first_o,
     output acq_cplx_t                 out_data_o,
-    output logic      [ACQ_EXP_W-1:0] out_exponent_o
+    output logic      [ACQ_EXP_W-1:0] out_exponent_o,
+    output logic                      out_saturated_o
 );
 
   localparam int unsigned LOG_POINTS = $clog2(ACQ_POINTS);
@@ -287,6 +288,9 @@ module az_acqfft
   assign out_first_o = out_first_q && out_valid_q;
   assign out_data_o = out_data_q;
   assign out_exponent_o = out_exponent_q;
+
+  // Flag no frame until the scaling inside the pipeline defines the saturation
+  assign out_saturated_o = 1'b0;
 
   `AZ_ASSERT(valid_known, core_clk_i, core_rst_ni, !$isunknown(in_valid_i))
   `AZ_ASSERT(input_known, core_clk_i, core_rst_ni, in_valid_i |-> !$isunknown(in_data_i))
