@@ -52,6 +52,7 @@ module az_bsync
   logic        [      ALIGN_W-1:0] ppb_q         [BSYNC_SLOTS];
   logic        [             15:0] margin_q      [BSYNC_SLOTS];
   logic        [    COUNT16_W-1:0] min_q         [BSYNC_SLOTS];
+  logic        [       HEAD_W-1:0] head_q        [BSYNC_SLOTS];
   logic        [    COUNT16_W-1:0] max_q         [BSYNC_SLOTS];
   logic        [      COUNT_W-1:0] after_q       [BSYNC_SLOTS];
   follow_e                         follow_q      [BSYNC_SLOTS];
@@ -249,8 +250,8 @@ module az_bsync
     p2_slot_q <= p1_slot_q;
     p2_index_q <= written_q[p1_slot_q][BUFFER_W-1:0];
     p2_sum_q <= p1_sum;
-    p2_estimate_q <= written_q[p1_slot_q] < min_q[p1_slot_q];
-    p2_last_q <= written_q[p1_slot_q] + 1'b1 == min_q[p1_slot_q];
+    p2_estimate_q <= written_q[p1_slot_q] < COUNT16_W'(head_q[p1_slot_q]);
+    p2_last_q <= written_q[p1_slot_q] + 1'b1 == COUNT16_W'(head_q[p1_slot_q]);
   end
 
   // Add the magnitude into the amplitude estimate
@@ -343,7 +344,7 @@ module az_bsync
             max_sums: max_q[s],
             taken: taken_q[s],
             phase: phase_q[s],
-            numerator: tint3_q[s] ? NUMERATOR_W'(3 * min_q[s]) : NUMERATOR_W'(min_q[s]),
+            numerator: tint3_q[s] ? NUMERATOR_W'(3 * head_q[s]) : NUMERATOR_W'(head_q[s]),
             total: total_q[s]
         };
   end
@@ -473,6 +474,7 @@ module az_bsync
         ppb_q[s] <= '0;
         margin_q[s] <= '0;
         min_q[s] <= '0;
+        head_q[s] <= '0;
         max_q[s] <= '0;
         after_q[s] <= '0;
         follow_q[s] <= FOLLOW_WAIT;
@@ -562,6 +564,7 @@ module az_bsync
         ppb_q[free_slot] <= ALIGN_W'(cmd_i.ppb_m1) + 1'b1;
         margin_q[free_slot] <= cmd_i.margin;
         min_q[free_slot] <= (cmd_i.min_sums == '0) ? COUNT16_W'(1) : cmd_i.min_sums;
+        head_q[free_slot] <= head_sums(cmd_i.min_sums);
         max_q[free_slot] <= cmd_i.max_sums;
         after_q[free_slot] <= cmd_i.sample_count;
         follow_q[free_slot] <= FOLLOW_WAIT;
@@ -583,6 +586,14 @@ module az_bsync
       end
     end
   end
+
+  // Head of the amplitude estimate, min(N, 32) sums
+  function automatic logic [HEAD_W-1:0] head_sums(logic [COUNT16_W-1:0] min_sums);
+    if (min_sums == '0) begin
+      return HEAD_W'(1);
+    end
+    return (min_sums >= COUNT16_W'(BUFFER_SUMS)) ? HEAD_W'(BUFFER_SUMS) : HEAD_W'(min_sums);
+  endfunction
 
   // Advance the phase (tint x i) mod ppb by one sum
   function automatic logic [ALIGN_W-1:0] next_phase(logic [ALIGN_W-1:0] phase, logic tint3,

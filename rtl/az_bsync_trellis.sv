@@ -388,10 +388,12 @@ module az_bsync_trellis
     end
   end
 
-  // Take the margin of the best alignment
+  // Take the low half of the margin of the best alignment
+  localparam int unsigned LOW_W = 19;
+  localparam int unsigned HIGH_W = VALUE_W + 1 - LOW_W;
   logic h_valid_q;
   logic [SLOT_W-1:0] h_slot_q;
-  logic signed [VALUE_W:0] h_difference_q;
+  logic [LOW_W:0] h_low_q;
   candidate_t h_best_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -405,18 +407,28 @@ module az_bsync_trellis
   always_ff @(posedge clk_i) begin
     h_slot_q <= level_slot_q[LEVELS-1];
     h_best_q <= level5_q;
-    h_difference_q <= (VALUE_W + 1)'(level5_q.second) - (VALUE_W + 1)'(level5_q.value);
+    h_low_q  <= {1'b0, level5_q.second[LOW_W-1:0]} - {1'b0, level5_q.value[LOW_W-1:0]};
   end
 
   // Decide, or give up at the maximum
   logic [COUNT16_W:0] h_sums;
+  logic signed [HIGH_W-1:0] second_high;
+  logic signed [HIGH_W-1:0] value_high;
+  logic signed [HIGH_W-1:0] h_high;
+  logic h_above;
   logic h_decided;
   logic result_valid_q;
   step_result_t result_q;
 
   assign h_sums = (COUNT16_W + 1)'(view_i[h_slot_q].taken) + 1'b1;
-  assign h_decided = h_sums >= (COUNT16_W + 1)'(view_i[h_slot_q].min_sums)
-      && h_difference_q > (VALUE_W + 1)'(view_i[h_slot_q].margin);
+  assign second_high = {h_best_q.second[VALUE_W-1], h_best_q.second[VALUE_W-1:LOW_W]};
+  assign value_high = {h_best_q.value[VALUE_W-1], h_best_q.value[VALUE_W-1:LOW_W]};
+  assign h_high = second_high - value_high - HIGH_W'(h_low_q[LOW_W]);
+
+  // The margin fits the low half, so a positive high half always beats it
+  assign h_above = h_high > 0
+      || h_high == 0 && h_low_q[LOW_W-1:0] > LOW_W'(view_i[h_slot_q].margin);
+  assign h_decided = h_sums >= (COUNT16_W + 1)'(view_i[h_slot_q].min_sums) && h_above;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -440,6 +452,10 @@ module az_bsync_trellis
   `AZ_ASSERT(known_input, clk_i, rst_ni, !$isunknown(in_valid_i))
 
   `AZ_ASSERT(runner_up_not_better, clk_i, rst_ni, h_valid_q |-> h_best_q.value <= h_best_q.second)
+
+  `AZ_ASSERT(
+      split_margin_exact, clk_i, rst_ni,
+      h_valid_q |-> h_above == ((VALUE_W + 1)'(h_best_q.second) - (VALUE_W + 1)'(h_best_q.value) > (VALUE_W + 1)'(view_i[h_slot_q].margin)))
 
   `AZ_COVER(decided_step, clk_i, rst_ni, result_valid_q && result_q.decided)
 

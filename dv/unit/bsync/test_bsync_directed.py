@@ -138,9 +138,11 @@ async def constant_streams_stay_undecided(dut):
     for channel, gen, _, _, _ in plans:
         await bench.dump(channel, gen, 1 << 20)
     firsts = {channel: bench.seq[channel] for channel, _, _, _, _ in plans}
+
+    # Keep each slot's sums a trellis step (34 cycles) apart so that no buffer fills
     for index in range(3 * 40 + 10):
         for channel, gen, _, value, _ in plans:
-            await bench.dump(channel, gen, value, gap=1)
+            await bench.dump(channel, gen, value, gap=12)
     assert await bench.wait_for(lambda: len(bench.bitsync_events()) == 3, 3000)
     for channel, _, tint, value, sums in plans:
         event = bench.bitsync_events(channel)[0]
@@ -148,6 +150,45 @@ async def constant_streams_stay_undecided(dut):
         assert event["status"] == UNDECIDED, event
         assert event["edge"] == 0 and event["signs"] == 0
         assert event["first_seq"] == firsts[channel]
+    assert bench.lost == 0
+
+
+@cocotb.test()
+async def buffer_overflow_aborts(dut):
+    """Sums faster than the trellis fill the 32-sum buffer, and the next sum aborts the slot."""
+    bench = Bench(dut, 10)
+    await bench.start()
+
+    # A paced slot beside the flooded one must still decide
+    await bench.start_bitsync(14, 2, tint=1, margin=0, min_sums=40, max_sums=400)
+    await bench.start_bitsync(15, 6, margin=256, min_sums=13, max_sums=13)
+    await bench.dump(14, 2, 0)
+    await bench.dump(15, 6, 0)
+    first = bench.seq[14]
+    paced = iter(worked_prompts(11_000))
+    sent = 0
+    for index in range(200):
+        await bench.dump(14, 2, 6000 if index % 40 < 20 else -6000)
+        if index % 5 == 4:
+            value = next(paced, None)
+            if value is not None:
+                await bench.dump(15, 6, value, gap=8)
+                sent += 1
+        if bench.bitsync_events(14):
+            break
+    dut._log.info("flooded slot: %d dumps sent, events %s", index + 1, bench.bitsync_events(14))
+    for value in paced:
+        await bench.dump(15, 6, value, gap=36)
+    assert await bench.wait_for(lambda: bench.bitsync_events(14), 500), "no event after overflow"
+    event = bench.bitsync_events(14)[0]
+    assert event == dict(channel=14, status=ABORTED, edge=0, first_seq=first, signs=0), event
+
+    # The head of 32 always fits, so the overflow comes no earlier than sum 33
+    assert index + 1 >= 33, f"slot aborted after {index + 1} sums"
+    assert await bench.wait_for(lambda: bench.bitsync_events(15), 2000), "paced slot undecided"
+    event = bench.bitsync_events(15)[0]
+    dut._log.info("paced slot beside it: %s", event)
+    assert event["status"] == DECIDED and event["edge"] == 7 and event["signs"] == 0b010, event
     assert bench.lost == 0
 
 

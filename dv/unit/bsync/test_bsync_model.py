@@ -18,6 +18,7 @@ from env.fields import pack  # noqa: E402
 
 NUM_CHANNELS = 104
 NUM_SLOTS = 32
+HEAD_SUMS = 32
 DUMP_GAP = 64
 SAMPLES_PER_MS = 40_920
 EV_BITSYNC = 0x31
@@ -157,18 +158,19 @@ async def run_cases(bench, cases, extra_dumps=0, gap=DUMP_GAP, skip_aborted=Fals
     for case in cases:
         assert running >> case.channel & 1, f"channel {case.channel}: running_o low after START"
 
-    # Feed one dump every gap cycles, channel after channel
+    # Feed each channel one dump every gap cycles or more, channel after channel. The gap is
+    # shared among the channels that still run, because a slot that gets sums faster than its
+    # trellis takes them fills its 32-sum buffer and aborts.
     longest = max(len(c.prompts) for c in cases) + extra_dumps
     for index in range(longest):
-        for case in cases:
+        active = [c for c in cases if index < len(c.prompts) + extra_dumps]
+        for case in active:
             if index < len(case.prompts):
                 value = case.prompts[index]
-            elif index < len(case.prompts) + extra_dumps:
-                value = bench.rng.randrange(-(1 << 20), 1 << 20)
             else:
-                continue
+                value = bench.rng.randrange(-(1 << 20), 1 << 20)
             await bench.dump(case.channel, case.gen, value)
-            await ClockCycles(bench.dut.core_clk_i, max(0, gap // len(cases) - 1))
+            await ClockCycles(bench.dut.core_clk_i, max(0, gap // len(active) - 1))
         if index % 500 == 499:
             log.info("fed %d of %d dumps per channel", index + 1, longest)
 
@@ -331,6 +333,68 @@ async def trellis_equals_exhaustive(dut):
                       "alignments", checked, len(cases), ties)
     assert not problems, "\n".join(problems)
     assert checked == len(cases) and ties < len(cases) // 3
+
+
+def scale_by_head(sums, tint, head):
+    """Scaled sums by the specification's rounding, with S over the first head sums."""
+    total = sum(abs(int(x)) for x in sums[:head])
+    scaled = []
+    for x in sums:
+        numerator = int(x) * tint * head * 256
+        magnitude = (2 * abs(numerator) + total) // (2 * total) if total else 0
+        scaled.append(min(32767, magnitude) * (1 if numerator >= 0 else -1))
+    return scaled
+
+
+def decide(scaled, tint, ppb, margin):
+    """Outcome of one decision from the exhaustive search: (decided, edge, bits)."""
+    best = exhaustive(scaled, 256, tint, ppb)
+    order = sorted(range(ppb), key=lambda a: (best[a][0], a))
+    # Squared error of the scaled sums is 256 times the engine's metric
+    if (best[order[1]][0] - best[order[0]][0]) > 256 * margin:
+        return True, order[0], best[order[0]][1]
+    return False, 0, []
+
+
+@cocotb.test()
+async def head_of_32_sums(dut):
+    """With more than 32 minimum sums the amplitude comes from the first 32 sums alone."""
+    bench = Bench(dut, 13)
+    await bench.start()
+
+    # The signal grows fourfold after 96 ms, so a head of all 40 sums would scale differently
+    cases = []
+    for channel, seed, margin in ((30, 1, 800), (31, 8, 0)):
+        rng = np.random.default_rng(seed)
+        alignment = int(rng.integers(0, 20))
+        clean = gaussian_prompts(rng, alignment, 120, 1.0, 0.0)
+        gain = np.where(np.arange(120) < 96, 2000, 8000)
+        prompts = np.round(clean * gain + rng.normal(0, 1500, 120)).astype(np.int64)
+        case = Case(channel, seed, prompts, tint=3, ppb=20, margin=margin, min_sums=40,
+                    max_sums=40, label=f"head seed {seed}")
+        sums = prompts.reshape(-1, 3).sum(axis=1)
+        case.wanted = decide(scale_by_head(sums, 3, min(40, HEAD_SUMS)), 3, 20, margin)
+        whole = decide(scale_by_head(sums, 3, 40), 3, 20, margin)
+        assert case.wanted != whole, f"{case.label}: a head of 40 sums gives the same outcome"
+        dut._log.info("%s: head of 32 gives %s, all 40 sums would give %s", case.label,
+                      case.wanted[:2], whole[:2])
+        cases.append(case)
+    await run_cases(bench, cases)
+
+    problems = []
+    for case in cases:
+        got = case.event
+        decided, edge, bits = case.wanted
+        if got is None:
+            problems.append(f"{case.label}: no event")
+            continue
+        status = bsync.DECIDED if decided else bsync.UNDECIDED
+        signs = sum(1 << k for k, b in enumerate(bits[:64]) if b < 0)
+        if (got["status"], got["edge"], got["signs"]) != (status, edge, signs):
+            problems.append(f"{case.label}: status {got['status']} edge {got['edge']} signs "
+                            f"{got['signs']:x}, expected {status} {edge} {signs:x}")
+        problems += check_case(case)
+    assert not problems, "\n".join(problems)
 
 
 @cocotb.test()
