@@ -462,6 +462,38 @@ async def expect_done_secondary(env, args):
 
 
 @cocotb.test()
+async def test_second_search_before_apply(dut):
+    """Between the acceptance of a search with apply and the boundary at which its phase applies,
+    a second search of the channel is rejected with BAD_ARGUMENT, also while the first still runs."""
+    env = await start_env(dut, seed=11)
+    if not env.has_bsync:
+        await expect_reject(env, SECONDARY_SEARCH, [20 | 1 << 8, 100], UNIT_ABSENT, 20)
+        return
+    env.memory[SRC] = 0x1234_5678
+    await expect_done_secondary(env, [1, SRC & 0xFFFFFFFF, SRC >> 32, 30])
+    for channel in (20, 21):
+        await expect_accept(env, CHAN_CODE, chan_code_args(channel, sec_slot=1))
+        await expect_accept(env, CHAN_START, chan_start_args(channel))
+    await expect_accept(env, SECONDARY_SEARCH, [20 | 1 << 8, 200])
+    searches = len(env.bsync_cmds)
+
+    # The first search still runs, and the channel's own check comes before the busy search
+    dut._log.info("second searches of channel 20 while its first search runs")
+    dut.bsync_search_busy_i.value = 1
+    await expect_reject(env, SECONDARY_SEARCH, [20 | 1 << 8, 100], BAD_ARGUMENT, 20)
+    await expect_reject(env, SECONDARY_SEARCH, [20, 100], BAD_ARGUMENT, 20)
+    await expect_reject(env, SECONDARY_SEARCH, [21 | 1 << 8, 100], QUEUE_FULL, 21)
+
+    # The search has ended and its phase waits for the boundary
+    dut._log.info("second search of channel 20 after its search ended, before the boundary")
+    dut.bsync_search_busy_i.value = 0
+    await expect_reject(env, SECONDARY_SEARCH, [20 | 1 << 8, 100], BAD_ARGUMENT, 20)
+    assert len(env.bsync_cmds) == searches, env.bsync_cmds[searches:]
+    await expect_accept(env, SECONDARY_SEARCH, [21, 100])
+    assert env.bsync_cmds[-1]["channel"] == 21 and env.bsync_cmds[-1]["apply"] == 0
+
+
+@cocotb.test()
 async def test_reset_mid_command(dut):
     """A core reset in the middle of a code load leaves the dispatcher idle and working."""
     env = await start_env(dut, seed=11)
