@@ -89,9 +89,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - 69,229 (21,333)
    * - ``az_bsync``
      - ``make synth-unit UNIT=az_bsync``
-     - -941 ps
-     - +23 ps
-     - 137,249 (30,820)
+     - -936 ps
+     - +22 ps
+     - 135,130 (30,745)
 
 The dispatcher and the front end meet the clock in the netlist before repair, by 66 ps (``make
 synth-unit UNIT=az_dispatch``) and 65 ps (``make synth-unit UNIT=az_fe``).
@@ -101,11 +101,13 @@ The figures show that every path fits the period, not how much margin the logic 
 the closest paths are the 32-bit adds of the carrier phase and the carrier cycle count, and the 28-bit
 accumulate. In the code engine they are the restart counters of the 32-step LFSR jump. In the
 transform it is a twiddle multiply, in the loop engine the lock monitor's 24 by 24 square, and in the
-bit synchronizer the 38-bit margin subtraction and a 29 by 11 multiply, each in a stage of its own.
+bit synchronizer the path-metric adds behind the trellis RAM and a 29 by 7 multiply, each in a stage
+of its own. The bit synchronizer's 38-bit margin subtraction is split over two stages.
 
 The macros of the acquisition units and the bit synchronizer are large. The transform's delay lines
 keep one bit of growth per stage and six fraction bits, 356 kbit forward and 606 kbit inverse. The
-bit synchronizer buffers the first sums of every slot for the amplitude estimate (480 kbit).
+bit synchronizer's macros hold 230 kbit with their padding: the trellis (129 kbit), the secondary
+search with its code copy (69 kbit) and the 32 waiting sums of each slot (32 kbit).
 
 These figures come from synthesis alone. Place and route, hold timing and the fast corner were not
 run for these units.
