@@ -1245,8 +1245,11 @@ The search uses two instances of az_acqfft, a streaming radix-2^2 single-path de
 transform of 8,192 points. The forward instance takes a frame in natural order and returns its
 spectrum X[k] = sum over n of x[n] e^(-j 2 pi n k / 8192) in bit-reversed order. The inverse instance
 takes a spectrum in bit-reversed order and returns x[n] = sum over k of X[k] e^(+j 2 pi n k / 8192),
-without a factor 1/8192, in natural order. Each frame leaves with one exponent e, and the output
-words times 2^e approximate the exact transform. All values are complex with integer parts.
+without a factor 1/8192, in natural order. The transform works in block floating point. You give
+each frame an exponent e and a part bound q with its first point, and the unit scales the frame inside
+the pipeline from these bounds, so that every delay line holds 20-bit parts. The frame leaves with
+exponent e, and its output words times 2^e approximate the exact transform. All values are complex
+with integer parts.
 
 .. list-table::
    :header-rows: 1
@@ -1261,6 +1264,12 @@ words times 2^e approximate the exact transform. All values are complex with int
    * - ``in_data_i``
      - 2 x 18
      - the point, real part in the upper half, two's complement
+   * - ``in_exponent_i``
+     - 5
+     - exponent e of the frame, read with its position 0, unsigned (15 where the port is left open)
+   * - ``in_bound_i``
+     - 5
+     - part bound q of the frame, read with its position 0, unsigned (17 where the port is left open)
    * - ``out_valid_o``
      - 1
      - an output point is present, in the cycle after each step once the pipeline is filled
@@ -1273,6 +1282,9 @@ words times 2^e approximate the exact transform. All values are complex with int
    * - ``out_exponent_o``
      - 5
      - exponent e of the frame being output, unsigned
+   * - ``out_saturated_o``
+     - 1
+     - the frame being output broke a bound, so some of its values may have saturated
 
 Frames and latency
 ------------------
@@ -1286,9 +1298,28 @@ inverse transform position t carries X[rev(t)] at the input and x[t] at the outp
 Output point P appears in the cycle after the step that accepts input point P + 8224, with
 ``out_valid_o`` high. ``out_valid_o`` is low before that step and in every cycle that does not follow
 a step. To get the last frame out, you feed 8,224 further points after its last point, for example a
-frame of zeros and 32 more points. ``out_exponent_o`` changes only with the first point of a frame. A
-core reset restarts the count at 0 and loses the frames in flight. No value from before the reset
-enters a later output, so the first frame after reset is as exact as any other.
+frame of zeros and 32 more points. ``in_exponent_i`` and ``in_bound_i`` are read only in the step that
+accepts position 0 of a frame. ``out_exponent_o`` and ``out_saturated_o`` change only with the first
+point of a frame, so you can read both with ``out_first_o``. A core reset restarts the count at 0 and
+loses the frames in flight. No value from before the reset enters a later output, so the first frame
+after reset is as exact as any other.
+
+Bounds and scaling
+------------------
+
+You choose the two bounds of a frame from what you know of its input before it starts:
+
+- every part of every input point lies in [-2^q, 2^q - 1],
+- B < 31 x 2^(12+e), where B is the sum of abs(re) + abs(im) over the frame's 8,192 input points.
+
+A q above 17 acts as 17, which every 18-bit point meets. The smallest e and q that hold give the most
+precise result, and every bit by which either is larger costs about 6 dB of precision. Larger values
+are always safe, and the values of ports left open (e = 15, q = 17) hold for every frame.
+
+The unit scales a frame from its bounds alone. With L = e + 17 - q, the parts enter stage 1 as
+a = x x 2^(19-q). After stage s they have been shifted right by J_s = min(s + 1, L) bits in all, so
+stage s rounds its results by d_s = J_s - J_(s-1) bits, with J_0 = 0. This is min(2, L) bits in
+stage 1 and 0 or 1 bit in every later stage.
 
 Stages
 ------
@@ -1302,17 +1333,17 @@ the value at position t, stage s does the following:
    (-im, re).
 2. For every position t with bit b_s clear and u = t + 2^(b_s), the butterfly sets a[t] = a[t] + a[u]
    and a[u] = a[t] - a[u] with the values from before the step.
-3. After stages 2, 4, 6, 8, 10 and 12, each point is multiplied by its twiddle c + j d and rounded::
+3. Each part v of the butterfly's results becomes saturate(round(v, d_s), -2^19, 2^19 - 1).
+4. After stages 2, 4, 6, 8, 10 and 12, each point is multiplied by its twiddle c + j d, rounded and
+   saturated to 20 bits::
 
-       re' = (re x c - im x d + 2^(h-1)) >>> h
-       im' = (re x d + im x c + 2^(h-1)) >>> h
+       re' = saturate((re x c - im x d + 2^13) >>> 14, -2^19, 2^19 - 1)
+       im' = saturate((re x d + im x c + 2^13) >>> 14, -2^19, 2^19 - 1)
 
-   with h = 8 after stage 2 and h = 14 after the later stages. From then on every value carries 6
-   fraction bits, so a[t] holds the value times 2^6.
-
-Steps 1 and 2 are exact. The parts never wrap, because the pipeline keeps the full growth of one
-bit per stage (18 + s bits after stage s = 1 or 2 and 25 + s bits after stage s = 3 to 13, fraction
-included).
+A part x of an input point enters as saturate(x x 2^(19-q), -2^19, 2^19 - 1). Steps 1 and 2 are exact,
+and round(v, k) is (v + 2^(k-1)) >>> k for k >= 1 and v for k = 0. Every delay line holds points of
+20-bit parts, stage inputs in its first half and butterfly differences in its second, so the 8,191
+points held in each direction take 327,640 bits.
 
 Twiddles
 --------
@@ -1368,53 +1399,61 @@ For o of 4 or more, both values are negated.
 Exponent and output words
 -------------------------
 
-The exponent of a frame comes from its input. With B the exact sum of abs(re) + abs(im) over the
-frame's 8,192 input points and bitlength(B) the number of bits of B (0 for B = 0)::
+Each part v of the result of stage 13 becomes the output word::
 
-    e = max(0, bitlength(B) - 17)
+    y = saturate(round(v, r), -131072, 131071),   r = e + 19 - q - J_13
 
-Every part of the exact transform is at most B, so e is the smallest exponent for which that bound
-fits the 18-bit output word. Each part v of the result of stage 13 (the value times 2^6) becomes
-the output word::
+The shift r is 2 whenever L <= 14. The frame leaves with exponent e in ``out_exponent_o``, which is the sum of
+the shifts applied to the frame (J_13 + r) less the 19 - q bits by which it was raised at the input.
 
-    y = saturate((v + 2^(e+5)) >>> (e+6), -131072, 131071)
-
-Because the exponent is never negative, a frame with B below 2^17 is output as rounded integers, and
-a small input keeps only that precision. A single point of 77 - j77, for example, gives 48 dB.
-You should therefore scale an input so that B is at least 2^17.
+``out_saturated_o`` is set for a frame that breaks a bound, that is when B >= 31 x 2^(12+e) or a part
+of an input point lies outside [-2^q, 2^q - 1]. The unit knows this once the frame's last point has
+entered, before the frame's first output point. A frame that keeps both bounds never saturates. Its
+parts stay below 2^18.5 where they are bounded by q, and below 31/32 of 2^19 where they are bounded by
+B, and the margins exceed what the rounding of 13 stages and six twiddles can add. A frame that
+breaks a bound passes the same rules, with every saturation that they call for, and the flag does
+not tell whether a value actually saturated.
 
 Precision
 ---------
 
 The unit test (rows ``acqfft_forward`` and ``acqfft_inverse``) compares every frame bit for bit with a
-model of these rules and with NumPy's transform. The quantization SNR is the energy of NumPy's result
-over the energy of the difference. Both directions gave these figures for their seeded frames:
+model of these rules and with NumPy's transform, and requires a quantization SNR of at least 55 dB
+for every frame that keeps its bounds. The SNR is the energy of NumPy's result over the energy of the
+difference. The test gives each frame its smallest bounds, which the table lists, and checks
+``out_saturated_o`` on every frame.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 15 35
+   :widths: 60 20 20
 
    * - Frame
      - e
-     - SNR
+     - q
    * - random parts over the full 18-bit range
      - 14
-     - 63.2 dB
+     - 17
    * - complex tone of random frequency, 0.5 to 1 of full scale
      - 13, 14
-     - 63.1 to 66.5 dB
+     - 17
    * - single point of 2^15 to 2^17
      - 0, 1
-     - 86.3 to 88.5 dB
+     - 16, 17
    * - every point 131071 - j131072
-     - 14
-     - 105.4 dB
+     - 15
+     - 17
    * - random full-scale signs
-     - 14
-     - 67.9 dB
+     - 15
+     - 17
    * - Gaussian parts with a deviation of 20
-     - 1
-     - 69.3 dB
+     - 1, 2
+     - 7
+   * - tone given an exponent 3 below its bound (flagged)
+     - 10, 11
+     - 17
+   * - random parts given q = 15 (flagged)
+     - 14
+     - 15
 
 Search arithmetic
 =================
