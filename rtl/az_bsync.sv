@@ -681,4 +681,6 @@ module az_bsync
 
   `AZ_COVER(two_slots_one_dump, core_clk_i, core_rst_ni, head_valid && !slots_finished)
 
+  `AZ_COVER(buffer_overflow, core_clk_i, core_rst_ni, p1_live && p1_add && p1_full)
+
 endmodule
