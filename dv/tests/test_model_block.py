@@ -368,7 +368,7 @@ def test_bitsync_rejections():
     print("BITSYNC rejects its stated argument faults")
 
 
-def test_loop_set_by_tag_rule_from_start_rates():
+def test_loop_set_by_tag_rule_and_reseeded():
     rng = np.random.default_rng(26)
     start_rate, commanded = 3_000_000, -5_000_000
     settings = loop.LoopSettings(loop.loop_coefficients(15.0, 2.0, 124 / 40.92e3, spacing=7),
@@ -392,10 +392,96 @@ def test_loop_set_by_tag_rule_from_start_rates():
     for dump in dumps:
         if dump.tag == 2 and reference.settings.coefficients is None:
             reference.apply_settings(settings)
+            reference.reseed(carrier_rate=commanded)
         rates = reference.step(dump)
         if rates is not None:
             expected.append(rates)
     seen = [(p.carrier_rate, p.code_rate) for _, pending in block.channels[20].applied
             for p in pending if p.source == "loop"]
     assert len(expected) > 20 and seen == expected[: len(seen)] and len(seen) >= len(expected) - 1
-    print(f"{len(seen)} loop rate writes from the start rates, the set applied at tag 2")
+    print(f"{len(seen)} loop rate writes from the commanded rate, the set applied at tag 2")
+
+
+def loop_writes(block, ch):
+    """Rates that took effect at each boundary and their source; a command discards the loop's."""
+    found = {}
+    for n, pending in block.channels[ch].applied:
+        rates = [p for p in pending if p.carrier_rate is not None or p.code_rate is not None]
+        commands_here = [p for p in rates if p.source == "command"]
+        carrier = code = None
+        for p in commands_here or rates:
+            carrier = carrier if p.carrier_rate is None else p.carrier_rate
+            code = code if p.code_rate is None else p.code_rate
+        if rates:
+            found[n] = ("command" if commands_here else "loop", carrier, code)
+    return found
+
+
+def test_loop_reseeded_by_rate_updates():
+    rng = np.random.default_rng(28)
+    start_rate, carrier, code, carrier2, code2 = 3_000_000, 3_500_000, QUARTER + 40_000, \
+        2_600_000, QUARTER - 25_000
+    words = loop.loop_coefficients(15.0, 2.0, 124 / 40.92e3, spacing=7)
+    settings = loop.LoopSettings(words, cn0_window=4, aiding=0x4000)
+
+    # Update 2 sets the carrier rate, 3 the code rate, and 4 and 5 reach one boundary
+    plan = [(0, commands.chan_code(20, GOLD31)),
+            (0, commands.chan_start(20, 0, start_rate, QUARTER, 0, 0, 600, spacing=7,
+                                    loop_enable=True)),
+            (0, commands.chan_loop(20, words, cn0_window=4, aiding=0x4000)),
+            (0, commands.chan_update(20, loop=True)),
+            (2030, commands.chan_update(20, carrier_rate=carrier)),
+            (3030, commands.chan_update(20, code_rate=code)),
+            (4020, commands.chan_update(20, carrier_rate=carrier2)),
+            (4030, commands.chan_update(20, code_rate=code2, loop=True))]
+    block, _ = short_block(frontend.noise(rng, 6000), plan)
+    assert not rejections(block)
+    dumps = block.dumps[20]
+    at = loop_writes(block, 20)
+    boundaries = [d.boundary_count for d in dumps]
+
+    def after(n, k):
+        return boundaries[boundaries.index(n) + k]
+
+    # The commanded rate holds for two periods, then the loop continues from it
+    first = next(d.start_count for d in dumps if d.tag == 2)
+    assert at[first] == ("command", carrier, None), at.get(first)
+    assert after(first, 1) not in at, "the write of the dump with the old tag was kept"
+    dump = next(d for d in dumps if d.boundary_count == after(first, 1))
+    assert dump.tag == 2
+    e_p = loop.fold(loop.prompt_angle(*(int(v) for v in dump.sums[2])))
+    k1, k2 = words[0], words[1]
+    v = (carrier << 16) + loop.apply_coefficient(k2, e_p)
+    want = (v + loop.apply_coefficient(k1, e_p) + (1 << 15)) >> 16
+    assert at[after(first, 2)][:2] == ("loop", want & 0xFFFF_FFFF), (at[after(first, 2)], want)
+
+    # Every write equals a reference that reseeds at the first dump of each update's tag and
+    # drops the writes of older tags while a reseed waits
+    reference = loop.LoopChannel(settings, start_rate, QUARTER)
+    reseeds = {2: (carrier, None), 3: (None, code), 5: (carrier2, code2)}
+    issued = {2: 2030, 3: 3030, 5: 4020}
+    expected = []
+    for dump in dumps:
+        if dump.tag in reseeds:
+            reference.reseed(*reseeds.pop(dump.tag))
+        rates = reference.step(dump)
+        waiting = any(issued[t] < dump.boundary_count for t in reseeds)
+        if rates is None or waiting or dump is dumps[-1]:
+            continue
+        applies = after(dump.boundary_count, 1)
+        if at.get(applies, ("loop",))[0] == "loop":
+            expected.append((applies, rates))
+    seen = [(n, (c, k)) for n, (source, c, k) in sorted(at.items()) if source == "loop"]
+    assert len(seen) > 30 and seen == expected[: len(seen)], (seen[:6], expected[:6])
+
+    # A code rate alone keeps the carrier where the loop had it, without an aiding step
+    second = next(d.start_count for d in dumps if d.tag == 3)
+    assert at[second] == ("command", None, code) and after(second, 1) not in at
+    before = [c for n, (source, c, _) in sorted(at.items()) if source == "loop" and n < second]
+    step = abs(loop._signed(at[after(second, 2)][1]) - loop._signed(before[-1]))
+    assert at[after(second, 2)][0] == "loop" and step < 2_000, (before[-1], at[after(second, 2)])
+    third = next(d.start_count for d in dumps if d.tag == 5)
+    assert at[third] == ("command", carrier2, code2) and after(third, 1) not in at
+    assert not any(d.tag == 4 for d in dumps)
+    print(f"reseeds at {first}, {second} and {third}, {len(seen)} loop writes as the reference, "
+          f"carrier {loop._signed(want)} from {carrier} two periods after the first")

@@ -66,16 +66,17 @@ def dump_of(prompt, early, late, samples):
 
 
 # Run the loop on simulated 1 ms prompts, with the rate applying one dump late
-def simulate_pll(cn0_dbhz, bw_hz, dumps, seed, order=2, doppler_hz=300.0, ramp_hz_s=0.0):
+def simulate_pll(cn0_dbhz, bw_hz, dumps, seed, order=2, doppler_hz=300.0, ramp_hz_s=0.0,
+                 fll_bw=0.0, offset_hz=5.0):
     rng = np.random.default_rng(seed)
     fs = loop.FS
     n = 40_920
     t_dump = n / fs
     sigma = 2000.0
     amplitude = np.sqrt(2 * 10 ** (cn0_dbhz / 10) * t_dump) * sigma
-    words = loop.loop_coefficients(bw_hz, 1.0, 1, spacing=7, order=order)
-    settings = loop.LoopSettings(words, third_order=order == 3, cn0_window=20)
-    rate = round((doppler_hz + 5.0) / fs * 2**32)
+    words = loop.loop_coefficients(bw_hz, 1.0, 1, spacing=7, order=order, fll_bw=fll_bw)
+    settings = loop.LoopSettings(words, third_order=order == 3, fll=bool(fll_bw), cn0_window=20)
+    rate = round((doppler_hz + offset_hz) / fs * 2**32)
     state = loop.LoopChannel(settings, rate, 1 << 28)
     applied = [rate, rate]
     signal_phase = 0.0
@@ -116,6 +117,67 @@ def test_third_order_follows_a_ramp():
     steady = (errors[2000:] + 0.25) % 0.5 - 0.25
     print(f"third order on 50 Hz/s: mean error {np.mean(steady) * 360:.2f} deg")
     assert abs(np.mean(steady)) < 0.02 and np.std(steady) < 0.05
+
+
+def test_wide_pll_and_fll_assist():
+    errors = simulate_pll(45.0, 50.0, 1500, seed=6, offset_hz=20.0)
+    steady = (errors[500:] + 0.25) % 0.5 - 0.25
+    print(f"50 Hz PLL: {np.std(steady) * 360:.2f} deg rms")
+    assert np.std(steady) < 0.03 and abs(np.mean(steady)) < 0.01
+    for order in (2, 3):
+        errors = simulate_pll(45.0, 10.0, 3000, seed=7, order=order, fll_bw=30.0,
+                              offset_hz=120.0)
+        steady = (errors[2000:] + 0.25) % 0.5 - 0.25
+        print(f"order {order} PLL with a 30 Hz FLL pulls in 120 Hz: "
+              f"{np.std(steady) * 360:.2f} deg rms, mean {np.mean(steady) * 360:.2f} deg")
+        assert np.std(steady) < 0.03 and abs(np.mean(steady)) < 0.02
+
+
+# Gains of the Coefficients table, computed here apart from the model
+def specified_gains(pll, fll, dll, dump_s, spacing, order):
+    if order == 2:
+        w = pll / 0.53
+        gains = [np.sqrt(2) * w, w * w * dump_s, 0.0]
+        fll_gains = [fll / 0.25, 0.0]
+    else:
+        w = pll / 0.7845
+        gains = [2.4 * w, 1.1 * w * w * dump_s, w ** 3 * dump_s ** 2]
+        wf = fll / 0.53
+        fll_gains = [np.sqrt(2) * wf, wf * wf * dump_s]
+    gains += fll_gains if fll else [0.0, 0.0]
+    gains.append(4 * dll * max(1 - (spacing + 1) / 16, 1 / 16))
+    return [g * 2**32 / 40.92e6 for g in gains]
+
+
+def test_coefficient_range():
+    # The extremes that the specification works out
+    words = loop.loop_coefficients(50.0, 5.0, 20, spacing=0, order=2, fll_bw=30.0)
+    assert loop.coefficient_fields(words[1]) == (round(18_682.823 * 2**8), 8)
+    words = loop.loop_coefficients(1.0, 0.05, 1, spacing=15, order=3, fll_bw=1.0)
+    assert loop.coefficient_fields(words[2]) == (466_848, 31)
+
+    # Every word of the stated range keeps 19 bits and the gain within half a mantissa step
+    checked = 0
+    for order in (2, 3):
+        for pll in (1.0, 15.0, 50.0):
+            for fll in (0.0, 1.0, 30.0):
+                for dll in (0.05, 5.0):
+                    for dump_ms in (1, 20):
+                        for spacing in (0, 7, 15):
+                            words = loop.loop_coefficients(pll, dll, dump_ms, spacing=spacing,
+                                                           order=order, fll_bw=fll)
+                            gains = specified_gains(pll, fll, dll, dump_ms * 1e-3, spacing, order)
+                            for word, gain in zip(words, gains):
+                                m, shift = loop.coefficient_fields(word)
+                                assert word >> 29 == 0
+                                if gain == 0.0:
+                                    assert m == 0
+                                    continue
+                                assert abs(m) <= 2**23 - 1 and (shift == 31 or abs(m) >= 2**22)
+                                assert abs(m).bit_length() >= 19 and gain <= 18_684
+                                assert abs(m / 2**shift - gain) <= 0.5 / 2**shift
+                                checked += 1
+    print(f"{checked} coefficient words of the stated range keep at least 19 bits")
 
 
 def test_cn0_and_lock():

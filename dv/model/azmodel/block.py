@@ -268,21 +268,26 @@ class Block:
 
         return on_dump
 
-    # A bound set applies at the first dump whose tag has reached the bound tag
+    # A bound set and a reseed apply at the first dump whose tag has reached theirs, and a
+    # reseed that still waits drops the rate write of an earlier dump
     def _loop_dump(self, ch, dump):
         channel = self.channels[ch]
         route = self.loops[ch]
         if dump.gen != route["gen"]:
             return
+        state = route["state"]
         bound = route["bound"]
         if bound is not None and (dump.tag - bound[0]) & 0xFF < 128:
             settings = bound[1]
             route["bound"] = None
-            route["state"].apply_settings(settings, enabled=settings.coefficients is not None)
-        state = route["state"]
+            state.apply_settings(settings, enabled=settings.coefficients is not None)
+        reseed = route["reseed"]
+        if reseed is not None and (dump.tag - reseed[0]) & 0xFF < 128:
+            route["reseed"] = None
+            state.reseed(*reseed[1:])
         locks = len(state.events)
         rates = state.step(dump)
-        if rates is not None:
+        if rates is not None and route["reseed"] is None:
             channel.rate_write(dump.boundary_count + LOOP_WRITE_DELAY, *rates)
         for phase, code in state.events[locks:]:
             self.events.append(records.EventRecord(
@@ -413,7 +418,7 @@ class Block:
         if self.has_loop:
             state = loop.LoopChannel(loop.LoopSettings(None), f["carrier_rate"], f["code_rate"],
                                      enabled=bool(f["loop_enable"]))
-            self.loops[ch] = dict(gen=self.gen[ch], state=state, bound=None)
+            self.loops[ch] = dict(gen=self.gen[ch], state=state, bound=None, reseed=None)
 
     def _chan_stop(self, t, number, f):
         ch = f["ch"]
@@ -453,6 +458,14 @@ class Block:
         # Bind the staged set to this tag, replacing a set that still waits
         if f["loop"] and ch in self.staged_loop and ch in self.loops:
             self.loops[ch]["bound"] = (tag, self.staged_loop.pop(ch))
+
+        # Make a reseed wait for this tag, merged with one that still waits
+        rates = (f["carrier_rate"], f["code_rate"])
+        if ch in self.loops and rates != (None, None):
+            route = self.loops[ch]
+            waiting = route["reseed"] or (tag, None, None)
+            route["reseed"] = (tag,) + tuple(new if new is not None else old
+                                             for new, old in zip(rates, waiting[1:]))
 
     def _chan_loop(self, t, number, f):
         ch = f["ch"]

@@ -239,9 +239,11 @@ class LoopChannel:
     events: list = field(default_factory=list)
 
     def __post_init__(self):
-        self.carrier_start = _signed(self.carrier_rate)
-        self.code_start = self.code_rate & M32
-        self.v = _wrap(self.carrier_start << STATE_FRACTION, FILTER_W)
+        self.carrier_reference = _signed(self.carrier_rate)
+        self.code_base = self.code_rate & M32
+        self.carrier_rate = self.carrier_reference & M32
+        self.code_rate = self.code_base
+        self.v = _wrap(self.carrier_reference << STATE_FRACTION, FILTER_W)
         self.a = 0
         self.theta_prev = None
         self.boundary = None
@@ -264,6 +266,18 @@ class LoopChannel:
         self.enabled = enabled
         if not enabled:
             self.theta_prev = None
+
+    def reseed(self, carrier_rate=None, code_rate=None):
+        """Continue from commanded rates: a rate not commanded keeps the last one computed."""
+        if carrier_rate is not None:
+            self.carrier_reference = _signed(carrier_rate)
+            self.v = _wrap(self.carrier_reference << STATE_FRACTION, FILTER_W)
+        else:
+            self.carrier_reference = _signed(self.carrier_rate)
+        self.code_base = (self.code_rate if code_rate is None else code_rate) & M32
+        self.carrier_rate = self.carrier_reference & M32
+        self.code_rate = self.code_base
+        self.theta_prev = None
 
     def step(self, dump):
         """Process one dump of the channel; return the rate write or None."""
@@ -296,8 +310,8 @@ class LoopChannel:
         self.v = _wrap(self.v + self.a + apply_coefficient(k2, e_p)
                        + (apply_coefficient(f1, e_f) if s.fll else 0), FILTER_W)
         carrier = _wrap((self.v + apply_coefficient(k1, e_p) + (1 << 15)) >> 16, 32)
-        aid = ((carrier - self.carrier_start) * (s.aiding & 0xFFFF) + (1 << 19)) >> 20
-        code = (self.code_start + aid + ((apply_coefficient(d1, e_c) + (1 << 15)) >> 16)) & M32
+        aid = ((carrier - self.carrier_reference) * (s.aiding & 0xFFFF) + (1 << 19)) >> 20
+        code = (self.code_base + aid + ((apply_coefficient(d1, e_c) + (1 << 15)) >> 16)) & M32
         self._monitor(i_p, q_p, previous, boundary, dump)
         self.carrier_rate, self.code_rate = carrier & M32, code
         return self.carrier_rate, self.code_rate
