@@ -91,7 +91,8 @@ def _snr_db(reference, measured):
 def _correlation_product(rng, chips, order):
     i, q = frontend.signal(rng, 40_920, chips, doppler_hz=0.0, code_phase_chips=77.0,
                            cn0_dbhz=55.0)
-    data_re, data_im, _ = acq.fft_forward(*acq.wipe_segment(*acq.capture_exact(i, q, 0, 1), 0, 0))
+    wiped = acq.wipe_segment(*acq.capture_exact(i, q, 0, 1), 0, 0)
+    data_re, data_im, _, _ = acq.search_transform(*wiped, False)
     code_re, code_im, _ = acq.code_spectrum(chips, 1023)
     re = acq._saturate(acq._round_shift(data_re * code_re + data_im * code_im, acq.PRODUCT_SHIFT),
                        acq.WORD_BITS)
@@ -107,11 +108,14 @@ def test_transforms_against_numpy_55_db():
     i, q = frontend.signal(rng, 40_920, chips, doppler_hz=2200.0, code_phase_chips=512.5,
                            cn0_dbhz=45.0)
     wiped = acq.wipe_segment(*acq.capture_exact(i, q, 0, 1), 0, 2000)
+    n = np.arange(acq.POINTS)
+    tone = 100_000 * np.exp(2j * np.pi * 1234.56 * n / acq.POINTS)
     inputs = {
-        "full-scale noise": (rng.integers(-32768, 32768, acq.POINTS),
-                             rng.integers(-32768, 32768, acq.POINTS)),
-        "noise at 1/64 scale": (rng.integers(-512, 512, acq.POINTS),
-                                rng.integers(-512, 512, acq.POINTS)),
+        "full-scale noise": (rng.integers(-131072, 131072, acq.POINTS),
+                             rng.integers(-131072, 131072, acq.POINTS)),
+        "noise at 1/256 scale": (rng.integers(-512, 512, acq.POINTS),
+                                 rng.integers(-512, 512, acq.POINTS)),
+        "tone": (np.round(tone.real), np.round(tone.imag)),
         "wiped snapshot segment": wiped,
         "code replica": (acq.replica_points(chips, 1023),
                          np.zeros(acq.POINTS, dtype=np.int64)),
@@ -121,28 +125,58 @@ def test_transforms_against_numpy_55_db():
         re = np.asarray(re, dtype=np.int64)
         im = np.asarray(im, dtype=np.int64)
         x = re + 1j * im
-        out_re, out_im, exponent = acq.fft_forward(re, im)
-        forward = _snr_db(np.fft.fft(x)[order], (out_re + 1j * out_im) * 2.0**exponent)
-        out_re, out_im, exponent = acq.fft_inverse(re[order], im[order])
-        inverse = _snr_db(np.fft.ifft(x) * acq.POINTS, (out_re + 1j * out_im) * 2.0**exponent)
-        print(f"{name}: forward {forward:.1f} dB, inverse {inverse:.1f} dB")
+        e, q = acq.smallest_bounds(re, im)
+        out_re, out_im, flagged, clipped = acq.transform_traced(re, im, False, e, q)
+        forward = _snr_db(np.fft.fft(x)[order], (out_re + 1j * out_im) * 2.0**e)
+        assert not flagged and not clipped
+        out_re, out_im, flagged, clipped = acq.transform_traced(re[order], im[order], True, e, q)
+        inverse = _snr_db(np.fft.ifft(x) * acq.POINTS, (out_re + 1j * out_im) * 2.0**e)
+        assert not flagged and not clipped
+        print(f"{name} (e {e}, q {q}): forward {forward:.1f} dB, inverse {inverse:.1f} dB")
         assert forward >= 55.0 and inverse >= 55.0
 
 
-def test_transform_exponent_and_word_range():
-    impulse = np.zeros(acq.POINTS, dtype=np.int64)
+def test_transform_bounds_and_flag():
+    zeros = np.zeros(acq.POINTS, dtype=np.int64)
+    impulse = zeros.copy()
     impulse[0] = 32767
-    re, im, exponent = acq.fft_forward(impulse, np.zeros_like(impulse))
+    assert acq.smallest_bounds(impulse, zeros) == (0, 15)
+    re, im, exponent = acq.fft_forward(impulse, zeros, 0, 15)
     assert exponent == 0 and np.all(re == 32767) and np.all(im == 0)
     flat = np.full(acq.POINTS, 32767, dtype=np.int64)
-    re, im, exponent = acq.fft_forward(flat, np.zeros_like(flat))
-    assert exponent == 11 and re[0] == 131068 and np.all(re[1:] == 0) and np.all(im == 0)
+    assert acq.smallest_bounds(flat, zeros) == (12, 15)
+    re, im, exponent = acq.fft_forward(flat, zeros, 12, 15)
+    assert exponent == 12 and re[0] == 65534 and np.all(re[1:] == 0) and np.all(im == 0)
+
+    # The exponent and bound that the specification gives for its example frames
+    replica = acq.replica_points(codes.code_chips(codes.gps_ca(4)), 1023)
+    assert acq.smallest_bounds(replica, zeros) == (13, 17)
+    assert acq.smallest_bounds(np.full(acq.POINTS, 131071), np.full(acq.POINTS, -131072)) == (15, 17)
+    assert acq.smallest_bounds(zeros, zeros) == (0, 0)
+
+    # The output exponent is the one given, and the open ports hold for every frame
     rng = np.random.default_rng(7)
-    for _ in range(5):
-        re, im, exponent = acq.fft_inverse(rng.integers(-131072, 131072, acq.POINTS),
-                                           rng.integers(-131072, 131072, acq.POINTS))
-        assert max(np.abs(re).max(), np.abs(im).max()) <= 131072 and exponent == 14
-    print("impulse, constant and random frames stay in 18-bit words with the stated exponents")
+    for _ in range(3):
+        re = rng.integers(-131072, 131072, acq.POINTS)
+        im = rng.integers(-131072, 131072, acq.POINTS)
+        e, q = acq.smallest_bounds(re, im)
+        for inverse in (False, True):
+            out_re, out_im, flagged, clipped = acq.transform_traced(re, im, inverse, 15, 17)
+            assert not flagged and not clipped
+            assert max(np.abs(out_re).max(), np.abs(out_im).max()) <= 131072
+            assert acq.transform(re, im, inverse, e, q)[2] == e
+
+    # A frame that breaks either bound is flagged; the flag comes from the input alone
+    tone = np.round(100_000 * np.cos(2 * np.pi * 17 * np.arange(acq.POINTS) / acq.POINTS))
+    tone = tone.astype(np.int64)
+    e, q = acq.smallest_bounds(tone, zeros)
+    assert not acq.bounds_broken(tone, zeros, e, q)
+    assert acq.bounds_broken(tone, zeros, e - 1, q) and acq.bounds_broken(tone, zeros, e, q - 1)
+    _, _, _, flagged = acq.transform_flagged(tone, zeros, False, e - 3, q)
+    _, _, flagged_again, clipped = acq.transform_traced(tone, zeros, False, e - 3, q)
+    assert flagged and flagged_again and clipped
+    assert acq.transform_traced(impulse, zeros, False, 0, 14)[2:] == (True, True)
+    print("exponents and bounds as specified; a frame is flagged exactly when it breaks a bound")
 
 
 def test_capture_exact_against_direct_sums():

@@ -82,7 +82,11 @@ LOG2_POINTS = 13
 SNAP_MIN = -8
 SNAP_MAX = 7
 WORD_BITS = 18
-FRACTION_BITS = 6
+LINE_BITS = 20
+TWIDDLE_SHIFT = 14
+BOUND_SUM = 31
+OPEN_EXPONENT = 15
+OPEN_BOUND = 17
 M32 = 0xFFFF_FFFF
 
 
@@ -169,23 +173,59 @@ def twiddle_exponent(p, inverse):
     return (t % 4096) * _bit(t, 12)
 
 
-def frame_exponent(re, im):
+def smallest_bounds(re, im):
+    """Smallest exponent e and part bound q that a frame keeps: B < 31 x 2^(12 + e) and every
+    part in [-2^q, 2^q - 1]."""
+    re = np.asarray(re, dtype=np.int64)
+    im = np.asarray(im, dtype=np.int64)
     total = int(np.abs(re).sum() + np.abs(im).sum())
-    return max(0, total.bit_length() - (WORD_BITS - 1))
+    exponent = 0
+    while total >= BOUND_SUM * (1 << (12 + exponent)):
+        exponent += 1
+    bound = 0
+    for part in (re, im):
+        low, high = int(part.min()), int(part.max())
+        while low < -(1 << bound) or high > (1 << bound) - 1:
+            bound += 1
+    return exponent, bound
 
 
-def transform(re, im, inverse=False):
+def bounds_broken(re, im, exponent, bound):
+    """out_saturated_o of a frame: it breaks the sum bound or the part bound."""
+    bound = min(bound, WORD_BITS - 1)
+    total = int(np.abs(re).sum() + np.abs(im).sum())
+    parts = np.concatenate([np.asarray(re, dtype=np.int64), np.asarray(im, dtype=np.int64)])
+    return bool(total >= BOUND_SUM * (1 << (12 + exponent))
+                or parts.min() < -(1 << bound) or parts.max() > (1 << bound) - 1)
+
+
+def transform(re, im, inverse=False, exponent=OPEN_EXPONENT, bound=OPEN_BOUND):
     """One frame of az_acqfft: the output words in output order and the frame exponent."""
-    out_re, out_im, exponent, _ = transform_flagged(re, im, inverse)
+    out_re, out_im, exponent, _ = transform_flagged(re, im, inverse, exponent, bound)
     return out_re, out_im, exponent
 
 
-def transform_flagged(re, im, inverse=False):
-    """transform() and whether the frame saturated anywhere (out_saturated_o)."""
-    a_re = np.asarray(re, dtype=np.int64).copy()
-    a_im = np.asarray(im, dtype=np.int64).copy()
-    exponent = frame_exponent(a_re, a_im)
+def transform_flagged(re, im, inverse=False, exponent=OPEN_EXPONENT, bound=OPEN_BOUND):
+    """transform() and the frame's out_saturated_o."""
+    out_re, out_im, flagged, _ = transform_traced(re, im, inverse, exponent, bound)
+    return out_re, out_im, exponent, flagged
+
+
+def transform_traced(re, im, inverse, exponent, bound):
+    """Output words, the saturation flag, and whether any value actually saturated."""
+    q = min(bound, WORD_BITS - 1)
+    reach = exponent + WORD_BITS - 1 - q
+    clipped = []
+
+    def limit(value, bits):
+        top = (1 << (bits - 1)) - 1
+        clipped.append(bool(np.any(value > top) or np.any(value < -top - 1)))
+        return np.clip(value, -top - 1, top)
+
+    a_re = limit(np.asarray(re, dtype=np.int64) << (LINE_BITS - 1 - q), LINE_BITS)
+    a_im = limit(np.asarray(im, dtype=np.int64) << (LINE_BITS - 1 - q), LINE_BITS)
     t = np.arange(POINTS, dtype=np.int64)
+    shifted = 0
     for s in range(1, LOG2_POINTS + 1):
         b = s - 1 if inverse else LOG2_POINTS - s
 
@@ -199,36 +239,38 @@ def transform_flagged(re, im, inverse=False):
             else:
                 a_re[rotate], a_im[rotate] = r_im, -r_re
 
-        # Butterfly over bit b
+        # Butterfly over bit b, then round by this stage's share of the scaling
         x_re = a_re.reshape(-1, 2, 1 << b)
         x_im = a_im.reshape(-1, 2, 1 << b)
         a_re = np.stack([x_re[:, 0] + x_re[:, 1], x_re[:, 0] - x_re[:, 1]], axis=1).reshape(-1)
         a_im = np.stack([x_im[:, 0] + x_im[:, 1], x_im[:, 0] - x_im[:, 1]], axis=1).reshape(-1)
+        total = min(s + 1, reach)
+        a_re = limit(_round_shift(a_re, total - shifted), LINE_BITS)
+        a_im = limit(_round_shift(a_im, total - shifted), LINE_BITS)
+        shifted = total
 
-        # Twiddle after every second stage, taking on 6 fraction bits after stage 2
+        # Twiddle after every second stage
         if s % 2 == 0 and s < LOG2_POINTS:
             c, d = twiddle(twiddle_exponent(s // 2, inverse))
             d = d if inverse else -d
-            h = 8 if s == 2 else 14
-            a_re, a_im = (_round_shift(a_re * c - a_im * d, h),
-                          _round_shift(a_re * d + a_im * c, h))
-    shift = exponent + FRACTION_BITS
-    word_re = _round_shift(a_re, shift)
-    word_im = _round_shift(a_im, shift)
-    out_re = _saturate(word_re, WORD_BITS)
-    out_im = _saturate(word_im, WORD_BITS)
-    saturated = bool(np.any(out_re != word_re) or np.any(out_im != word_im))
-    return out_re, out_im, exponent, saturated
+            a_re, a_im = (limit(_round_shift(a_re * c - a_im * d, TWIDDLE_SHIFT), LINE_BITS),
+                          limit(_round_shift(a_re * d + a_im * c, TWIDDLE_SHIFT), LINE_BITS))
+
+    # Output words
+    shift = exponent + LINE_BITS - 1 - q - shifted
+    out_re = limit(_round_shift(a_re, shift), WORD_BITS)
+    out_im = limit(_round_shift(a_im, shift), WORD_BITS)
+    return out_re, out_im, bounds_broken(re, im, exponent, bound), any(clipped)
 
 
-def fft_forward(re, im):
+def fft_forward(re, im, exponent=OPEN_EXPONENT, bound=OPEN_BOUND):
     """Natural order in, bit-reversed order out."""
-    return transform(re, im, inverse=False)
+    return transform(re, im, False, exponent, bound)
 
 
-def fft_inverse(re, im):
+def fft_inverse(re, im, exponent=OPEN_EXPONENT, bound=OPEN_BOUND):
     """Bit-reversed order in, natural order out, e^+j and no 1/8192."""
-    return transform(re, im, inverse=True)
+    return transform(re, im, True, exponent, bound)
 
 
 # Search
@@ -290,7 +332,17 @@ def code_spectrum(chips, chips_per_ms):
 
 def code_spectrum_flagged(chips, chips_per_ms):
     points = replica_points(chips, chips_per_ms)
-    return transform_flagged(points, np.zeros_like(points))
+    return search_transform(points, np.zeros_like(points), False)
+
+
+# The specification names no bounds for the search's frames, so each frame takes the smallest
+# bounds that its own points keep, as the transform's exponent followed its input before.
+def search_bounds(re, im):
+    return smallest_bounds(re, im)
+
+
+def search_transform(re, im, inverse):
+    return transform_flagged(re, im, inverse, *search_bounds(re, im))
 
 
 def correlate_segment(snap_i, snap_q, segment, hz, spectrum):
@@ -302,13 +354,13 @@ def correlate_segment(snap_i, snap_q, segment, hz, spectrum):
 def correlate_segment_flagged(snap_i, snap_q, segment, hz, spectrum):
     """correlate_segment() and the number of its two transform frames flagged as saturated."""
     code_re, code_im, code_exp = spectrum[:3]
-    data_re, data_im, data_exp, data_flag = transform_flagged(
-        *wipe_segment(snap_i, snap_q, segment, hz))
+    data_re, data_im, data_exp, data_flag = search_transform(
+        *wipe_segment(snap_i, snap_q, segment, hz), False)
     product_re = data_re * code_re + data_im * code_im
     product_im = data_im * code_re - data_re * code_im
     z_re = _saturate(_round_shift(product_re, PRODUCT_SHIFT), WORD_BITS)
     z_im = _saturate(_round_shift(product_im, PRODUCT_SHIFT), WORD_BITS)
-    out_re, out_im, out_exp, out_flag = transform_flagged(z_re, z_im, inverse=True)
+    out_re, out_im, out_exp, out_flag = search_transform(z_re, z_im, True)
     return (out_re, out_im, data_exp + code_exp + out_exp - PRODUCT_EXPONENT,
             int(data_flag) + int(out_flag))
 
