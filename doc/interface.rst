@@ -2096,11 +2096,12 @@ never stalled by a disabled ring, and an acquisition record offered to it gives 
 event sequence 0.
 
 Setting ``RING_CTRL[0]`` starts the ring once every write it issued before the disable (records and
-write-index copies) has been answered and its queue has been emptied, one record per cycle. Until
-then the ring stays disabled. When it starts, the write index, the sequence number and the
-coalescing count begin again from 0. A ring that is enabled in the cycle after the disable is
-therefore still disabled for at least one cycle and drops its queue exactly as a long disable does.
-The base, size and copy offset are taken as they stand when the ring starts.
+write-index copies) has been answered and its queue has been emptied, one record per cycle, and at
+the earliest in the second core cycle after the write. Until then the ring stays disabled. When it
+starts, the write index, the sequence number and the coalescing count begin again from 0. A ring
+that is enabled in the cycle after the disable is therefore still disabled for at least one cycle
+and drops its queue exactly as a long disable does. The base, size and copy offset are taken as
+they stand when the ring starts.
 
 Interrupt coalescing
 ====================
