@@ -7,24 +7,23 @@ module az_acqfft_rotate
 #(
     parameter bit INVERSE = 1'b0,
     parameter int unsigned STAGE = 2,
-    parameter int unsigned IN_W = 20,
-    parameter int unsigned OUT_W = 27,
-    parameter int unsigned SHIFT = 8,
-    parameter int unsigned OFFSET = 4100
+    parameter int unsigned WIDTH = 20,
+    parameter int unsigned OFFSET = 4101
 ) (
     input  logic                    core_clk_i,
     input  logic                    core_rst_ni,
     input  logic                    step_i,
-    input  logic signed [ IN_W-1:0] in_re_i,
-    input  logic signed [ IN_W-1:0] in_im_i,
-    output logic signed [OUT_W-1:0] out_re_o,
-    output logic signed [OUT_W-1:0] out_im_o
+    input  logic signed [WIDTH-1:0] in_re_i,
+    input  logic signed [WIDTH-1:0] in_im_i,
+    output logic signed [WIDTH-1:0] out_re_o,
+    output logic signed [WIDTH-1:0] out_im_o
 );
 
   localparam int unsigned LOG_POINTS = $clog2(ACQ_POINTS);
   localparam int unsigned TWIDDLE_W = 16;
   localparam int unsigned PAIR = STAGE / 2;
   localparam int unsigned LEAD = 3;
+  localparam int unsigned SHIFT = TWIDDLE_W - 2;
 
   // Exponent m = ((low if bit A) + (2 low if bit B)) << SCALE, low being the position's low bits
   localparam int LOW_BITS = INVERSE ? ((PAIR == 6) ? 12 : 2 * PAIR) : LOG_POINTS - 2 * PAIR;
@@ -32,9 +31,9 @@ module az_acqfft_rotate
   localparam int BIT_B = INVERSE ? ((PAIR == 6) ? -1 : 2 * PAIR) : 13 - 2 * PAIR;
   localparam int SCALE = INVERSE ? ((PAIR == 6) ? 0 : 11 - 2 * PAIR) : 2 * PAIR - 2;
 
-  localparam int unsigned LOW_HALF = IN_W / 2;
-  localparam int unsigned HIGH_HALF = IN_W - LOW_HALF;
-  localparam int unsigned PRODUCT_W = IN_W + TWIDDLE_W;
+  localparam int unsigned LOW_HALF = WIDTH / 2;
+  localparam int unsigned HIGH_HALF = WIDTH - LOW_HALF;
+  localparam int unsigned PRODUCT_W = WIDTH + TWIDDLE_W;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam logic [ACQ_POINT_W-1:0] START =
       ACQ_POINT_W'((ACQ_POINTS + LEAD - OFFSET % ACQ_POINTS) % ACQ_POINTS);
@@ -120,7 +119,7 @@ module az_acqfft_rotate
   // Multiply each half of the data by each twiddle part
   logic signed [HIGH_HALF+TWIDDLE_W-1:0] high_q[4];
   logic signed [LOW_HALF+TWIDDLE_W:0] low_q[4];
-  logic signed [IN_W-1:0] factor[4];
+  logic signed [WIDTH-1:0] factor[4];
   logic signed [TWIDDLE_W-1:0] coefficient[4];
 
   assign factor[0] = in_re_i;
@@ -135,7 +134,7 @@ module az_acqfft_rotate
   always_ff @(posedge core_clk_i) begin
     if (step_i) begin
       for (int i = 0; i < 4; i++) begin
-        high_q[i] <= $signed(factor[i][IN_W-1:LOW_HALF]) * coefficient[i];
+        high_q[i] <= $signed(factor[i][WIDTH-1:LOW_HALF]) * coefficient[i];
         low_q[i]  <= $signed({1'b0, factor[i][LOW_HALF-1:0]}) * coefficient[i];
       end
     end
@@ -152,22 +151,31 @@ module az_acqfft_rotate
     end
   end
 
-  // Add the cross products and round to the output fraction
-  // The rounded-off bits and the top guard bit of the sums are not used
+  // Add the cross products, round and saturate to the data word
+  // The rounded-off bits of the sums are not used
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [SUM_W-1:0] sum_re;
   logic signed [SUM_W-1:0] sum_im;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [OUT_W-1:0] out_re_q;
-  logic signed [OUT_W-1:0] out_im_q;
+  logic signed [WIDTH-1:0] out_re_q;
+  logic signed [WIDTH-1:0] out_im_q;
+
+  function automatic logic fits(logic [SUM_W-SHIFT-WIDTH:0] high);
+    return high == '0 || high == '1;
+  endfunction
+
+  function automatic logic signed [WIDTH-1:0] clip(logic signed [SUM_W-1:0] sum);
+    if (fits(sum[SUM_W-1:SHIFT+WIDTH-1])) return sum[SHIFT+:WIDTH];
+    return sum[SUM_W-1] ? {1'b1, {(WIDTH - 1) {1'b0}}} : {1'b0, {(WIDTH - 1) {1'b1}}};
+  endfunction
 
   assign sum_re = SUM_W'(product_q[0]) - SUM_W'(product_q[1]) + SUM_W'(2 ** (SHIFT - 1));
   assign sum_im = SUM_W'(product_q[2]) + SUM_W'(product_q[3]) + SUM_W'(2 ** (SHIFT - 1));
 
   always_ff @(posedge core_clk_i) begin
     if (step_i) begin
-      out_re_q <= sum_re[SHIFT+:OUT_W];
-      out_im_q <= sum_im[SHIFT+:OUT_W];
+      out_re_q <= clip(sum_re);
+      out_im_q <= clip(sum_im);
     end
   end
 
@@ -177,5 +185,7 @@ module az_acqfft_rotate
   `AZ_ASSERT(lead_known, core_clk_i, core_rst_ni, !$isunknown(lead_q))
   `AZ_ASSERT(twiddle_in_range, core_clk_i, core_rst_ni,
              step_i |-> (index_q <= 11'd1024 && exponent_q < 13'd6144))
+  `AZ_COVER(rotation_saturated, core_clk_i, core_rst_ni, step_i &&
+            !(fits(sum_re[SUM_W-1:SHIFT+WIDTH-1]) && fits(sum_im[SUM_W-1:SHIFT+WIDTH-1])))
 
 endmodule

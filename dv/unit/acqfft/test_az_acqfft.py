@@ -13,6 +13,7 @@ CLOCK_PS = 1880
 POINTS = model.POINTS
 LATENCY = 8224
 MIN_SNR_DB = 55.0
+EXPONENT_W = 5
 
 
 def word_width(dut):
@@ -62,6 +63,10 @@ def make_frame(kind, word_w, rng, inverse):
     elif kind == "zeros":
         re = np.zeros(POINTS)
         im = np.zeros(POINTS)
+    elif kind == "tone_low_exponent":
+        return make_frame("tone", word_w, rng, inverse)
+    elif kind == "random_low_bound":
+        return make_frame("random", word_w, rng, inverse)
     else:
         raise ValueError(kind)
     re = np.asarray(re, dtype=np.int64)
@@ -69,6 +74,16 @@ def make_frame(kind, word_w, rng, inverse):
     if inverse:
         return re[model.REVERSED], im[model.REVERSED]
     return re, im
+
+
+def frame_bounds(kind, re, im):
+    """The bounds that the test gives a frame: its smallest, or broken on purpose."""
+    exponent, bound = model.smallest_bounds(re, im)
+    if kind == "tone_low_exponent":
+        exponent -= 3
+    elif kind == "random_low_bound":
+        bound = 15
+    return exponent, bound
 
 
 class Bench:
@@ -90,6 +105,8 @@ class Bench:
         dut.core_rst_ni.value = 0
         dut.in_valid_i.value = 0
         dut.in_data_i.value = 0
+        dut.in_exponent_i.value = 0
+        dut.in_bound_i.value = 0
         for _ in range(cycles):
             await FallingEdge(dut.core_clk_i)
         dut.core_rst_ni.value = 1
@@ -119,28 +136,38 @@ class Bench:
             return
         first = int(dut.out_first_o.value)
         exponent = int(dut.out_exponent_o.value)
+        saturated = int(dut.out_saturated_o.value)
         re, im = unpack(self.word_w, int(dut.out_data_o.value))
         if first:
             if self.first_output_step is None:
                 self.first_output_step = self.steps
-            self.current = {"re": [], "im": [], "exponent": exponent}
+            self.current = {"re": [], "im": [], "exponent": exponent, "saturated": saturated}
             self.outputs.append(self.current)
         assert self.current is not None, "output before the first point of a frame"
         assert exponent == self.current["exponent"], "exponent changed inside a frame"
+        assert saturated == self.current["saturated"], "saturation flag changed inside a frame"
         assert len(self.current["re"]) < POINTS, "frame longer than 8192 points"
         self.current["re"].append(re)
         self.current["im"].append(im)
 
     async def run(self, points, valid_probability=1.0):
-        """Offer each point, with idle cycles drawn at the given probability."""
+        """Offer each point (re, im, bounds), with idle cycles drawn at the given probability.
+
+        The bounds go with a frame's position 0; other steps carry random values, which the unit
+        must ignore."""
         dut = self.dut
-        for re, im in points:
+        for re, im, bounds in points:
             while self.rng.random() > valid_probability:
                 dut.in_valid_i.value = 0
+                dut.in_exponent_i.value = self.rng.randrange(1 << EXPONENT_W)
                 await FallingEdge(dut.core_clk_i)
                 self.collect(False)
+            if bounds is None:
+                bounds = (self.rng.randrange(1 << EXPONENT_W), self.rng.randrange(1 << EXPONENT_W))
             dut.in_valid_i.value = 1
             dut.in_data_i.value = pack(self.word_w, re, im)
+            dut.in_exponent_i.value = bounds[0]
+            dut.in_bound_i.value = bounds[1]
             await FallingEdge(dut.core_clk_i)
             self.steps += 1
             self.collect(True)
@@ -152,40 +179,66 @@ class Bench:
         self.collect(False)
 
     def check(self, frames, names):
-        """Compare each input frame's output with the model and with NumPy."""
+        """Check each frame's exponent, flag and SNR, then compare every word with the model."""
         log = self.dut._log
         assert len(self.outputs) >= len(frames), (
             f"{len(self.outputs)} output frames for {len(frames)} input frames")
         worst = float("inf")
-        for index, ((re, im), name) in enumerate(zip(frames, names)):
+        failures = []
+        for index, ((re, im, bounds), name) in enumerate(zip(frames, names)):
             got = self.outputs[index]
             assert len(got["re"]) == POINTS, f"frame {index} has {len(got['re'])} points"
-            expected_re, expected_im, expected_exponent = model.transform(
-                re, im, self.inverse, self.word_w)
+            flagged = model.saturated(re, im, *bounds)
             snr = model.snr_db(got["re"], got["im"], got["exponent"],
                                model.reference(re, im, self.inverse))
-            worst = min(worst, snr)
+            log.info("%s frame %d (%s): e %d, q %d, exponent %d, flag %d, SNR %.1f dB",
+                     self.direction, index, name, bounds[0], bounds[1], got["exponent"],
+                     got["saturated"], snr)
+            if got["exponent"] != bounds[0]:
+                failures.append(f"frame {index}: exponent {got['exponent']}, given {bounds[0]}")
+            if got["saturated"] != int(flagged):
+                failures.append(f"frame {index}: flag {got['saturated']}, expected {int(flagged)}")
+            if not flagged:
+                worst = min(worst, snr)
+                if snr < MIN_SNR_DB:
+                    failures.append(f"frame {index}: SNR {snr:.1f} dB below {MIN_SNR_DB} dB")
+        assert not failures, "; ".join(failures)
+
+        for index, ((re, im, bounds), name) in enumerate(zip(frames, names)):
+            got = self.outputs[index]
+            expected_re, expected_im, expected_exponent, expected_flag = model.transform_flagged(
+                re, im, self.inverse, self.word_w, exponent=bounds[0], bound=bounds[1])
             mismatches = int(np.sum((np.array(got["re"]) != expected_re)
                                     | (np.array(got["im"]) != expected_im)))
-            log.info("%s frame %d (%s): exponent %d, SNR %.1f dB, %d points differ from the model",
-                     self.direction, index, name, got["exponent"], snr, mismatches)
+            log.info("%s frame %d (%s): %d points differ from the model", self.direction, index,
+                     name, mismatches)
             assert got["exponent"] == expected_exponent, (
                 f"frame {index}: exponent {got['exponent']}, model {expected_exponent}")
+            assert got["saturated"] == int(expected_flag), (
+                f"frame {index}: flag {got['saturated']}, model {int(expected_flag)}")
             assert mismatches == 0, f"frame {index}: {mismatches} points differ from the model"
-            assert snr >= MIN_SNR_DB, f"frame {index}: SNR {snr:.1f} dB below {MIN_SNR_DB} dB"
         return worst
 
 
 def frame_points(frames):
-    for re, im in frames:
-        yield from zip(re.tolist(), im.tolist())
+    for re, im, bounds in frames:
+        for position, (point_re, point_im) in enumerate(zip(re.tolist(), im.tolist())):
+            yield point_re, point_im, bounds if position == 0 else None
+
+
+def bounded_frames(kinds, word_w, rng, inverse):
+    frames = []
+    for kind in kinds:
+        re, im = make_frame(kind, word_w, rng, inverse)
+        frames.append((re, im, frame_bounds(kind, re, im)))
+    return frames
 
 
 async def run_frames(bench, kinds, seed, valid_probability=1.0):
     rng = np.random.default_rng(seed)
-    frames = [make_frame(kind, bench.word_w, rng, bench.inverse) for kind in kinds]
+    frames = bounded_frames(kinds, bench.word_w, rng, bench.inverse)
     # Drain with zeros up to the last output point, which leaves with input point LATENCY
-    drain = [(0, 0)] * LATENCY
+    drain = [(0, 0, (0, 0) if i % POINTS == 0 else None) for i in range(LATENCY)]
     bench.dut._log.info("%s: feeding %d frames and %d zeros", bench.direction, len(frames),
                         len(drain))
     await bench.run(list(frame_points(frames)) + drain, valid_probability)
@@ -197,7 +250,8 @@ async def back_to_back(dut):
     """Every input kind in consecutive frames with no gap, from the first frame after reset."""
     bench = Bench(dut, 11)
     await bench.start()
-    kinds = ["random", "tone", "impulse", "fullscale_dc", "fullscale_signs", "random_small", "tone"]
+    kinds = ["random", "tone", "impulse", "fullscale_dc", "fullscale_signs", "random_small",
+             "tone_low_exponent", "random_low_bound", "tone"]
     frames = await run_frames(bench, kinds, 1001 + bench.inverse)
     assert bench.first_output_step == LATENCY + 1, (
         f"first output after step {bench.first_output_step}, expected {LATENCY + 1}")
@@ -221,7 +275,7 @@ async def reset_in_traffic(dut):
     bench = Bench(dut, 13)
     await bench.start()
     rng = np.random.default_rng(3001 + bench.inverse)
-    noise = [make_frame("fullscale_signs", bench.word_w, rng, bench.inverse) for _ in range(2)]
+    noise = bounded_frames(["fullscale_signs"] * 2, bench.word_w, rng, bench.inverse)
     points = list(frame_points(noise))[: POINTS + POINTS // 3]
     dut._log.info("%s: %d points before the reset", bench.direction, len(points))
     await bench.run(points)
