@@ -18,6 +18,8 @@ module az_acq
     output logic                        capture_valid_o,
     output snap_capture_t               capture_o,
     input  logic                        capture_ready_i,
+    input  logic                        capture_abort_i,
+    input  logic          [       31:0] snap_invalid_i,
     input  logic                        snap_valid_i,
     input  sample_t                     snap_sample_i,
     input  logic                        snap_first_i,
@@ -68,6 +70,7 @@ module az_acq
     logic               band;
     logic [4:0]         ms;
     logic [COUNT_W-1:0] count;
+    logic [31:0]        invalid;
   } held_t;
 
   // Bits of rounding that bring a coherent sum of coh terms back to the word, ceil(log2(coh))
@@ -112,6 +115,8 @@ module az_acq
   acq_job_t job_q;
   /* verilator lint_on UNUSEDSIGNAL */
   held_t held_q;
+  logic aborted_q;
+  logic [15:0] saturated_q;
   cache_tag_t [CACHE_ENTRIES-1:0] cache_q;
   logic [CACHE_INDEX_W-1:0] entry_q;
   logic [CACHE_INDEX_W-1:0] recent_q;
@@ -181,6 +186,7 @@ module az_acq
       state_q <= ACQ_IDLE;
       job_q <= '0;
       held_q <= '0;
+      aborted_q <= 1'b0;
       entry_q <= '0;
       recent_q <= '0;
       coh_shift_q <= '0;
@@ -195,8 +201,9 @@ module az_acq
       case (state_q)
         ACQ_IDLE: begin
           if (job_fifo_valid && !reporting) begin
-            job_q   <= job_fifo_data;
-            state_q <= job_fifo_data.capture ? ACQ_CAPTURE_REQ : ACQ_CHECK;
+            job_q     <= job_fifo_data;
+            aborted_q <= 1'b0;
+            state_q   <= job_fifo_data.capture ? ACQ_CAPTURE_REQ : ACQ_CHECK;
           end
         end
         ACQ_CAPTURE_REQ: begin
@@ -206,8 +213,17 @@ module az_acq
           end
         end
         ACQ_CAPTURE: begin
-          if (capture_done) begin
-            held_q  <= '{valid: 1'b1, band: job_q.band, ms: 5'(job_ms), count: capture_count};
+          if (capture_abort_i) begin
+            aborted_q <= 1'b1;
+            state_q   <= ACQ_RECORD;
+          end else if (capture_done) begin
+            held_q <= '{
+                valid: 1'b1,
+                band: job_q.band,
+                ms: 5'(job_ms),
+                count: capture_count,
+                invalid: snap_invalid_i
+            };
             state_q <= ACQ_CHECK;
           end
         end
@@ -229,9 +245,13 @@ module az_acq
           end
         end
         ACQ_RECORD: begin
-          result_valid_q <= 1'b1;
+          result_valid_q  <= 1'b1;
           result_q.job_id <= job_q.job_id;
-          result_q.status <= snapshot_ok ? 8'd0 : 8'd1;
+          if (aborted_q) begin
+            result_q.status <= STATUS_FE_RESET;
+          end else begin
+            result_q.status <= snapshot_ok ? STATUS_DONE : STATUS_REJECTED;
+          end
           result_q.bin_count <= 8'(job_q.bin_count);
           result_q.coh <= job_q.coh_m1;
           result_q.noncoh <= job_q.noncoh;
@@ -239,6 +259,8 @@ module az_acq
           result_q.noise_floor <= snapshot_ok ? noise : '0;
           result_q.peaks <= snapshot_ok ? peaks : '0;
           result_q.first_bin_hz <= job_q.first_bin_hz;
+          result_q.invalid_samples <= held_q.valid ? held_q.invalid : '0;
+          result_q.saturated_frames <= snapshot_ok ? saturated_q : '0;
           state_q <= ACQ_IDLE;
         end
         default: state_q <= ACQ_IDLE;
@@ -331,6 +353,7 @@ module az_acq
       .core_clk_i      (core_clk_i),
       .core_rst_ni     (core_rst_ni),
       .capture_start_i (capture_valid_o && capture_ready_i),
+      .capture_abort_i (capture_abort_i),
       .capture_ms_i    (5'(job_ms)),
       .capture_done_o  (capture_done),
       .capture_count_o (capture_count),
@@ -373,18 +396,20 @@ module az_acq
   logic fwd_first;
   acq_cplx_t fwd_data;
   logic [ACQ_EXP_W-1:0] fwd_exponent;
+  logic fwd_saturated;
 
   az_acqfft #(
       .INVERSE(1'b0)
   ) u_forward (
-      .core_clk_i    (core_clk_i),
-      .core_rst_ni   (core_rst_ni),
-      .in_valid_i    (fft_in_valid),
-      .in_data_i     (fft_in_data),
-      .out_valid_o   (fwd_valid),
-      .out_first_o   (fwd_first),
-      .out_data_o    (fwd_data),
-      .out_exponent_o(fwd_exponent)
+      .core_clk_i     (core_clk_i),
+      .core_rst_ni    (core_rst_ni),
+      .in_valid_i     (fft_in_valid),
+      .in_data_i      (fft_in_data),
+      .out_valid_o    (fwd_valid),
+      .out_first_o    (fwd_first),
+      .out_data_o     (fwd_data),
+      .out_exponent_o (fwd_exponent),
+      .out_saturated_o(fwd_saturated)
   );
 
   // Multiply by the cached spectrum
@@ -438,18 +463,20 @@ module az_acq
   logic inv_first;
   acq_cplx_t inv_data;
   logic [ACQ_EXP_W-1:0] inv_exponent;
+  logic inv_saturated;
 
   az_acqfft #(
       .INVERSE(1'b1)
   ) u_inverse (
-      .core_clk_i    (core_clk_i),
-      .core_rst_ni   (core_rst_ni),
-      .in_valid_i    (inv_in_valid),
-      .in_data_i     (inv_in_data),
-      .out_valid_o   (inv_valid),
-      .out_first_o   (inv_first),
-      .out_data_o    (inv_data),
-      .out_exponent_o(inv_exponent)
+      .core_clk_i     (core_clk_i),
+      .core_rst_ni    (core_rst_ni),
+      .in_valid_i     (inv_in_valid),
+      .in_data_i      (inv_in_data),
+      .out_valid_o    (inv_valid),
+      .out_first_o    (inv_first),
+      .out_data_o     (inv_data),
+      .out_exponent_o (inv_exponent),
+      .out_saturated_o(inv_saturated)
   );
 
   // Accumulate and rank the cells
@@ -485,6 +512,25 @@ module az_acq
       .busy_o      (peak_busy)
   );
 
+  // Count the job's saturated frames, each segment in both transforms and the spectrum
+  logic count_forward;
+  logic count_inverse;
+  logic [16:0] saturated_sum;
+
+  assign count_forward = fwd_frame_pop && fwd_saturated && (fwd_frame.kind != FRAME_DRAIN);
+  assign count_inverse = inv_frame_pop && inv_saturated && (inv_frame.frame.kind == FRAME_SEGMENT);
+  assign saturated_sum = 17'(saturated_q) + 17'(count_forward) + 17'(count_inverse);
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      saturated_q <= '0;
+    end else if (search_start) begin
+      saturated_q <= '0;
+    end else if (count_forward || count_inverse) begin
+      saturated_q <= saturated_sum[16] ? '1 : saturated_sum[15:0];
+    end
+  end
+
   `AZ_ASSERT(job_held, core_clk_i, core_rst_ni,
              job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
 
@@ -514,11 +560,21 @@ module az_acq
       job_size_in_range, core_clk_i, core_rst_ni,
       (state_q == ACQ_SETUP) |-> (job_ms >= 9'd1) && (job_ms <= 9'(ACQ_MAX_MS)) && (job_q.bin_count != '0) && (job_q.chips_per_ms != '0))
 
+  `AZ_ASSERT(abort_only_in_capture, core_clk_i, core_rst_ni,
+             capture_abort_i |-> (state_q == ACQ_CAPTURE))
+
+  `AZ_ASSERT(no_snapshot_after_abort, core_clk_i, core_rst_ni,
+             (state_q == ACQ_RECORD) && aborted_q |-> !held_q.valid)
+
   `AZ_ASSERT(busy_while_queued, core_clk_i, core_rst_ni, job_fifo_valid |-> busy_o)
 
   `AZ_COVER(queue_full, core_clk_i, core_rst_ni, queue_full_o)
 
   `AZ_COVER(cache_hit, core_clk_i, core_rst_ni, search_start && !search_cfg.spectrum)
+
+  `AZ_COVER(capture_aborted, core_clk_i, core_rst_ni, capture_abort_i)
+
+  `AZ_COVER(frame_saturated, core_clk_i, core_rst_ni, count_forward || count_inverse)
 
   `AZ_COVER(rejected_at_start, core_clk_i, core_rst_ni, (state_q == ACQ_CHECK) && !snapshot_ok)
 

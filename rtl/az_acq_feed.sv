@@ -10,6 +10,7 @@ module az_acq_feed
     input logic core_rst_ni,
 
     input  logic                  capture_start_i,
+    input  logic                  capture_abort_i,
     input  logic    [        4:0] capture_ms_i,
     output logic                  capture_done_o,
     output logic    [COUNT_W-1:0] capture_count_o,
@@ -108,6 +109,8 @@ module az_acq_feed
         capturing_q <= 1'b1;
         capture_index_q <= '0;
         capture_last_q <= SNAPSHOT_ADDR_W'(32'(capture_ms_i) * SNAPSHOT_MS_SAMPLES - 1);
+      end else if (capture_abort_i) begin
+        capturing_q <= 1'b0;
       end else if (capturing_q && snap_valid_i) begin
         capture_index_q  <= capture_index_q + 1'b1;
         capture_buffer_q <= {snap_sample_i, capture_buffer_q[3*SAMPLE_BITS-1:SAMPLE_BITS]};
@@ -561,6 +564,8 @@ module az_acq_feed
 
   `AZ_ASSERT(capture_starts_at_first, core_clk_i, core_rst_ni,
              capturing_q && snap_valid_i |-> (snap_first_i == (capture_index_q == '0)))
+
+  `AZ_ASSERT(abort_while_capturing, core_clk_i, core_rst_ni, capture_abort_i |-> capturing_q)
 
   `AZ_ASSERT(no_sample_outside_capture, core_clk_i, core_rst_ni, snap_valid_i |-> capturing_q)
 

@@ -25,6 +25,7 @@ module az_acq_peak
   localparam int unsigned NOISE_LOW_W = 24;
   localparam int unsigned NOISE_W = POWER_W + ACQ_POINT_W;
   localparam int unsigned NOISE_HIGH_W = NOISE_W - NOISE_LOW_W;
+  localparam int unsigned DISTANCE_W = REACH_W + 1;
 
   typedef struct packed {
     logic                   valid;
@@ -69,14 +70,14 @@ module az_acq_peak
   entry_t incoming;
   entry_t leaving;
   logic tail_cell;
-  logic [4:0] tail_distance;
+  logic [DISTANCE_W-1:0] tail_distance;
   logic [REACH_MAX:0] near_padded;
 
   // Pad the mask to a power of two, so that no distance reads past its end
   assign near_padded = {1'b0, near_i};
 
   assign tail_cell = cell_q.valid && (cell_q.point >= TAIL_START);
-  assign tail_distance = 5'(ACQ_POINT_W'(0) - cell_q.point);
+  assign tail_distance = DISTANCE_W'(ACQ_POINT_W'(0) - cell_q.point);
 
   always_comb begin
     incoming = cell_q;
@@ -85,7 +86,7 @@ module az_acq_peak
       head_d[j]   = head_q[j];
     end
 
-    // Neighbours 1 to 15 points before the cell
+    // Neighbours 1 to REACH_MAX points before the cell
     for (int j = 0; j < REACH_MAX; j++) begin
       if (cell_q.valid && window_q[j].valid && (window_q[j].bin == cell_q.bin) && near_i[j]) begin
         if (cell_q.value > window_q[j].value) begin
@@ -99,10 +100,11 @@ module az_acq_peak
 
     // Head cells across the circular wrap
     for (int k = 0; k < REACH_MAX; k++) begin
-      logic [4:0] distance;
-      distance = 5'(head_q[k].point) + tail_distance;
+      logic [DISTANCE_W-1:0] distance;
+      distance = DISTANCE_W'(head_q[k].point) + tail_distance;
       if (tail_cell && head_q[k].valid && (head_q[k].bin == cell_q.bin) &&
-          (distance <= 5'(REACH_MAX)) && (distance != '0) && near_padded[4'(distance-1'b1)]) begin
+          (distance <= DISTANCE_W'(REACH_MAX)) && (distance != '0) &&
+          near_padded[REACH_W'(distance-1'b1)]) begin
         if (cell_q.value > head_q[k].value) begin
           head_d[k].beaten = 1'b1;
         end
@@ -128,14 +130,14 @@ module az_acq_peak
   logic leaving_head;
   logic leaving_body;
   logic head_pop;
-  logic [4:0] head_count_q;
-  logic [4:0] head_kept;
+  logic [DISTANCE_W-1:0] head_count_q;
+  logic [DISTANCE_W-1:0] head_kept;
   rank_t candidate_q;
 
   assign leaving_head = leaving.valid && (leaving.point < ACQ_POINT_W'(REACH_MAX));
   assign leaving_body = leaving.valid && !leaving_head;
   assign head_pop = (head_count_q != '0) && head_d[0].closed && !leaving_body;
-  assign head_kept = head_count_q - 5'(head_pop);
+  assign head_kept = head_count_q - DISTANCE_W'(head_pop);
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
@@ -159,9 +161,9 @@ module az_acq_peak
         end
       end
       if (leaving_head) begin
-        head_q[4'(head_kept)] <= leaving;
+        head_q[REACH_W'(head_kept)] <= leaving;
       end
-      head_count_q <= head_kept + 5'(leaving_head);
+      head_count_q <= head_kept + DISTANCE_W'(leaving_head);
 
       candidate_q  <= '0;
       if (leaving_body && !leaving.beaten) begin
@@ -289,7 +291,7 @@ module az_acq_peak
 
   `AZ_ASSERT(
       head_complete_at_tail, core_clk_i, core_rst_ni,
-      tail_cell |-> (head_count_q == 5'(REACH_MAX)) && head_q[0].valid && (head_q[0].bin == cell_q.bin) && (head_q[0].point == '0))
+      tail_cell |-> (head_count_q == DISTANCE_W'(REACH_MAX)) && head_q[0].valid && (head_q[0].bin == cell_q.bin) && (head_q[0].point == '0))
 
   `AZ_COVER(head_wrap_beaten, core_clk_i, core_rst_ni, head_pop && head_d[0].beaten)
 

@@ -10,7 +10,9 @@ package az_acq_pkg;
   localparam int unsigned POWER_W = 32;
   localparam int unsigned SEG_EXP_W = 8;
   localparam int unsigned SCALE_W = 10;
-  localparam int unsigned REACH_MAX = 15;
+  // Suppression reach, every point within one chip at the lowest chip rate
+  localparam int unsigned REACH_MAX = ACQ_POINTS / ACQ_MIN_CPM - 1;
+  localparam int unsigned REACH_W = $clog2(REACH_MAX + 1);
   localparam int unsigned CACHE_ENTRIES = 2;
   localparam int unsigned CACHE_INDEX_W = 1;
   localparam int unsigned CHIP_FIFO_DEPTH = 16;
@@ -38,6 +40,11 @@ package az_acq_pkg;
   // Doppler to phase rate, round(2^52 / 8184000), and the shift that goes with it
   localparam logic [29:0] RATE_FACTOR = 30'd550293210;
   localparam int unsigned RATE_SHIFT = 20;
+
+  // Record status
+  localparam logic [7:0] STATUS_DONE = 8'd0;
+  localparam logic [7:0] STATUS_REJECTED = 8'd1;
+  localparam logic [7:0] STATUS_FE_RESET = 8'd2;
 
   typedef enum logic [1:0] {
     FRAME_DRAIN    = 2'd0,

@@ -268,7 +268,7 @@ module az_dispatch_check
           cause_o = REJ_UNIT_ABSENT;
         end else if (acq_noncoh == '0 || 32'(acq_noncoh) > MAX_ACQ_PRODUCT
                      || 32'(acq_product) > MAX_ACQ_PRODUCT || acq_bins == '0
-                     || 32'(acq_bins) > ACQ_MAX_BINS || acq_chips_per_ms == '0) begin
+                     || 32'(acq_bins) > ACQ_MAX_BINS || 32'(acq_chips_per_ms) < ACQ_MIN_CPM) begin
           cause_o = REJ_BAD_ARGUMENT;
         end else if (!staged_i) begin
           cause_o = REJ_NO_CODE;

@@ -198,6 +198,8 @@ module az_dma
       words[6+2*peak] = {9'h000, acq.peaks[peak].bin, 3'b000, acq.peaks[peak].code_point};
     end
     words[11] = acq.first_bin_hz;
+    words[12] = acq.invalid_samples;
+    words[13] = {16'h0000, acq.saturated_frames};
     return record_beats_t'(words);
   endfunction
 

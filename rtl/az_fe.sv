@@ -32,6 +32,8 @@ module az_fe
     input  logic                                    capture_valid_i,
     input  snap_capture_t                           capture_i,
     output logic                                    capture_ready_o,
+    output logic                                    capture_abort_o,
+    output logic          [             31:0]       snap_invalid_o,
     output logic                                    snap_valid_o,
     output sample_t                                 snap_sample_o,
     output logic                                    snap_first_o,
@@ -418,10 +420,17 @@ module az_fe
 
   assign capture_ready_o = capture_open_q && capture_state_q == CAPTURE_IDLE;
 
+  // End a requested capture on a front-end reset, unless its last input has been taken
+  logic capture_abort;
+  logic capture_abort_q;
+
+  assign capture_abort = fe_in_reset_o && (capture_state_q != CAPTURE_IDLE);
+
   // Take the slot's sample once the time base has counted it
   logic seen_q;
   logic s1_valid_q;
   sample_t s1_sample_q;
+  logic s1_invalid_q;
   logic [COUNT_W-1:0] s1_count_q;
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
@@ -429,13 +438,15 @@ module az_fe
       seen_q <= 1'b0;
       s1_valid_q <= 1'b0;
       s1_sample_q <= '0;
+      s1_invalid_q <= 1'b0;
       s1_count_q <= '0;
     end else begin
       seen_q <= slot_start_q;
       s1_valid_q <= seen_q && capture_state_q != CAPTURE_IDLE;
       if (seen_q) begin
-        s1_sample_q <= slot_q.sample[request_q.band];
-        s1_count_q  <= sample_count_i;
+        s1_sample_q  <= slot_q.sample[request_q.band];
+        s1_invalid_q <= slot_q.gap;
+        s1_count_q   <= sample_count_i;
       end
     end
   end
@@ -443,6 +454,7 @@ module az_fe
   // Compare the count with the start, each half in parallel
   logic s2_valid_q;
   sample_t s2_sample_q;
+  logic s2_invalid_q;
   logic [COUNT_W-1:0] s2_count_q;
   logic s2_high_above_q;
   logic s2_high_equal_q;
@@ -453,6 +465,7 @@ module az_fe
     if (!core_rst_ni) begin
       s2_valid_q <= 1'b0;
       s2_sample_q <= '0;
+      s2_invalid_q <= 1'b0;
       s2_count_q <= '0;
       s2_high_above_q <= 1'b0;
       s2_high_equal_q <= 1'b0;
@@ -461,6 +474,7 @@ module az_fe
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
         s2_sample_q <= s1_sample_q;
+        s2_invalid_q <= s1_invalid_q;
         s2_count_q <= s1_count_q;
         s2_high_above_q <= s1_count_q[COUNT_W-1:HALF_COUNT_W]
             > request_q.start_count[COUNT_W-1:HALF_COUNT_W];
@@ -477,6 +491,7 @@ module az_fe
   logic s3_valid_q;
   sample_t s3_sample_q;
   logic [2:0] s3_index_q;
+  logic [INPUTS_W-1:0] invalid_q;
   logic take;
 
   assign take = s2_valid_q && (capture_state_q == CAPTURE_RUN
@@ -494,8 +509,11 @@ module az_fe
       s3_valid_q <= 1'b0;
       s3_sample_q <= '0;
       s3_index_q <= '0;
+      invalid_q <= '0;
+      capture_abort_q <= 1'b0;
     end else begin
       capture_open_q <= 1'b1;
+      capture_abort_q <= capture_abort;
       s3_valid_q <= take;
       if (capture_valid_i && capture_ready_o) begin
         capture_state_q <= CAPTURE_ARMED;
@@ -511,9 +529,11 @@ module az_fe
           first_pending_q <= 1'b1;
           s3_index_q <= '0;
           lo_phase_q <= request_q.lo_rate;
+          invalid_q <= INPUTS_W'(s2_invalid_q);
         end else begin
           s3_index_q <= lo_phase_q[PHASE_W-1-:3];
           lo_phase_q <= lo_next_q;
+          invalid_q  <= invalid_q + INPUTS_W'(s2_invalid_q);
         end
         if (inputs_left_q == INPUTS_W'(1)) begin
           capture_state_q <= CAPTURE_IDLE;
@@ -522,8 +542,18 @@ module az_fe
       if (snap_valid_o) begin
         first_pending_q <= 1'b0;
       end
+
+      // Drop the capture and the samples still in flight
+      if (capture_abort) begin
+        capture_state_q <= CAPTURE_IDLE;
+        first_pending_q <= 1'b0;
+        s3_valid_q <= 1'b0;
+      end
     end
   end
+
+  assign capture_abort_o = capture_abort_q;
+  assign snap_invalid_o  = 32'(invalid_q);
 
   // Add the LO rate over two stages, low half with its carry first; samples are 13 cycles apart,
   // so the sum is ready long before the next sample needs it
@@ -557,7 +587,7 @@ module az_fe
       s4_q_cos_q <= '0;
       s4_i_sin_q <= '0;
     end else begin
-      s4_valid_q <= s3_valid_q;
+      s4_valid_q <= s3_valid_q && !capture_abort;
       if (s3_valid_q) begin
         s4_i_cos_q <= product_t'(s3_sample_q.i) * product_t'(carrier_cos(s3_index_q));
         s4_q_sin_q <= product_t'(s3_sample_q.q) * product_t'(carrier_sin(s3_index_q));
@@ -578,7 +608,7 @@ module az_fe
       s5_i_q <= '0;
       s5_q_q <= '0;
     end else begin
-      s5_valid_q <= s4_valid_q;
+      s5_valid_q <= s4_valid_q && !capture_abort;
       if (s4_valid_q) begin
         s5_i_q <= rotated_t'(s4_i_cos_q) + rotated_t'(s4_q_sin_q);
         s5_q_q <= rotated_t'(s4_q_cos_q) - rotated_t'(s4_i_sin_q);
@@ -599,11 +629,14 @@ module az_fe
       sum_q_q <= '0;
       sum_valid_q <= 1'b0;
     end else begin
-      sum_valid_q <= s5_valid_q && group_q == 3'(DECIMATION - 1);
+      sum_valid_q <= s5_valid_q && group_q == 3'(DECIMATION - 1) && !capture_abort;
       if (s5_valid_q) begin
         group_q <= (group_q == 3'(DECIMATION - 1)) ? '0 : group_q + 1'b1;
         sum_i_q <= ((group_q == '0) ? '0 : sum_i_q) + group_sum_t'(s5_i_q);
         sum_q_q <= ((group_q == '0) ? '0 : sum_q_q) + group_sum_t'(s5_q_q);
+      end
+      if (capture_abort) begin
+        group_q <= '0;
       end
     end
   end
@@ -617,7 +650,7 @@ module az_fe
       snap_valid_q  <= 1'b0;
       snap_sample_q <= '0;
     end else begin
-      snap_valid_q <= sum_valid_q;
+      snap_valid_q <= sum_valid_q && !capture_abort;
       if (sum_valid_q) begin
         snap_sample_q.i <= snap_round(sum_i_q);
         snap_sample_q.q <= snap_round(sum_q_q);
@@ -653,6 +686,18 @@ module az_fe
              snap_valid_o |=> !snap_valid_o [* (DECIMATION * SLOT_CYCLES - 1)])
 
   `AZ_ASSERT(one_sample_per_slot, core_clk_i, core_rst_ni, take |=> !take [* (SLOT_CYCLES - 1)])
+
+  `AZ_ASSERT(no_snapshot_after_abort, core_clk_i, core_rst_ni,
+             capture_abort_q |-> !snap_valid_o && !s3_valid_q)
+
+  `AZ_ASSERT(capture_starts_on_group, core_clk_i, core_rst_ni,
+             take && (capture_state_q == CAPTURE_ARMED) |-> (group_q == '0) && !s3_valid_q)
+
+  `AZ_COVER(capture_aborted_while_armed, core_clk_i, core_rst_ni,
+            capture_abort && capture_state_q == CAPTURE_ARMED)
+
+  `AZ_COVER(capture_aborted_while_running, core_clk_i, core_rst_ni,
+            capture_abort && capture_state_q == CAPTURE_RUN)
 
   `AZ_COVER(capture_waits_for_start, core_clk_i, core_rst_ni,
             s2_valid_q && capture_state_q == CAPTURE_ARMED && !s2_started)

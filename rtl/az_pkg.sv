@@ -314,6 +314,8 @@ package az_pkg;
     logic [31:0]        noise_floor;
     acq_peak_t [2:0]    peaks;
     logic [31:0]        first_bin_hz;
+    logic [31:0]        invalid_samples;
+    logic [15:0]        saturated_frames;
   } acq_result_t;
 
   // Acquisition sizes
@@ -324,6 +326,7 @@ package az_pkg;
   localparam int unsigned ACQ_MAX_BINS = 64;
   localparam int unsigned ACQ_BIN_W = 7;
   localparam int unsigned ACQ_CPM_W = 14;
+  localparam int unsigned ACQ_MIN_CPM = 256;
   localparam int unsigned SNAPSHOT_MS_SAMPLES = 8184;
   localparam int unsigned SNAPSHOT_SAMPLES = ACQ_MAX_MS * SNAPSHOT_MS_SAMPLES;
   localparam int unsigned SNAPSHOT_ADDR_W = 17;

@@ -108,6 +108,8 @@ module az_top
   logic capture_valid;
   snap_capture_t capture;
   logic capture_ready;
+  logic capture_abort;
+  logic [31:0] snap_invalid;
   logic snap_valid;
   sample_t snap_sample;
   logic snap_first;
@@ -141,6 +143,8 @@ module az_top
       .capture_valid_i(capture_valid),
       .capture_i      (capture),
       .capture_ready_o(capture_ready),
+      .capture_abort_o(capture_abort),
+      .snap_invalid_o (snap_invalid),
       .snap_valid_o   (snap_valid),
       .snap_sample_o  (snap_sample),
       .snap_first_o   (snap_first),
@@ -356,6 +360,8 @@ module az_top
       .capture_valid_o   (capture_valid),
       .capture_o         (capture),
       .capture_ready_i   (capture_ready),
+      .capture_abort_i   (capture_abort),
+      .snap_invalid_i    (snap_invalid),
       .snap_valid_i      (snap_valid),
       .snap_sample_i     (snap_sample),
       .snap_first_i      (snap_first),
