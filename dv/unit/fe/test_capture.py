@@ -10,6 +10,7 @@ import random
 import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
 
 from azmodel.acq import capture_exact
 
@@ -27,8 +28,10 @@ class CaptureBench:
     def __init__(self, dut):
         self.dut = dut
         self.tokens = {}
+        self.gaps = {}
         self.last_count = None
         self.snaps = []
+        self.aborts = []
 
     async def start(self):
         dut = self.dut
@@ -40,6 +43,7 @@ class CaptureBench:
         await self.reset(core=True, fe=True)
         cocotb.start_soon(self.watch_tokens())
         cocotb.start_soon(self.watch_snapshot())
+        cocotb.start_soon(self.watch_aborts())
         while self.last_count is None or self.last_count < 20:
             await ClockCycles(dut.core_clk, 100)
         dut._log.info("samples flowing, count %d", self.last_count)
@@ -72,6 +76,7 @@ class CaptureBench:
                 raise AssertionError(f"token count {count} after {self.last_count}")
             self.last_count = count
             self.tokens[count] = int(dut.token_samples.value)
+            self.gaps[count] = int(dut.token_gap.value)
 
     async def watch_snapshot(self):
         dut = self.dut
@@ -81,6 +86,15 @@ class CaptureBench:
             word = int(dut.snap_sample.value)
             self.snaps.append((signed4(word & 0xF), signed4(word >> 4), int(dut.snap_first.value),
                                int(dut.snap_count.value)))
+
+    async def watch_aborts(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.capture_abort)
+            await ReadOnly()
+            self.aborts.append((get_sim_time(unit="ps"), len(self.snaps)))
+            dut._log.info("capture ended by the front-end reset after %d snapshot samples",
+                          len(self.snaps))
 
     async def request(self, band, lo_rate, start, ms):
         """Hand over one capture request and return the sample count when it was taken."""
@@ -132,6 +146,15 @@ class CaptureBench:
                                f"({want_i[bad[0]]}, {want_q[bad[0]]})")
         self.dut._log.info("band %d, %d ms from sample %d, LO rate %#010x: %d samples match",
                            band, ms, first, lo_rate, len(snaps))
+        return first
+
+    def check_invalid(self, first, ms):
+        """The capture's invalid-sample count is the number of gaps among its input samples."""
+        want = sum(self.gaps[first + n] for n in range(MS_INPUTS * ms))
+        got = int(self.dut.snap_invalid.value)
+        self.dut._log.info("%d invalid input samples counted, %d in the tokens", got, want)
+        assert want > 0, "no invalid sample in the capture"
+        assert got == want, f"invalid-sample count {got}, expected {want}"
 
 
 @cocotb.test()
@@ -142,9 +165,11 @@ async def test_capture_next_sample(dut):
     lo_rate = random.Random(1).getrandbits(32)
     taken = await bench.request(band=0, lo_rate=lo_rate, start=0, ms=1)
     await bench.wait_snapshot(MS_SNAPSHOT, 50_000)
-    bench.check(bench.snaps, 0, lo_rate, 1, (taken, taken + 2))
+    first = bench.check(bench.snaps, 0, lo_rate, 1, (taken, taken + 2))
+    bench.check_invalid(first, 1)
     await ClockCycles(dut.core_clk, 13 * 200)
     assert len(bench.snaps) == MS_SNAPSHOT, "snapshot samples after the capture ended"
+    assert not bench.aborts, "a capture ended without a front-end reset"
 
 
 @cocotb.test()
@@ -159,6 +184,7 @@ async def test_capture_future_start(dut):
     assert bench.snaps == [], "the capture started early"
     await bench.wait_snapshot(2 * MS_SNAPSHOT, 110_000)
     bench.check(bench.snaps, 1, 0x2000_0000, 2, (start, start))
+    bench.check_invalid(start, 2)
 
 
 @cocotb.test()
@@ -205,3 +231,94 @@ async def test_reset_mid_capture(dut):
     bench.check(bench.snaps, 1, 0x8000_0000, 1, (0, 0))
     await ClockCycles(dut.core_clk, 13 * 200)
     assert len(bench.snaps) == MS_SNAPSHOT, "snapshot samples after the capture ended"
+
+
+async def front_end_reset(bench, hold_cycles):
+    """Hold the front-end reset alone for hold_cycles core cycles, then wait for samples."""
+    dut = bench.dut
+    await FallingEdge(dut.core_clk)
+    dut.fe_rst_n.value = 0
+    await ClockCycles(dut.core_clk, hold_cycles)
+    await FallingEdge(dut.core_clk)
+    dut.fe_rst_n.value = 1
+    resumed = bench.last_count
+    while bench.last_count == resumed:
+        await ClockCycles(dut.core_clk, 13)
+
+
+async def expect_one_abort(bench, snaps_before):
+    """One abort pulse, no snapshot sample after it, and the port open again."""
+    dut = bench.dut
+    await ClockCycles(dut.core_clk, 13 * 20)
+    assert len(bench.aborts) == 1, f"{len(bench.aborts)} abort pulses"
+    assert bench.aborts[0][1] == len(bench.snaps), "snapshot samples after the abort"
+    assert snaps_before is None or len(bench.snaps) == snaps_before
+    await ReadOnly()
+    assert int(dut.capture_ready.value) == 1, "capture port closed after the abort"
+
+
+@cocotb.test()
+async def test_front_end_reset_mid_capture(dut):
+    """A front-end reset in mid-capture ends it with one abort pulse and no further samples. The
+    next capture after the reset starts on a fresh group of five and matches the model."""
+    bench = CaptureBench(dut)
+    await bench.start()
+    await bench.request(band=0, lo_rate=0x0765_4321, start=0, ms=2)
+    await bench.wait_snapshot(1000, 10_000)
+    await FallingEdge(dut.core_clk)
+    dut.fe_rst_n.value = 0
+    await ClockCycles(dut.core_clk, 30)
+    await expect_one_abort(bench, None)
+    dut._log.info("%d of %d snapshot samples before the reset", len(bench.snaps), 2 * MS_SNAPSHOT)
+    assert 1000 <= len(bench.snaps) < 2 * MS_SNAPSHOT
+
+    # Release the reset and capture again, from an input sample that is not on a group boundary
+    frozen = bench.last_count
+    await FallingEdge(dut.core_clk)
+    dut.fe_rst_n.value = 1
+    while bench.last_count == frozen:
+        await ClockCycles(dut.core_clk, 13)
+    await ClockCycles(dut.core_clk, 13 * 3)
+    bench.snaps.clear()
+    taken = await bench.request(band=1, lo_rate=0x1111_0000, start=0, ms=1)
+    await bench.wait_snapshot(MS_SNAPSHOT, 50_000)
+    first = bench.check(bench.snaps, 1, 0x1111_0000, 1, (taken, taken + 2))
+    bench.check_invalid(first, 1)
+    assert len(bench.aborts) == 1, "a second abort pulse"
+
+
+@cocotb.test()
+async def test_front_end_held_in_reset(dut):
+    """A request taken while the front end is held in reset ends at once instead of waiting, and
+    one that waits for its start count ends when a short reset comes before that count."""
+    bench = CaptureBench(dut)
+    await bench.start()
+    await FallingEdge(dut.core_clk)
+    dut.fe_rst_n.value = 0
+    await ClockCycles(dut.core_clk, 10)
+    await bench.request(band=0, lo_rate=0, start=0, ms=1)
+    await expect_one_abort(bench, 0)
+    await ClockCycles(dut.core_clk, 13 * 100)
+    assert not bench.snaps, "snapshot samples with the front end in reset"
+    frozen = bench.last_count
+    await FallingEdge(dut.core_clk)
+    dut.fe_rst_n.value = 1
+    while bench.last_count == frozen:
+        await ClockCycles(dut.core_clk, 13)
+    await ClockCycles(dut.core_clk, 13 * 30)
+
+    # A short reset while a request waits for a start count still ahead
+    bench.aborts.clear()
+    start = bench.last_count + 2000
+    await bench.request(band=1, lo_rate=0x3000_0000, start=start, ms=1)
+    await ClockCycles(dut.core_clk, 13 * 100)
+    await front_end_reset(bench, 3)
+    await expect_one_abort(bench, 0)
+    dut._log.info("waiting capture ended at count %d, its start was %d", bench.last_count, start)
+    await ClockCycles(dut.core_clk, 13 * 2500)
+    assert not bench.snaps, "the ended capture started at its count"
+
+    # The port works in the first cycle it is open again
+    taken = await bench.request(band=0, lo_rate=0x4000_0000, start=0, ms=1)
+    await bench.wait_snapshot(MS_SNAPSHOT, 50_000)
+    bench.check(bench.snaps, 0, 0x4000_0000, 1, (taken, taken + 2))
