@@ -97,7 +97,9 @@ module az_dma
   localparam int unsigned RECORD_WORDS = 2 * MAX_BEATS;
   localparam int unsigned STROBE_W = AXI_DATA_W / 8;
   localparam int unsigned NUM_REQUESTS = 2 * NUM_RINGS;
-  localparam int unsigned NUM_INTERNAL = 8;
+  localparam int unsigned COPY_LOST_SLOT = 2 * NUM_RINGS - 1;
+  localparam int unsigned DISABLED_SLOT = 2 * NUM_RINGS;
+  localparam int unsigned NUM_INTERNAL = DISABLED_SLOT + NUM_RINGS - 1;
   localparam int unsigned RING_IN_W = $bits(dump_t);
   localparam int unsigned DUMP_RING = int'(RING_DUMP);
   localparam int unsigned MEAS_RING = int'(RING_MEAS);
@@ -236,6 +238,8 @@ module az_dma
   logic [NUM_RINGS-1:0][31:0] error_index;
   logic [NUM_RINGS-1:0] full_event;
   logic [NUM_RINGS-1:0] published_ok;
+  logic [NUM_RINGS-1:0] disabled_event;
+  logic [NUM_RINGS-1:0][RING_DROP_W-1:0] disabled_dropped;
   record_beats_t [NUM_RINGS-1:0] record_beats;
 
   logic [NUM_REQUESTS-1:0] request;
@@ -303,36 +307,38 @@ module az_dma
         .RECORD_BYTES_LOG2(record_bytes_log2(r)),
         .DROP_WHEN_FULL   (r == DUMP_RING)
     ) u_ring (
-        .clk_i            (core_clk_i),
-        .rst_ni           (core_rst_ni),
-        .cfg_i            (ring_cfg_i[r]),
-        .in_valid_i       (ring_in_valid[r]),
-        .in_ready_o       (ring_in_ready[r]),
-        .in_data_i        (ring_in_data[r][WIDTH-1:0]),
-        .drop_o           (ring_drop[r]),
-        .record_request_o (record_request[r]),
-        .record_grant_i   (record_grant[r]),
-        .record_data_o    (head),
-        .record_seq_o     (ring_seq[r]),
-        .entry_seq_o      (entry_seq[r]),
-        .record_address_o (record_address[r]),
-        .session_o        (session[r]),
-        .copy_request_o   (copy_request[r]),
-        .copy_grant_i     (copy_grant[r]),
-        .copy_address_o   (copy_address[r]),
-        .copy_index_o     (copy_index[r]),
-        .publish_i        (publish[r]),
-        .copy_done_i      (copy_done[r]),
-        .publish_session_i(response_tag.session),
-        .publish_resp_i   (response_resp),
-        .status_o         (ring_status_o[r]),
-        .irq_o            (ring_irq_o[r]),
-        .error_o          (ring_error),
-        .error_event_o    (error_event[r]),
-        .error_decerr_o   (error_decerr[r]),
-        .error_index_o    (error_index[r]),
-        .full_event_o     (full_event[r]),
-        .published_ok_o   (published_ok[r])
+        .clk_i             (core_clk_i),
+        .rst_ni            (core_rst_ni),
+        .cfg_i             (ring_cfg_i[r]),
+        .in_valid_i        (ring_in_valid[r]),
+        .in_ready_o        (ring_in_ready[r]),
+        .in_data_i         (ring_in_data[r][WIDTH-1:0]),
+        .drop_o            (ring_drop[r]),
+        .record_request_o  (record_request[r]),
+        .record_grant_i    (record_grant[r]),
+        .record_data_o     (head),
+        .record_seq_o      (ring_seq[r]),
+        .entry_seq_o       (entry_seq[r]),
+        .record_address_o  (record_address[r]),
+        .session_o         (session[r]),
+        .copy_request_o    (copy_request[r]),
+        .copy_grant_i      (copy_grant[r]),
+        .copy_address_o    (copy_address[r]),
+        .copy_index_o      (copy_index[r]),
+        .publish_i         (publish[r]),
+        .copy_done_i       (copy_done[r]),
+        .publish_session_i (response_tag.session),
+        .publish_resp_i    (response_resp),
+        .status_o          (ring_status_o[r]),
+        .irq_o             (ring_irq_o[r]),
+        .error_o           (ring_error),
+        .error_event_o     (error_event[r]),
+        .error_decerr_o    (error_decerr[r]),
+        .error_index_o     (error_index[r]),
+        .full_event_o      (full_event[r]),
+        .published_ok_o    (published_ok[r]),
+        .disabled_event_o  (disabled_event[r]),
+        .disabled_dropped_o(disabled_dropped[r])
     );
 
     always_comb begin
@@ -491,13 +497,28 @@ module az_dma
         };
   end
 
-  // The events ring raises no event of its own failures
+  // The events ring raises no event of its own failures or its own disable
   assign unused_event_ring_error = ^{
-    error_event[EVENT_RING], error_decerr[EVENT_RING], error_index[EVENT_RING]
+    error_event[EVENT_RING],
+    error_decerr[EVENT_RING],
+    error_index[EVENT_RING],
+    disabled_event[EVENT_RING],
+    disabled_dropped[EVENT_RING]
   };
 
-  assign raise[NUM_INTERNAL-1] = ring_drop[DUMP_RING] && !copy_lost_q;
-  assign raise_event[NUM_INTERNAL-1] = '{
+  // Report each disable with the records it dropped from the queue
+  for (genvar r = 0; r < NUM_RINGS - 1; r++) begin : gen_disabled_event
+    assign raise[DISABLED_SLOT+r] = disabled_event[r];
+    assign raise_event[DISABLED_SLOT+r] = '{
+            event_type: EV_RING_DISABLED,
+            channel: '0,
+            word1: {16'(disabled_dropped[r]), 14'h0000, 2'(r)},
+            words23: sample_count_i
+        };
+  end
+
+  assign raise[COPY_LOST_SLOT] = ring_drop[DUMP_RING] && !copy_lost_q;
+  assign raise_event[COPY_LOST_SLOT] = '{
           event_type: EV_DUMP_COPY_LOST,
           channel: dump_i.channel,
           word1: 32'(dump_i.gen),

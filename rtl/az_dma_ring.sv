@@ -44,7 +44,10 @@ module az_dma_ring
     output logic                error_decerr_o,
     output logic         [31:0] error_index_o,
     output logic                full_event_o,
-    output logic                published_ok_o
+    output logic                published_ok_o,
+
+    output logic                   disabled_event_o,
+    output logic [RING_DROP_W-1:0] disabled_dropped_o
 );
 
   localparam int unsigned INDEX_W = 32;
@@ -56,12 +59,25 @@ module az_dma_ring
   localparam int unsigned TIMER_W = 24;
   localparam int unsigned TIMER_UNIT_LOG2 = 8;
   localparam logic [AXI_ADDR_W-1:0] RECORD_MASK = AXI_ADDR_W'((1 << RECORD_BYTES_LOG2) - 1);
+  localparam int unsigned OUTSTANDING_W = $clog2(AXI_MAX_WRITES + 1);
 
   logic awake_q;
   logic enable;
-  logic enable_q;
+  logic active_d;
+  logic active_q;
+  logic was_active_q;
+  logic start;
+  logic stopping;
+  logic idle;
   logic session_q;
   logic cooldown_q;
+  logic [OUTSTANDING_W-1:0] outstanding_q;
+
+  logic offered_drop;
+  logic [RING_DROP_W-1:0] dropped_d;
+  logic [RING_DROP_W-1:0] dropped_q;
+  logic disabled_event_q;
+  logic [RING_DROP_W-1:0] disabled_dropped_q;
 
   logic queue_in_valid;
   logic queue_in_ready;
@@ -107,11 +123,11 @@ module az_dma_ring
   logic irq_q;
 
   assign enable = cfg_i.enable;
-  assign publish = publish_i && (publish_session_i == session_q) && enable;
+  assign publish = publish_i && (publish_session_i == session_q);
   assign publish_failed = publish && publish_resp_i[1];
 
   // Count a failed record or write-index copy of this session
-  assign write_failed = (publish_i || copy_done_i) && (publish_session_i == session_q) && enable &&
+  assign write_failed = (publish_i || copy_done_i) && (publish_session_i == session_q) &&
       publish_resp_i[1];
 
   // Hold the input closed for the first cycle after reset
@@ -123,9 +139,29 @@ module az_dma_ring
     end
   end
 
+  // Start the ring only when no write of the previous session is outstanding and its queue is
+  // empty, so every response belongs to the running session and no dropped record is written.
+  assign idle = outstanding_q == '0 && !copy_pending_q && !queue_out_valid;
+  assign active_d = enable && (active_q || idle);
+  assign start = active_d && !active_q;
+  assign stopping = was_active_q && !active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      was_active_q <= 1'b0;
+      outstanding_q <= '0;
+    end else begin
+      active_q <= active_d;
+      was_active_q <= active_q;
+      outstanding_q <= outstanding_q + OUTSTANDING_W'(record_grant_i || copy_grant_i) -
+          OUTSTANDING_W'(publish_i || copy_done_i);
+    end
+  end
+
   // Queue the ring's records
-  assign queue_in_valid = in_valid_i && enable && awake_q;
-  assign queue_pop = record_grant_i || !enable;
+  assign queue_in_valid = in_valid_i && active_q && awake_q;
+  assign queue_pop = record_grant_i || !active_q;
 
   az_fifo #(
       .WIDTH(WIDTH),
@@ -144,11 +180,27 @@ module az_dma_ring
 
   // Accept or drop the input
   if (DROP_WHEN_FULL) begin : gen_drop
-    assign in_ready_o = awake_q && (!enable || queue_in_ready || !room_q);
-    assign drop_o = in_valid_i && awake_q && enable && !queue_in_ready && !room_q;
+    assign in_ready_o = awake_q && (!active_q || queue_in_ready || !room_q);
+    assign drop_o = in_valid_i && awake_q && active_q && !queue_in_ready && !room_q;
   end else begin : gen_wait
-    assign in_ready_o = awake_q && (!enable || queue_in_ready);
+    assign in_ready_o = awake_q && (!active_q || queue_in_ready);
     assign drop_o = 1'b0;
+  end
+
+  // Count the queue at the disable and every record offered while disabled
+  assign offered_drop = in_valid_i && awake_q && !active_q;
+  assign dropped_d = (stopping ? RING_DROP_W'(queue_level) : '0) + RING_DROP_W'(offered_drop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q <= '0;
+      disabled_event_q <= 1'b0;
+      disabled_dropped_q <= '0;
+    end else begin
+      dropped_q <= dropped_d;
+      disabled_event_q <= stopping;
+      disabled_dropped_q <= RING_DROP_W'(queue_level);
+    end
   end
 
   // Register the configuration that feeds arithmetic
@@ -189,10 +241,10 @@ module az_dma_ring
   // Compare the published records with the read index
   assign read_index = cfg_i.read_index[LEVEL_W-1:0];
 
-  assign full_d = enable && (((write_q[LEVEL_W-1:0] - read_index) & ~size_mask_q) != '0);
+  assign full_d = active_q && (((write_q[LEVEL_W-1:0] - read_index) & ~size_mask_q) != '0);
 
   // Request a record burst
-  assign record_request_o = queue_out_valid && enable_q && room_q && !cooldown_q;
+  assign record_request_o = queue_out_valid && active_q && room_q && !cooldown_q;
   assign record_seq_o = issue_q[SEQ_W-1:0];
   assign record_low = {1'b0, base_low_q} +
       (LOW_W + 1)'({issue_q[SLOT_W-1:0] & size_mask_q[SLOT_W-1:0], {RECORD_BYTES_LOG2{1'b0}}});
@@ -203,17 +255,16 @@ module az_dma_ring
 
   // Give a record entering the queue the sequence it will be issued with, after the records ahead
   // of it. A disabled ring discards the record, so it reads 0.
-  assign entry_seq_o = enable ? issue_q[SEQ_W-1:0] + SEQ_W'(queue_level) : '0;
+  assign entry_seq_o = active_q ? issue_q[SEQ_W-1:0] + SEQ_W'(queue_level) : '0;
 
-  // Request a write-index copy
-  assign copy_request_o = copy_pending_q && enable;
+  // Request a write-index copy, also after a disable for the records still publishing
+  assign copy_request_o = copy_pending_q;
   assign copy_address_o = copy_address_q;
   assign copy_index_o = write_q;
 
   // Track the session, issue and write indexes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q <= 1'b0;
       session_q <= 1'b0;
       cooldown_q <= 1'b0;
       issue_q <= '0;
@@ -223,18 +274,14 @@ module az_dma_ring
       full_event_q <= 1'b0;
       copy_pending_q <= 1'b0;
     end else begin
-      enable_q <= enable;
       cooldown_q <= record_grant_i;
       room_q <= ((issue_q[LEVEL_W-1:0] - read_index) & ~size_mask_q) == '0;
       full_q <= full_d;
       full_event_q <= full_d && !full_q;
-      if (enable && !enable_q) begin
+      if (start) begin
         session_q <= !session_q;
-      end
-      if (!enable) begin
-        issue_q <= '0;
-        write_q <= '0;
-        copy_pending_q <= 1'b0;
+        issue_q   <= '0;
+        write_q   <= '0;
       end else begin
         if (record_grant_i) begin
           issue_q <= issue_q + 1'b1;
@@ -242,11 +289,11 @@ module az_dma_ring
         if (publish) begin
           write_q <= write_q + 1'b1;
         end
-        if (publish && copy_enable_q) begin
-          copy_pending_q <= 1'b1;
-        end else if (copy_grant_i) begin
-          copy_pending_q <= 1'b0;
-        end
+      end
+      if (publish && copy_enable_q) begin
+        copy_pending_q <= 1'b1;
+      end else if (copy_grant_i) begin
+        copy_pending_q <= 1'b0;
       end
     end
   end
@@ -285,8 +332,8 @@ module az_dma_ring
       timer_q <= '0;
       irq_q   <= 1'b0;
     end else begin
-      irq_q <= enable && (fire_count || fire_timeout);
-      if (!enable || fire_count || fire_timeout) begin
+      irq_q <= active_q && (fire_count || fire_timeout);
+      if (!active_q || fire_count || fire_timeout) begin
         count_q <= '0;
         timer_q <= '0;
       end else begin
@@ -307,6 +354,9 @@ module az_dma_ring
   assign status_o.fail_count = fail_count_q;
   assign status_o.last_fail = last_fail_q;
   assign status_o.full = full_q;
+  assign status_o.dropped = dropped_q;
+  assign disabled_event_o = disabled_event_q;
+  assign disabled_dropped_o = disabled_dropped_q;
   assign irq_o = irq_q;
   assign error_o = error_q;
   assign error_event_o = error_event_q;
@@ -328,6 +378,64 @@ module az_dma_ring
 
   `AZ_ASSERT(record_in_one_page, clk_i, rst_ni,
              record_request_o |-> (record_address_o[11:0] & 12'(RECORD_MASK)) == '0)
+
+  // Check the disable rules
+  if (DEPTH + 1 >= 2 ** RING_DROP_W) begin : gen_drop_width_check
+    $error("az_dma_ring drops more records in a cycle than the drop count carries");
+  end
+
+  `AZ_ASSERT(no_issue_while_disabled, clk_i, rst_ni, !active_q |-> !record_grant_i)
+
+  `AZ_ASSERT(publish_only_issued, clk_i, rst_ni, publish_i |-> issue_q != write_q)
+
+  `AZ_ASSERT(response_outstanding, clk_i, rst_ni, publish_i || copy_done_i |-> outstanding_q != '0)
+
+  `AZ_ASSERT(response_in_session, clk_i, rst_ni,
+             publish_i || copy_done_i |-> publish_session_i == session_q)
+
+  `AZ_ASSERT(outstanding_in_range, clk_i, rst_ni, 32'(outstanding_q) <= AXI_MAX_WRITES)
+
+  `AZ_ASSERT(start_clean, clk_i, rst_ni, start |-> outstanding_q == '0 && queue_level == '0)
+
+  `AZ_ASSERT(disabled_ring_frozen, clk_i, rst_ni, !active_q && !start |=> $stable(issue_q))
+
+  `AZ_ASSERT(offered_record_taken_once, clk_i, rst_ni, in_valid_i && in_ready_o |-> $onehot
+                                                       ({queue_in_valid && queue_in_ready, drop_o,
+                                                         offered_drop}))
+
+`ifndef SYNTHESIS
+  // Account for every record that entered the queue since the ring started
+  logic [31:0] entered_q;
+  logic [31:0] dropped_queued_q;
+  logic [31:0] discarded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entered_q <= '0;
+      dropped_queued_q <= '0;
+      discarded_q <= '0;
+    end else if (start) begin
+      entered_q <= '0;
+      dropped_queued_q <= '0;
+      discarded_q <= '0;
+    end else begin
+      entered_q <= entered_q + 32'(queue_in_valid && queue_in_ready);
+      dropped_queued_q <= dropped_queued_q + (stopping ? 32'(queue_level) : '0);
+      discarded_q <= discarded_q + 32'(queue_out_valid && !active_q);
+    end
+  end
+
+  `AZ_ASSERT(queued_records_accounted, clk_i, rst_ni,
+             active_q || stopping |-> entered_q == issue_q + 32'(queue_level) + dropped_queued_q)
+
+  `AZ_ASSERT(counted_drops_discarded, clk_i, rst_ni, start |-> discarded_q == dropped_queued_q)
+`endif
+
+  `AZ_COVER(disabled_with_queue, clk_i, rst_ni, stopping && queue_level != '0)
+
+  `AZ_COVER(disabled_with_writes_outstanding, clk_i, rst_ni, stopping && outstanding_q != '0)
+
+  `AZ_COVER(enabled_during_drain, clk_i, rst_ni, enable && !active_q && !idle)
 
   `AZ_COVER(ring_became_full, clk_i, rst_ni, full_event_q)
 

@@ -461,6 +461,7 @@ package az_pkg;
     EV_DUMP_COPY_LOST       = 8'h22,
     EV_RING_FULL            = 8'h23,
     EV_RING_ERROR           = 8'h24,
+    EV_RING_DISABLED        = 8'h25,
     EV_LOCK                 = 8'h30,
     EV_BITSYNC              = 8'h31,
     EV_SECONDARY            = 8'h32,
@@ -550,11 +551,15 @@ package az_pkg;
     logic [31:0]           read_index;
   } ring_cfg_t;
 
+  // Records one ring can drop in a cycle: its whole queue and one offered record
+  localparam int unsigned RING_DROP_W = 4;
+
   typedef struct packed {
-    logic [31:0] write_index;
-    logic [31:0] fail_count;
-    logic [31:0] last_fail;
-    logic        full;
+    logic [31:0]            write_index;
+    logic [31:0]            fail_count;
+    logic [31:0]            last_fail;
+    logic                   full;
+    logic [RING_DROP_W-1:0] dropped;
   } ring_status_t;
 
   // Time base programming
@@ -615,6 +620,7 @@ package az_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_TIME_MARK_PHASE = 12'h078;
   localparam logic [AXIL_ADDR_W-1:0] REG_CODE_REFILL_MAX = 12'h07C;
   localparam logic [AXIL_ADDR_W-1:0] REG_FE_BAND0 = 12'h080;
+  localparam logic [AXIL_ADDR_W-1:0] REG_RING_DROP0 = 12'h0A0;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING0 = 12'h100;
   localparam logic [AXIL_ADDR_W-1:0] REG_CHAN_STATUS0 = 12'h400;
   localparam logic [AXIL_ADDR_W-1:0] REG_CHAN_LOSS0 = 12'h600;

@@ -36,11 +36,14 @@ EV_CMD_REJECTED = 0x10
 EV_DUMP_COPY_LOST = 0x22
 EV_RING_FULL = 0x23
 EV_RING_ERROR = 0x24
+EV_RING_DISABLED = 0x25
 EV_LOCK = 0x30
 EV_EPOCH = 0x40
 LOSS_RING_COPY = 1
 
 MASK32 = (1 << 32) - 1
+QUEUE_DEPTH = [8, 8, 2, 8]
+STATUS_W = 101
 
 
 def field(value, low, width):
@@ -85,7 +88,8 @@ def acq_struct(a):
         value, point, bin_index = a["peaks"][peak]
         peaks = (peaks << 52) | pack(PEAK_FIELDS, {"value": value, "point": point,
                                                    "bin": bin_index})
-    return (((pack(ACQ_FIELDS, a) << 156) | peaks) << 32) | a["first_bin"]
+    words = (((pack(ACQ_FIELDS, a) << 156) | peaks) << 32) | a["first_bin"]
+    return (((words << 32) | a["invalid"]) << 16) | a["saturated"]
 
 
 def event_struct(e):
@@ -112,7 +116,8 @@ def expected_words(ring, item, seq):
         # The struct's coh field already holds the record's coh - 1 field
         record = records.AcqRecord(seq, item["job"], item["status"], item["bins"],
                                    item["coh"] + 1, item["noncoh"], item["count"], item["noise"],
-                                   item["peaks"], item["first_bin"])
+                                   item["peaks"], item["first_bin"], item["invalid"],
+                                   item["saturated"])
     else:
         record = records.EventRecord(seq, item["type"], item["channel"], item["word1"],
                                      item["words23"])
@@ -147,6 +152,7 @@ def random_acq(rng):
             "noise": rng.randrange(1 << 32),
             "peaks": [(rng.randrange(1 << 32), rng.randrange(8192), rng.randrange(64))
                       for _ in range(3)],
+            "invalid": rng.randrange(1 << 32), "saturated": rng.randrange(1 << 16),
             "first_bin": rng.randrange(1 << 32)}
 
 
@@ -403,6 +409,8 @@ class DmaEnv:
         self.irq_cycles = [[] for _ in range(NUM_RINGS)]
         self.errors = [0] * NUM_RINGS
         self.losses = []
+        self.dropped = [0] * NUM_RINGS
+        self.sessions = [[[]] for _ in range(NUM_RINGS)]
         self.cycle = 0
         self.sample_count = 0x0123_4567_89AB_CDEF
 
@@ -453,6 +461,10 @@ class DmaEnv:
                     self.irq_cycles[r].append(self.cycle)
                 if error >> r & 1:
                     self.errors[r] += 1
+            for r in range(NUM_RINGS):
+                status = self.status(r)
+                self.dropped[r] += status["dropped"]
+                self._follow_publications(r, status["write_index"])
             if Bits.get(dut.loss_valid_o):
                 loss = Bits.get(dut.loss_o)
                 self.losses.append((field(loss, 11, 2), field(loss, 4, 7), field(loss, 0, 4)))
@@ -464,10 +476,25 @@ class DmaEnv:
             value = (value << 149) | cfg_struct(self.cfg[r])
         self.dut.ring_cfg_i.value = value
 
+    def _follow_publications(self, ring, index):
+        """Copy each record from memory as its index is published, one list per enabled period."""
+        published = self.sessions[ring][-1]
+        if index < len(published):
+            published = []
+            self.sessions[ring].append(published)
+        while len(published) < index:
+            published.append(self.read_record(ring, len(published)))
+
+    async def enable(self, ring, **settings):
+        """Enable a ring and wait the two cycles until it takes records."""
+        self.configure(ring, enable=1, **settings)
+        await ClockCycles(self.dut.core_clk_i, 2)
+
     def status(self, ring):
-        value = field(Bits.get(self.dut.ring_status_o), 97 * ring, 97)
-        return {"write_index": field(value, 65, 32), "fail_count": field(value, 33, 32),
-                "last_fail": field(value, 1, 32), "full": value & 1}
+        value = field(Bits.get(self.dut.ring_status_o), STATUS_W * ring, STATUS_W)
+        return {"write_index": field(value, 69, 32), "fail_count": field(value, 37, 32),
+                "last_fail": field(value, 5, 32), "full": field(value, 4, 1),
+                "dropped": field(value, 0, 4)}
 
     def send(self, ring, item):
         self.drivers[ring].send(item)

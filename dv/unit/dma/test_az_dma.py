@@ -6,10 +6,11 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from dma_env import (ACQ, CAN_WAIT, DECERR, DUMP, EV_CMD_REJECTED, EV_DUMP_COPY_LOST, EV_EPOCH,
-                     EV_LOCK, EV_RING_ERROR, EV_RING_FULL, EVENTS, LOSS_RING_COPY, MEAS,
-                     NUM_SOURCES, RECORD_BYTES, SLVERR, SOURCE_ACQ, SOURCE_BSYNC, SOURCE_CORR,
-                     SOURCE_DISPATCH, SOURCE_FE, SOURCE_LOOP, SOURCE_TIME, Bits, expected_words,
-                     DmaEnv, random_acq, random_dump, random_event, random_meas)
+                     EV_LOCK, EV_RING_DISABLED, EV_RING_ERROR, EV_RING_FULL, EVENTS,
+                     LOSS_RING_COPY, MEAS, NUM_SOURCES, QUEUE_DEPTH, RECORD_BYTES, SLVERR,
+                     SOURCE_ACQ, SOURCE_BSYNC, SOURCE_CORR, SOURCE_DISPATCH, SOURCE_FE,
+                     SOURCE_LOOP, SOURCE_TIME, Bits, expected_words, DmaEnv, random_acq,
+                     random_dump, random_event, random_meas)
 
 CYCLES_PER_100_US = 53196
 
@@ -33,7 +34,7 @@ async def test_record_layouts(dut):
     env = DmaEnv(dut)
     await env.start()
     for ring in range(4):
-        env.configure(ring, enable=1, size_log2=4)
+        await env.enable(ring, size_log2=4)
     rng = random.Random(11)
     dumps = [random_dump(rng) for _ in range(6)]
     meas = [random_meas(rng) for _ in range(6)]
@@ -63,9 +64,9 @@ async def test_ring_wrap_and_full(dut):
     """A full ring stalls its own queue, raises RING_FULL once per filling and wraps when read."""
     env = DmaEnv(dut)
     await env.start()
-    env.configure(MEAS, enable=1, size_log2=2)
-    env.configure(ACQ, enable=1, size_log2=3)
-    env.configure(EVENTS, enable=1, size_log2=5)
+    await env.enable(MEAS, size_log2=2)
+    await env.enable(ACQ, size_log2=3)
+    await env.enable(EVENTS, size_log2=5)
     rng = random.Random(12)
     meas = [random_meas(rng) for _ in range(11)]
     for item in meas:
@@ -112,7 +113,7 @@ async def test_acq_entry_sequence(dut):
     with records queued ahead of it, after the ring is disabled and while it is disabled."""
     env = DmaEnv(dut)
     await env.start()
-    env.configure(ACQ, enable=1, size_log2=2)
+    await env.enable(ACQ, size_log2=2)
     rng = random.Random(14)
     offered = []
 
@@ -145,7 +146,9 @@ async def test_acq_entry_sequence(dut):
         env.send(ACQ, random_acq(rng))
     await env.settle(50)
     assert offered[7:] == [0, 0, 0], f"sequences offered to a disabled ring {offered[7:]}"
-    env.configure(ACQ, enable=1, read_index=0)
+    assert env.status(ACQ)["write_index"] == 7, "write index not kept while disabled"
+    await env.enable(ACQ, read_index=0)
+    await env.settle(10)
     later = [random_acq(rng) for _ in range(3)]
     for item in later:
         env.send(ACQ, item)
@@ -162,8 +165,8 @@ async def test_dump_copy_dropped(dut):
     """At a full dump ring with a full queue, copies are accepted, dropped and reported."""
     env = DmaEnv(dut)
     await env.start()
-    env.configure(DUMP, enable=1, size_log2=2)
-    env.configure(EVENTS, enable=1, size_log2=5)
+    await env.enable(DUMP, size_log2=2)
+    await env.enable(EVENTS, size_log2=5)
     rng = random.Random(13)
     kept = [random_dump(rng) for _ in range(12)]
     for item in kept:
@@ -214,7 +217,7 @@ async def error_run(dut, error_ring, resp, error_index, beat):
     env = DmaEnv(dut, memory="error")
     await env.start()
     for ring in range(4):
-        env.configure(ring, enable=1, size_log2=3, copy_offset=0x400)
+        await env.enable(ring, size_log2=3, copy_offset=0x400)
     rng = random.Random(14)
     address = (env.cfg[error_ring]["base"] + error_index * RECORD_BYTES[error_ring] + 8 * beat)
     env.memory.write_errors[address] = resp
@@ -300,8 +303,8 @@ async def test_index_copy_error(dut):
     env = DmaEnv(dut, memory="error")
     await env.start()
     env.memory.store_failed = False
-    env.configure(MEAS, enable=1, size_log2=4, copy_offset=0x400)
-    env.configure(EVENTS, enable=1, size_log2=4)
+    await env.enable(MEAS, size_log2=4, copy_offset=0x400)
+    await env.enable(EVENTS, size_log2=4)
     copy_address = env.cfg[MEAS]["base"] + 0x400
     rng = random.Random(25)
     meas = [random_meas(rng) for _ in range(8)]
@@ -337,7 +340,8 @@ async def test_index_copy_error(dut):
     env.memory.write_errors.clear()
     await publish_one(env, MEAS, meas[7], copy_address)
     status = env.status(MEAS)
-    assert status == {"write_index": 8, "fail_count": 5, "last_fail": 1, "full": 0}, status
+    assert status == {"write_index": 8, "fail_count": 5, "last_fail": 1, "full": 0,
+                      "dropped": 0}, status
     assert env.read_copy(MEAS) == 8, f"copy {env.read_copy(MEAS)} after the region was cleared"
     assert env.errors == [0, 5, 0, 0], env.errors
     dut._log.info("copy written again as 8 at the next publication")
@@ -367,7 +371,7 @@ async def test_publication_order_under_backpressure(dut):
     ram.write_if.w_channel.set_pause_generator(iter(lambda: rng.random() < 0.6, None))
     ram.write_if.b_channel.set_pause_generator(iter(lambda: rng.random() < 0.5, None))
     for ring in range(4):
-        env.configure(ring, enable=1, size_log2=3, copy_offset=0x800, count=rng.randrange(1, 4))
+        await env.enable(ring, size_log2=3, copy_offset=0x800, count=rng.randrange(1, 4))
     items = {DUMP: [random_dump(rng) for _ in range(40)], MEAS: [random_meas(rng) for _ in range(40)],
              ACQ: [random_acq(rng) for _ in range(12)],
              EVENTS: [random_event(rng, EV_CMD_REJECTED) for _ in range(30)]}
@@ -408,7 +412,7 @@ async def test_eight_writes_outstanding(dut):
     """Eight record bursts go out before the first response, never a ninth."""
     env = DmaEnv(dut, memory="error")
     await env.start()
-    env.configure(DUMP, enable=1, size_log2=5)
+    await env.enable(DUMP, size_log2=5)
     env.memory.hold_responses = True
     rng = random.Random(16)
     dumps = [random_dump(rng) for _ in range(12)]
@@ -434,7 +438,7 @@ async def test_no_burst_crosses_4k(dut):
     await env.start()
     bases = [0x0FC0 - 0x40 * 3, 0x1FE0 - 0x20 * 3, 0x3FC0, 0x4FF0 - 0x10 * 5]
     for ring in range(4):
-        env.configure(ring, enable=1, size_log2=3, base=bases[ring], copy_offset=0x200)
+        await env.enable(ring, size_log2=3, base=bases[ring], copy_offset=0x200)
     rng = random.Random(17)
     items = {DUMP: [random_dump(rng) for _ in range(20)], MEAS: [random_meas(rng) for _ in range(20)],
              ACQ: [random_acq(rng) for _ in range(6)]}
@@ -461,7 +465,7 @@ async def test_coalesce_by_count(dut):
     """The ring interrupt fires at every third record and clears its count."""
     env = DmaEnv(dut)
     await env.start()
-    env.configure(MEAS, enable=1, size_log2=5, count=3)
+    await env.enable(MEAS, size_log2=5, count=3)
     rng = random.Random(18)
     for _ in range(8):
         env.send(MEAS, random_meas(rng))
@@ -487,7 +491,7 @@ async def test_coalesce_by_timeout(dut):
     env = DmaEnv(dut)
     await env.start()
     timeout = 3
-    env.configure(ACQ, enable=1, size_log2=4, count=100, timeout=timeout)
+    await env.enable(ACQ, size_log2=4, count=100, timeout=timeout)
     rng = random.Random(19)
     env.send(ACQ, random_acq(rng))
     await env.wait_index(ACQ, 1)
@@ -577,7 +581,7 @@ async def test_events_lost_and_waiting_sources(dut):
     """With the events ring full, pulse sources lose events and count them, waiting sources hold."""
     env = DmaEnv(dut)
     await env.start()
-    env.configure(EVENTS, enable=1, size_log2=2)
+    await env.enable(EVENTS, size_log2=2)
     rng = random.Random(21)
     waiting = {s: [random_event(rng, EV_CMD_REJECTED) for _ in range(6)]
                for s in (SOURCE_DISPATCH, SOURCE_BSYNC, SOURCE_ACQ)}
@@ -637,8 +641,8 @@ async def test_throughput_at_quarter_write_ready(dut):
     await env.start()
     rng = random.Random(22)
     env.memory.write_if.w_channel.set_pause_generator(iter(lambda: rng.random() >= 0.25, None))
-    env.configure(DUMP, enable=1, size_log2=10, copy_offset=0x0)
-    env.configure(MEAS, enable=1, size_log2=10)
+    await env.enable(DUMP, size_log2=10, copy_offset=0x0)
+    await env.enable(MEAS, size_log2=10)
     for _ in range(600):
         env.send(DUMP, random_dump(rng))
     for _ in range(40):
@@ -661,7 +665,7 @@ async def test_reset_mid_traffic(dut):
     env = DmaEnv(dut)
     await env.start()
     for ring in range(4):
-        env.configure(ring, enable=1, size_log2=4, copy_offset=0x800)
+        await env.enable(ring, size_log2=4, copy_offset=0x800)
     rng = random.Random(23)
     env.memory.write_if.w_channel.set_pause_generator(iter(lambda: rng.random() < 0.5, None))
     for _ in range(10):
@@ -686,7 +690,8 @@ async def test_reset_mid_traffic(dut):
             "events_lost_o", "rd_data_valid_o")}
         assert not any(closed.values()), f"ports open in reset: {closed}"
     for ring in range(4):
-        assert env.status(ring) == {"write_index": 0, "fail_count": 0, "last_fail": 0, "full": 0}
+        assert env.status(ring) == {"write_index": 0, "fail_count": 0, "last_fail": 0, "full": 0,
+                                    "dropped": 0}
 
     # Present records from the first cycle after reset
     dumps = [random_dump(rng) for _ in range(5)]
@@ -714,10 +719,10 @@ async def test_reset_mid_traffic(dut):
 
 @cocotb.test()
 async def test_disabled_ring_discards(dut):
-    """A disabled ring takes its records, writes nothing and counts nothing."""
+    """A disabled ring takes its records, writes nothing and counts each in its drop count."""
     env = DmaEnv(dut)
     await env.start()
-    env.configure(EVENTS, enable=1, size_log2=4)
+    await env.enable(EVENTS, size_log2=4)
     rng = random.Random(24)
     for _ in range(20):
         env.send(DUMP, random_dump(rng))
@@ -726,9 +731,10 @@ async def test_disabled_ring_discards(dut):
     assert env.drivers[DUMP].idle() and env.drivers[ACQ].idle()
     assert env.bus.write_bursts == [] and env.losses == []
     assert env.status(DUMP)["write_index"] == 0 and env.status(EVENTS)["write_index"] == 0
+    assert env.dropped[DUMP] == 20 and env.dropped[ACQ] == 20, env.dropped
 
     # Enabling later starts at index and sequence 0
-    env.configure(DUMP, enable=1, size_log2=3)
+    await env.enable(DUMP, size_log2=3)
     dumps = [random_dump(rng) for _ in range(3)]
     for item in dumps:
         env.send(DUMP, item)
@@ -742,10 +748,13 @@ async def test_disabled_ring_discards(dut):
         env.send(DUMP, item)
     await env.wait_index(DUMP, 8)
     await env.settle(50)
+    dropped_before = env.dropped[DUMP]
     env.configure(DUMP, enable=0)
     await env.settle(20)
-    assert env.status(DUMP)["write_index"] == 0
-    env.configure(DUMP, enable=1, read_index=0)
+    assert env.status(DUMP)["write_index"] == 8, "write index not kept while disabled"
+    assert env.dropped[DUMP] - dropped_before == 5, "queued records not counted as dropped"
+    await env.enable(DUMP, read_index=0)
+    await env.settle(20)
     late = [random_dump(rng) for _ in range(2)]
     for item in late:
         env.send(DUMP, item)
@@ -755,3 +764,153 @@ async def test_disabled_ring_discards(dut):
     expect_records(env, DUMP, late)
     dut._log.info("disabled rings discard their records")
     env.bus.check()
+
+
+def lost_positions(env, taken):
+    """Positions in the taken dumps of the copies a full ring dropped, each named by its channel."""
+    lost = {channel for _, channel, _ in env.losses}
+    return {k for k, item in enumerate(taken) if item.get("channel") in lost} if lost else set()
+
+
+async def disable_case(dut, ring, length, hold_writes, seed):
+    """Disable one ring for length cycles with records queued behind backpressure.
+
+    The expected outcome is the specification's rule applied to what the testbench offered: the
+    first records published before the disable keep their place, the queued and later offered ones
+    are dropped and counted, and the next enabled period publishes only records offered after it
+    started, from sequence 0.
+    """
+    env = DmaEnv(dut, memory="error", seed=seed)
+    await env.start()
+    rng = random.Random(seed)
+    env.memory.w.set_pause_generator(iter(lambda: rng.random() < 0.5, None))
+    if ring != EVENTS:
+        await env.enable(EVENTS, size_log2=8)
+    if hold_writes:
+        # Hold write responses, so the ring's eight writes stay outstanding across the disable
+        env.memory.hold_responses = True
+        await env.enable(ring, size_log2=5)
+    else:
+        # Let a full ring hold its queue, with every issued write answered
+        await env.enable(ring, size_log2=3)
+
+    made = []
+
+    def make(r):
+        # Give every dump its own channel, so a lost copy names the dump it was
+        if r == DUMP:
+            item = random_dump(rng, channel=len(made) % 104)
+        elif r == EVENTS:
+            item = random_event(rng, EV_CMD_REJECTED)
+        else:
+            item = {MEAS: random_meas, ACQ: random_acq}[r](rng)
+        made.append(item)
+        return item
+
+    def offer(item):
+        if ring == EVENTS:
+            env.events.send(SOURCE_DISPATCH, item)
+        else:
+            env.send(ring, item)
+
+    def accepted():
+        return env.events.accepted[SOURCE_DISPATCH] if ring == EVENTS else env.drivers[ring].accepted
+
+    # Fill the writes in flight and the queue, with records still waiting at the input. A full
+    # dump ring drops further dumps as lost copies instead of holding them.
+    first = [make(ring) for _ in range(8 + QUEUE_DEPTH[ring] + (12 if ring == EVENTS else 4))]
+    for item in first:
+        offer(item)
+    await env.settle(400)
+    taken_enabled = len(accepted())
+    copies_lost = len(env.losses)
+    if ring != DUMP or hold_writes:
+        assert taken_enabled < len(first), "no record left waiting at the input"
+    issued = sum(1 for address, _ in env.bus.write_bursts
+                 if env.cfg[ring]["base"] <= address < env.cfg[ring]["base"] + 0x10000)
+    dut._log.info("ring %d: %d records taken, %d bursts issued before the disable", ring,
+                  taken_enabled, issued)
+
+    # Disable for the given number of cycles and offer more records while it is disabled
+    dropped_before = env.dropped[ring]
+    await RisingEdge(dut.core_clk_i)
+    env.configure(ring, enable=0)
+    await ClockCycles(dut.core_clk_i, length)
+    if length > 100:
+        # Publish the records in flight while the ring stays disabled
+        for _ in range(3):
+            offer(make(ring))
+        if hold_writes:
+            env.memory.release()
+        await env.settle(300)
+        status = env.status(ring)
+        assert status["full"] == 0, "a disabled ring shows full"
+        assert status["write_index"] == len(env.sessions[ring][0]) >= issued, \
+            f"write index {status['write_index']} while disabled"
+    await env.enable(ring, read_index=0)
+    await env.settle(300)
+    if env.memory.hold_responses:
+        env.memory.release()
+    await env.settle(300)
+
+    # Records offered after the ring started again
+    second = [make(ring) for _ in range(5)]
+    for item in second:
+        offer(item)
+    for _ in range(4000):
+        await RisingEdge(dut.core_clk_i)
+        if env.events.idle() and all(d.idle() for d in env.drivers):
+            break
+    await env.settle(400)
+
+    sessions = env.sessions[ring]
+    assert len(sessions) == 2, f"{len(sessions)} enabled periods seen"
+    published_first, published_second = len(sessions[0]), len(sessions[1])
+    taken = accepted()
+    dropped = env.dropped[ring] - dropped_before
+    assert published_first >= issued, "an issued record was not published"
+    assert len(taken) == published_first + dropped + published_second + len(env.losses), (
+        f"{len(taken)} records taken, {published_first} + {published_second} published, "
+        f"{dropped} dropped, {len(env.losses)} copies lost")
+    assert published_first + published_second == sum(
+        1 for address, _ in env.bus.write_bursts
+        if env.cfg[ring]["base"] <= address < env.cfg[ring]["base"] + RECORD_BYTES[ring] * 32), \
+        "a dropped record was written"
+    kept = [item for k, item in enumerate(taken) if k not in lost_positions(env, taken)]
+    for session, items in ((sessions[0], kept[:published_first]),
+                           (sessions[1], taken[len(taken) - published_second:])):
+        for index, (got, item) in enumerate(zip(session, items)):
+            want = expected_words(ring, item, index)
+            assert got == want, f"ring {ring} record {index}: {[hex(w) for w in got]}"
+    assert published_second >= len(second), "records offered after the start were not published"
+
+    # One RING_DISABLED event carries the records dropped from the queue at the disable
+    queued = taken_enabled - copies_lost - published_first
+    if ring != EVENTS:
+        assert 0 <= queued <= QUEUE_DEPTH[ring], f"{queued} records queued at the disable"
+        events = events_of_type(env, env.status(EVENTS)["write_index"], EV_RING_DISABLED)
+        assert [(w[1], w[2] | w[3] << 32) for w in events] == \
+            [(ring | queued << 16, env.sample_count)], [hex(w[1]) for w in events]
+    else:
+        types = [(w[0] >> 16) & 0xFF for session in sessions for w in session]
+        assert EV_RING_DISABLED not in types, "the events ring reported its own disable"
+    dut._log.info("ring %d disabled %d cycles: %d published before, %d dropped (%d queued), "
+                  "%d published after", ring, length, published_first, dropped, queued,
+                  published_second)
+    env.bus.check()
+
+
+for case_ring, case_name in ((DUMP, "dumps"), (MEAS, "meas"), (ACQ, "acq"), (EVENTS, "events")):
+    for case_length, case_hold, case_label in ((1, True, "one_cycle"),
+                                               (3, case_ring == EVENTS, "short"),
+                                               (400, True, "long")):
+        def make_test(ring=case_ring, length=case_length, hold=case_hold):
+            async def run(dut):
+                await disable_case(dut, ring, length, hold, seed=100 + 10 * ring + length % 7)
+            return run
+        test = make_test()
+        test.__name__ = f"test_disable_{case_name}_{case_label}"
+        test.__qualname__ = test.__name__
+        test.__doc__ = (f"Ring {case_ring} disabled for {case_length} cycles "
+                        f"({'writes outstanding' if case_hold else 'ring full'}).")
+        globals()[test.__name__] = cocotb.test()(test)
