@@ -1420,40 +1420,49 @@ Precision
 The unit test (rows ``acqfft_forward`` and ``acqfft_inverse``) compares every frame bit for bit with a
 model of these rules and with NumPy's transform, and requires a quantization SNR of at least 55 dB
 for every frame that keeps its bounds. The SNR is the energy of NumPy's result over the energy of the
-difference. The test gives each frame its smallest bounds, which the table lists, and checks
-``out_saturated_o`` on every frame.
+difference. The test gives each frame its smallest bounds, or breaks one on purpose, and checks
+``out_saturated_o`` on every frame. Both directions gave these figures for their seeded frames:
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 52 12 12 24
 
    * - Frame
      - e
      - q
+     - SNR
    * - random parts over the full 18-bit range
      - 14
      - 17
+     - 60.4 to 60.5 dB
    * - complex tone of random frequency, 0.5 to 1 of full scale
      - 13, 14
      - 17
+     - 60.2 to 63.3 dB
    * - single point of 2^15 to 2^17
      - 0, 1
      - 16, 17
+     - 86.3 to 88.3 dB
    * - every point 131071 - j131072
      - 15
      - 17
+     - 105.4 dB
    * - random full-scale signs
      - 15
      - 17
+     - 61.1 dB
    * - Gaussian parts with a deviation of 20
-     - 1, 2
+     - 2
      - 7
+     - 59.0 to 59.1 dB
    * - tone given an exponent 3 below its bound (flagged)
-     - 10, 11
+     - 10
      - 17
+     - 5.2 to 5.4 dB
    * - random parts given q = 15 (flagged)
      - 14
      - 15
+     - 3.7 dB
 
 Search arithmetic
 =================

@@ -69,14 +69,14 @@ macros, and counters that synthesis merged across pipeline stages.
      - 28,196
    * - ``az_acqfft``, forward
      - ``make synth-unit UNIT=az_acqfft PARAMS="INVERSE=0"``
-     - -138 ps
-     - +13 ps
-     - 85,742 (16,799)
+     - -278 ps
+     - +5 ps
+     - 62,439 (11,477)
    * - ``az_acqfft``, inverse
      - ``make synth-unit UNIT=az_acqfft PARAMS="INVERSE=1"``
-     - -804 ps
-     - +52 ps
-     - 89,430 (16,788)
+     - -206 ps
+     - +23 ps
+     - 65,686 (11,498)
    * - ``az_acq`` with both transforms
      - ``make synth-unit UNIT=az_acq``
      - -268 ps
@@ -104,10 +104,11 @@ transform it is a twiddle multiply, in the loop engine the lock monitor's 24 by 
 bit synchronizer the path-metric adds behind the trellis RAM and a 29 by 7 multiply, each in a stage
 of its own. The bit synchronizer's 38-bit margin subtraction is split over two stages.
 
-The macros of the acquisition units and the bit synchronizer are large. The transform's delay lines
-keep one bit of growth per stage and six fraction bits, 356 kbit forward and 606 kbit inverse. The
-bit synchronizer's macros hold 230 kbit with their padding: the trellis (129 kbit), the secondary
-search with its code copy (69 kbit) and the 32 waiting sums of each slot (32 kbit).
+The macros of the acquisition units and the bit synchronizer are large. The transform scales each
+frame inside the pipeline, so its delay lines hold 20-bit parts, 327,640 bits in each direction and
+655,280 bits for both. The bit synchronizer's macros hold 230 kbit with their padding: the trellis
+(129 kbit), the secondary search with its code copy (69 kbit) and the 32 waiting sums of each slot
+(32 kbit).
 
 These figures come from synthesis alone. Place and route, hold timing and the fast corner were not
 run for these units.
