@@ -53,9 +53,11 @@ Unit tests
        the thermal-noise PLL jitter, and acquisition detection against the noncentral chi-square law
    * - ``acqfft_forward``, ``acqfft_inverse``
      - The transform in both directions against NumPy's FFT and bit-exact against a model of the
-       transform arithmetic: random, tone, impulse, constant full-scale and small inputs, seven frames
-       back to back from the first frame after reset, idle cycles between points, and a reset in
-       mid-frame. Every frame's quantization SNR is printed and must reach 55 dB
+       transform arithmetic: random, tone, impulse, constant full-scale and small inputs with their
+       smallest bounds, and two frames that break a bound, nine frames back to back from the first
+       frame after reset, idle cycles between points, random bounds on the steps that must ignore
+       them, and a reset in mid-frame. Every frame's exponent and saturation flag are checked, and
+       the quantization SNR of every frame that keeps its bounds is printed and must reach 55 dB
    * - ``acq_model``
      - 20 captured snapshots searched bit-exact against the model in every record field, a 1,023-chip
        code at 8 samples per chip, coh 2 at -9,500 Hz, coh x noncoh = 16, a peak at the circular
