@@ -9,10 +9,15 @@ NAME = "poppy"
 ERROR_LINE = re.compile(r"^(ERROR|FATAL): ")
 
 
-def _common(top, sources, params):
+def _common(top, sources, params, random_start):
     command = ["--timescale", "1ns/1ps", "--top", top, "-f", sources]
     for name, value in params.items():
         command.append(f"-G{name}={value}")
+
+    # Start the design under test in random two-state values instead of X
+    if random_start:
+        module, seed = random_start
+        command += [f"--two-state=random:{seed}", "--two-state-module", module]
     return command
 
 
@@ -22,13 +27,17 @@ def _vpi_library():
         check=True, capture_output=True, text=True).stdout.strip()
 
 
-def build(top, sources, params, build_dir):
-    """Command that elaborates the design once; Poppy compiles again at each run."""
-    return ["poppy", "elab"] + _common(top, sources, params)
+def build(top, sources, params, build_dir, random_start=None):
+    """Command that elaborates the design once; Poppy compiles again at each run.
+
+    random_start is None for the usual start from X, or (module, seed) to start every instance
+    of that module in random two-state values drawn from the seed.
+    """
+    return ["poppy", "elab"] + _common(top, sources, params, random_start)
 
 
-def run(top, sources, params, build_dir, seed, cocotb):
-    command = ["poppy", "sim"] + _common(top, sources, params) + ["--seed", str(seed)]
+def run(top, sources, params, build_dir, seed, cocotb, random_start=None):
+    command = ["poppy", "sim"] + _common(top, sources, params, random_start) + ["--seed", str(seed)]
     if cocotb:
         command += ["-vpi", _vpi_library()]
     return command
