@@ -1,5 +1,6 @@
 # Front-end and loop engine model tests
 
+import asyncio
 import sys
 from pathlib import Path
 from types import SimpleNamespace
@@ -8,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from azmodel import frontend, loop
+from azmodel import codes, commands, driver, frontend, loop
 
 
 def test_dc_removal_settles_and_saturates():
@@ -178,6 +179,44 @@ def test_coefficient_range():
                                 assert abs(m / 2**shift - gain) <= 0.5 / 2**shift
                                 checked += 1
     print(f"{checked} coefficient words of the stated range keep at least 19 bits")
+
+
+class CommandRegisters:
+    """Register port that records each pushed command."""
+
+    def __init__(self):
+        self.values = {}
+        self.pushed = []
+
+    async def write32(self, address, value):
+        if address == driver.REG_CMD_OPCODE:
+            args = [self.values.get(driver.REG_CMD_ARG0 + 4 * k, 0) for k in range(8)]
+            self.pushed.append(commands.Command(value, args))
+        self.values[address] = value
+        return 0
+
+    async def read32(self, address):
+        return len(self.pushed) << 16 if address == driver.REG_CMD_STATUS else 0
+
+
+def test_driver_converts_for_the_dump_in_force():
+    regs = CommandRegisters()
+    drv = driver.Driver(regs)
+
+    async def calls():
+        await drv.chan_start(17, 0, codes.gps_ca(3), 800.0, 12.0, spacing=0.25, dump_ms=20,
+                             start_count=9000)
+        await drv.chan_update(17, pll_bw=50.0, dll_bw=5.0, fll_bw=30.0)
+        await drv.chan_update(17, pll_bw=1.0, dll_bw=0.05, order=3, fll_bw=1.0, dump_ms=1)
+
+    asyncio.run(calls())
+    loops = [commands.fields(c) for c in regs.pushed if c.opcode == commands.OP_CHAN_LOOP]
+    assert loops[0]["coefficients"] == loop.loop_coefficients(50.0, 5.0, 20, spacing=3,
+                                                              fll_bw=30.0)
+    assert loops[1]["coefficients"] == loop.loop_coefficients(1.0, 0.05, 1, spacing=3, order=3,
+                                                              fll_bw=1.0)
+    assert loops[0]["fll"] and loops[1]["third_order"]
+    print("the driver converts bandwidths for 20 ms dumps kept from the start, then for 1 ms")
 
 
 def test_cn0_and_lock():

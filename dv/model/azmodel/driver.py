@@ -82,6 +82,7 @@ class ChannelPlan:
     spacing: int
     carrier_rate: int
     code_rate: int
+    dump_periods: int = 1
 
 
 class Driver:
@@ -174,7 +175,7 @@ class Driver:
         dump_periods = max(1, round(dump_ms / period_ms))
         field = spacing_field(spacing)
         self.channels[ch] = ChannelPlan(band, code.length, chip_rate, period_ms, field,
-                                        carrier_rate, code_rate)
+                                        carrier_rate, code_rate, dump_periods)
         return await self.push(commands.chan_start(
             ch, band, carrier_rate, code_rate, fraction, chip, start_count,
             carrier_phase=rate_word(carrier_phase), spacing=field, loop_enable=loop_enable,
@@ -193,8 +194,12 @@ class Driver:
             dump_periods = max(1, round(dump_ms / plan.period_ms))
         field = None if spacing is None else spacing_field(spacing)
         use_loop = pll_bw is not None or dll_bw is not None
+        if dump_periods is not None:
+            plan.dump_periods = dump_periods
+
+        # Convert the bandwidths for the dump time that the update leaves in force
         if use_loop:
-            effective_ms = (dump_periods or 1) * plan.period_ms if dump_ms is None else dump_ms
+            effective_ms = plan.dump_periods * plan.period_ms
             words = loop.loop_coefficients(pll_bw or 0.0, dll_bw or 0.0, effective_ms,
                                            spacing=plan.spacing if field is None else field,
                                            order=order, fll_bw=fll_bw, fs=self.fs)
