@@ -143,6 +143,13 @@ module az_regs
     return base;
   endfunction
 
+  function automatic logic [WORD_W-1:0] count_add(logic [WORD_W-1:0] count, logic clear,
+                                                  logic [RING_DROP_W-1:0] amount);
+    logic [WORD_W:0] sum;
+    sum = {1'b0, clear ? '0 : count} + (WORD_W + 1)'(amount);
+    return sum[WORD_W] ? COUNTER_MAX : sum[WORD_W-1:0];
+  endfunction
+
   // AXI4-Lite handshake state
   logic [1:0] open_q;
   logic axil_open;
@@ -186,6 +193,7 @@ module az_regs
   logic [WORD_W-1:0] ring_ctrl_q[NUM_RINGS];
   logic [WORD_W-1:0] ring_read_index_q[NUM_RINGS];
   logic [WORD_W-1:0] ring_coalesce_q[NUM_RINGS];
+  logic [WORD_W-1:0] ring_drop_count_q[NUM_RINGS];
   logic irq_q;
 
   // Derived values
@@ -522,7 +530,28 @@ module az_regs
     end
   end
 
-  // Clear the code engine's refill maximum in the cycle that the read samples it
+  // Count records dropped by disabled rings
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : gen_drop_count
+    logic read_drop;
+    logic [WORD_W-1:0] drop_count;
+
+    assign read_drop = do_read && is_word(raddr, REG_RING_DROP0 + AXIL_ADDR_W'(4 * r));
+    assign drop_count = ring_drop_count_q[r];
+
+    always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+      if (!core_rst_ni) begin
+        ring_drop_count_q[r] <= '0;
+      end else begin
+        ring_drop_count_q[r] <=
+            count_add(ring_drop_count_q[r], read_drop, ring_status_i[r].dropped);
+      end
+    end
+
+    `AZ_ASSERT(drop_count_moves_on_drop_or_read, core_clk_i, core_rst_ni,
+               ring_status_i[r].dropped == '0 && !read_drop |=> $stable(drop_count))
+  end
+
+  // Clear the slices' refill maximum in the cycle that the read samples it
   assign refill_max_clear_o = do_read && is_word(raddr, REG_CODE_REFILL_MAX);
 
   // Latch high words on low-word reads
@@ -607,6 +636,8 @@ module az_regs
       endcase
     end else if ({raddr[WORD_ADDR_W-1:3], 5'd0} == REG_FE_BAND0) begin
       read_value = fe_word(fe_band, raddr[1:0], agc_mag_i, agc_sat_i, dc_i);
+    end else if ({raddr[WORD_ADDR_W-1:2], 4'd0} == REG_RING_DROP0) begin
+      read_value = ring_drop_count_q[raddr[1:0]];
     end else if ({raddr[WORD_ADDR_W-1:3], 5'd0} == REG_CMD_ARG0) begin
       read_value = cmd_args_q[raddr[2:0]];
     end else begin

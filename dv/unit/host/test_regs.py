@@ -7,6 +7,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from host_env import *  # noqa: F403
 
+RING_DROP_COUNT = 0x0A0
+
 RESET_VALUES = {
     ID: 0x415A4731, FE_CTRL: 0x00000C00, STATUS: 0, IRQ_STATUS: 0,
     IRQ_ENABLE: 0, ERR_STATUS: 0, CMD_OPCODE: 0, CMD_STATUS: 0, CMD_OVERFLOW_COUNT: 0,
@@ -15,10 +17,11 @@ RESET_VALUES = {
     MEAS_LOST_COUNT: 0, TIME_MARK_LO: 0, TIME_MARK_HI: 0, TIME_MARK_PHASE: 0, CODE_REFILL_MAX: 0,
 }
 RESET_VALUES.update({CMD_ARG0 + 4 * a: 0 for a in range(8)})
+RESET_VALUES.update({RING_DROP_COUNT + 4 * r: 0 for r in range(4)})
 for _ring in range(4):
     for _offset in range(0, 0x20, 4):
         RESET_VALUES[RING_BASE + RING_STRIDE * _ring + _offset] = 1 if _offset == RING_COALESCE else 0
-UNLISTED = [0x01C, 0x08C, 0x09C, 0x0A0, 0x0FC, 0x180, 0x200, 0x3FC, 0x5A0, 0x5FC, 0x7A0,
+UNLISTED = [0x01C, 0x08C, 0x09C, 0x0B0, 0x0FC, 0x180, 0x200, 0x3FC, 0x5A0, 0x5FC, 0x7A0,
             0x800, 0xFFC]
 RECORD_SIZE_LOG2 = [6, 5, 6, 4]
 
@@ -338,7 +341,7 @@ async def test_clear_meets_increment(dut):
 
 @cocotb.test()
 async def test_code_refill_max(dut):
-    """CODE_REFILL_MAX returns the code engine's maximum and clears exactly the value it returns."""
+    """CODE_REFILL_MAX returns the slices' refill maximum and clears exactly the value it returns."""
     env = HostEnv(dut)
     await env.start()
     rng = random.Random(17)
@@ -582,3 +585,68 @@ async def test_reset_mid_traffic(dut):
     await env.command(0xEE)
     await env.idle()
     assert len(env.events) == 1 and env.events[0]["word1"] == (0 << 16) | (1 << 8) | 0xEE
+
+
+def ring_status_word(dropped):
+    """Ring status inputs with only the per-cycle drop amounts set."""
+    status = 0
+    for ring in reversed(range(4)):
+        status = (status << width(RING_STATUS)) | pack(dict(dropped=dropped[ring]), RING_STATUS)
+    return status
+
+
+@cocotb.test()
+async def test_ring_drop_count(dut):
+    """RING_DROP_COUNT adds every dropped record of its ring, is cleared by a read and saturates."""
+    env = HostEnv(dut)
+    await env.start()
+    rng = random.Random(31)
+    totals = [0] * 4
+    returned = [0] * 4
+    stop = False
+
+    # Drop random amounts on every ring while the counters are read
+    async def drive():
+        while not stop:
+            await FallingEdge(dut.core_clk_i)
+            amounts = [rng.choice((0, 0, 1, 2, 9)) for _ in range(4)]
+            dut.ring_status_i.value = ring_status_word(amounts)
+            await RisingEdge(dut.core_clk_i)
+            for ring in range(4):
+                totals[ring] += amounts[ring]
+        await FallingEdge(dut.core_clk_i)
+        dut.ring_status_i.value = 0
+
+    driver = cocotb.start_soon(drive())
+    for _ in range(24):
+        ring = rng.randrange(4)
+        returned[ring] += await env.read(RING_DROP_COUNT + 4 * ring)
+        await ClockCycles(dut.core_clk_i, rng.randrange(0, 6))
+    stop = True
+    await driver
+    await ClockCycles(dut.core_clk_i, 2)
+    for ring in range(4):
+        returned[ring] += await env.read(RING_DROP_COUNT + 4 * ring)
+        assert await env.read(RING_DROP_COUNT + 4 * ring) == 0, f"ring {ring} not cleared"
+    assert returned == totals, f"reads sum to {returned}, drops were {totals}"
+    dut._log.info("drop counts read back in full: %s", totals)
+
+    # A write neither clears nor sets it
+    dut.ring_status_i.value = ring_status_word([3, 0, 0, 0])
+    await RisingEdge(dut.core_clk_i)
+    await FallingEdge(dut.core_clk_i)
+    dut.ring_status_i.value = 0
+    assert await env.write(RING_DROP_COUNT, 0xFFFF_FFFF) == 0
+    assert await env.read(RING_DROP_COUNT) == 3
+
+    # Saturate from a count just below the limit. The count is placed while drops arrive, which
+    # the register's own assertion allows.
+    await FallingEdge(dut.core_clk_i)
+    dut.ring_status_i.value = ring_status_word([0, 0, 4, 0])
+    await FallingEdge(dut.core_clk_i)
+    dut.u_regs.ring_drop_count_q[2].value = 0xFFFF_FFF9
+    await ClockCycles(dut.core_clk_i, 3)
+    await FallingEdge(dut.core_clk_i)
+    dut.ring_status_i.value = 0
+    assert await env.read(RING_DROP_COUNT + 8) == 0xFFFF_FFFF, "drop count did not saturate"
+    dut._log.info("drop count saturates at 0xFFFF_FFFF")
