@@ -16,8 +16,10 @@ def _common(top, sources, params, random_start):
 
     # Start the design under test in random two-state values instead of X
     if random_start:
-        module, seed = random_start
-        command += [f"--two-state=random:{seed}", "--two-state-module", module]
+        modules, seed = random_start
+        command.append(f"--two-state=random:{seed}")
+        for module in [modules] if isinstance(modules, str) else modules:
+            command += ["--two-state-module", module]
     return command
 
 
@@ -30,8 +32,9 @@ def _vpi_library():
 def build(top, sources, params, build_dir, random_start=None):
     """Command that elaborates the design once; Poppy compiles again at each run.
 
-    random_start is None for the usual start from X, or (module, seed) to start every instance
-    of that module in random two-state values drawn from the seed.
+    random_start is None for the usual start from X, or (modules, seed) to start every instance
+    of the named module, or of each module in a list, in random two-state values drawn from the
+    seed.
     """
     return ["poppy", "elab"] + _common(top, sources, params, random_start)
 
