@@ -9,7 +9,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 from env.fields import pack as pack_fields
@@ -85,7 +85,6 @@ LOOP_SETTINGS = [("enable", 1), ("third_order", 1), ("pilot", 1), ("fll", 1), ("
                  ("k1", 32), ("k2", 32), ("k3", 32), ("f1", 32), ("f2", 32), ("d1", 32),
                  ("phase_lock_threshold", 8), ("code_lock_threshold", 8), ("aiding_ratio", 16)]
 LOOP_CMD = [("op", 2), ("channel", 7), ("gen", 4), ("tag", 8), ("loop_enable", 1),
-            ("settings_bind", 1), ("carrier_set", 1), ("code_set", 1),
             ("carrier_rate", 32), ("code_rate", 32), ("settings", LOOP_SETTINGS)]
 BSYNC_CMD = [("op", 2), ("channel", 7), ("gen", 4), ("sample_count", 64), ("tint3", 1),
              ("ppb_m1", 6), ("margin", 16), ("min_sums", 16), ("max_sums", 16), ("apply", 1),
@@ -149,13 +148,8 @@ class HostEnv:
 
     async def start(self):
         dut = self.dut
-
-        # Give the reset a falling edge before the first clock, whatever the start state
-        dut.core_rst_ni.value = 1
-        self.drive_defaults()
-        await Timer(1, unit="ns")
         dut.core_rst_ni.value = 0
-        await Timer(1, unit="ns")
+        self.drive_defaults()
         cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_PERIOD_PS, unit="ps").start())
         self.num_bands = int(dut.num_bands_o.value)
         units = int(dut.units_o.value)
