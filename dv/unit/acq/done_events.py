@@ -5,6 +5,7 @@ from env.fields import unpack
 EV_ACQ_DONE = 0x13
 SEQ_MASK = 0xFFFF
 SLOT_CYCLES = 13
+RECORD_STATUSES = (0, 1, 2)
 EVENT_FIELDS = (("event_type", 8), ("channel", 7), ("word1", 32), ("words23", 64))
 
 
@@ -80,6 +81,7 @@ class DoneEvents:
             f"{len(self.events)} ACQ_DONE events for {len(self.entries)} records"
         for (entered, job_id, status, seq, count), (accepted, event) in zip(self.entries,
                                                                              self.events):
+            assert status in RECORD_STATUSES, f"job {job_id}: record status {status}"
             want = dict(event_type=EV_ACQ_DONE, channel=0,
                         word1=job_id | status << 8 | seq << 16, words23=count)
             assert event == want, f"job {job_id}: ACQ_DONE {event}, expected {want}"

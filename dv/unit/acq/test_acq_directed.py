@@ -2,7 +2,9 @@
 
 import math
 import random
+import sys
 from collections import deque
+from pathlib import Path
 
 import cocotb
 import numpy as np
@@ -10,8 +12,11 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, FallingEdge, First, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
-from done_events import DoneEvents
-from env.fields import pack, unpack
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from azmodel import acq  # noqa: E402
+from done_events import DoneEvents  # noqa: E402
+from env.fields import pack, unpack  # noqa: E402
 
 CLOCK_PS = 1880
 POINTS = 8192
@@ -26,7 +31,11 @@ FRAME_KIND_SHIFT = 13
 M32 = 0xFFFF_FFFF
 RATE_FACTOR = 550_293_210
 RECORD_SHIFT = 24
-REACH_MAX = 15
+REACH_MAX = 31
+MS_INPUTS = 40_920
+STATUS_DONE = 0
+STATUS_REJECTED = 1
+STATUS_FE_RESET = 2
 PRODUCT_SHIFT = 9
 CANDIDATE_W = 32 + 7 + 13
 
@@ -44,7 +53,7 @@ PEAK_FIELDS = (("value", 32), ("code_point", 13), ("bin", 7))
 RESULT_FIELDS = (("job_id", 8), ("status", 8), ("bin_count", 8), ("coh", 4), ("noncoh", 8),
                  ("snapshot_count", 64), ("noise_floor", 32)) + tuple(
     (f"peak{k}_{name}", width) for k in (2, 1, 0) for name, width in PEAK_FIELDS) + (
-    ("first_bin_hz", 32),)
+    ("first_bin_hz", 32), ("invalid_samples", 32), ("saturated_frames", 16))
 
 
 CHIP_LISTS = {}
@@ -114,6 +123,11 @@ class Bench:
         self.code_ready_rate = 0.7
         self.code_latency = (4, 300)
         self.capture_counts = deque()
+        self.invalid_counts = deque()
+        self.next_snapshot = None
+        self.abort_plan = deque()
+        self.abort_delay = 0
+        self.aborts = []
         self.released = 0
         self.wake = Event()
         self.done = DoneEvents(dut, self.rng, first_seq=0xFFFD)
@@ -131,6 +145,8 @@ class Bench:
         self.code_pos = 0
         self.code_cfg = None
         self.snap_queue = deque()
+        self.abort_wait = None
+        self.invalid_value = 0
         self.capture_wait = None
         self.written_pulse = False
         self.driving = False
@@ -138,6 +154,10 @@ class Bench:
     async def start(self):
         dut = self.dut
         self.idle()
+
+        # Give the reset a falling edge before the first clock, whatever the start state
+        dut.core_rst_ni.value = 1
+        await Timer(1, unit="ns")
         dut.core_rst_ni.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_PS, unit="ps").start())
@@ -153,9 +173,10 @@ class Bench:
 
     def idle(self):
         dut = self.dut
-        for name in ("job_valid_i", "job_i", "capture_ready_i", "snap_valid_i", "snap_sample_i",
-                     "snap_first_i", "snap_count_i", "code_req_ready_i", "code_rsp_valid_i",
-                     "code_rsp_i", "code_ram_written_i", "result_ready_i"):
+        for name in ("job_valid_i", "job_i", "capture_ready_i", "capture_abort_i",
+                     "snap_invalid_i", "snap_valid_i", "snap_sample_i", "snap_first_i",
+                     "snap_count_i", "code_req_ready_i", "code_rsp_valid_i", "code_rsp_i",
+                     "code_ram_written_i", "result_ready_i"):
             getattr(dut, name).value = 0
         self.done.idle()
 
@@ -193,7 +214,8 @@ class Bench:
         """Nothing for the testbench to drive until the unit raises a request or a record."""
         dut = self.dut
         return not (self.jobs or self.offered or self.snap_queue or self.code_rsp or
-                    self.written_pulse or self.capture_wait is not None or self.driving or
+                    self.abort_wait is not None or self.written_pulse or
+                    self.capture_wait is not None or self.driving or
                     int(dut.capture_valid_o.value) or int(dut.code_req_valid_o.value) or
                     int(dut.result_valid_o.value) or self.done.waiting())
 
@@ -242,6 +264,18 @@ class Bench:
         if self.capture_wait is not None:
             self.capture_wait -= 1
         dut.capture_ready_i.value = int(self.capture_wait is not None and self.capture_wait <= 0)
+
+        # The front end holds its invalid-sample count and ends a capture on its reset
+        dut.snap_invalid_i.value = self.invalid_value
+        dut.capture_abort_i.value = 0
+        if self.abort_wait is not None and not self.snap_queue:
+            if self.abort_wait <= 0:
+                dut.capture_abort_i.value = 1
+                self.aborts.append(self.cycle)
+                self.abort_wait = None
+            else:
+                self.abort_wait -= 1
+            driving = True
 
         if self.snap_queue:
             first, count, sample = self.snap_queue.popleft()
@@ -295,10 +329,22 @@ class Bench:
 
 
     def start_capture(self, fields):
+        """Deliver the snapshot samples of a capture, or end it as a front-end reset does."""
         count = self.rng.getrandbits(48)
-        self.capture_counts.append(count)
-        self.snapshot = [self.rng.getrandbits(8) for _ in range(SEGMENT_SAMPLES * fields["ms"])]
-        for m, sample in enumerate(self.snapshot):
+        samples = SEGMENT_SAMPLES * fields["ms"]
+        if self.next_snapshot is not None:
+            self.snapshot, self.next_snapshot = self.next_snapshot, None
+        else:
+            self.snapshot = [self.rng.getrandbits(8) for _ in range(samples)]
+        self.invalid_value = self.rng.randrange(MS_INPUTS * fields["ms"] + 1)
+        if self.abort_plan:
+            samples = self.abort_plan.popleft()
+            self.abort_wait = self.abort_delay
+            self.dut._log.info("capture to end after %d samples", samples)
+        else:
+            self.capture_counts.append(count)
+            self.invalid_counts.append(self.invalid_value)
+        for m, sample in enumerate(self.snapshot[:samples]):
             self.snap_queue.append((m == 0, count, sample))
 
     def answer(self, word):
@@ -385,6 +431,7 @@ async def queue_full_level(dut):
     for _, record in bench.results:
         assert record["status"] == 1 and record["snapshot_count"] == 0, record
         assert record["peak0_value"] == 0 and record["noise_floor"] == 0, record
+        assert record["invalid_samples"] == 0 and record["saturated_frames"] == 0, record
     await ClockCycles(dut.core_clk_i, 4)
     await ReadOnly()
     assert int(dut.busy_o.value) == 0, "busy_o high with nothing queued"
@@ -406,13 +453,15 @@ async def reject_at_start(dut):
     budget = capture_cycles(first) + frame_budget(first, True) + frame_budget(fits, False)
     await bench.wait_results(4, budget)
     count = bench.capture_counts[0]
+    invalid = bench.invalid_counts[0]
     status = {record["job_id"]: record for _, record in bench.results}
     for job_id, want in ((1, 0), (2, 1), (3, 1), (4, 0)):
         record = status[job_id]
-        dut._log.info("job %d: status %d, snapshot count %d", job_id, record["status"],
-                      record["snapshot_count"])
+        dut._log.info("job %d: status %d, snapshot count %d, %d invalid samples", job_id,
+                      record["status"], record["snapshot_count"], record["invalid_samples"])
         assert record["status"] == want, f"job {job_id} status {record['status']}"
         assert record["snapshot_count"] == count, f"job {job_id} names another snapshot"
+        assert record["invalid_samples"] == invalid, f"job {job_id} invalid-sample count"
     for job_id in (2, 3):
         record = status[job_id]
         assert all(record[f"peak{k}_value"] == 0 for k in range(3)) and \
@@ -808,3 +857,153 @@ async def stage_arithmetic_single(dut):
     """Bins of one segment each follow each other, and the peak search wraps between them."""
     await check_stages(dut, 19, Job(25, gold_code(0x2C4), bins=3, coh=1, noncoh=1, capture=True,
                                     first_bin_hz=4000, step_hz=250))
+
+
+# Front-end resets, invalid samples and the peak window
+
+def check_empty_record(record, status):
+    """A record with nothing searched names no snapshot and holds no peaks or counts."""
+    for name in ("snapshot_count", "noise_floor", "invalid_samples", "saturated_frames"):
+        assert record[name] == 0, f"job {record['job_id']}: {name} {record[name]}"
+    for k in range(3):
+        assert record[f"peak{k}_value"] == 0, f"job {record['job_id']}: peak {k} set"
+    assert record["status"] == status, f"job {record['job_id']}: status {record['status']}"
+
+
+@cocotb.test()
+async def front_end_reset_in_capture(dut):
+    """A front-end reset in mid-capture ends the job with status 2 and its ACQ_DONE and drops the
+    held snapshot. The search of the held snapshot queued behind it is rejected at start, and the
+    capturing job after that runs normally."""
+    bench = await new_bench(dut, 20)
+    bench.done.ready_rate = 0.6
+    code = gold_code(0x3A6)
+
+    # Hold a snapshot first, so that the reset has one to drop
+    held = Job(50, code, capture=True)
+    bench.submit(held)
+    await bench.wait_results(1, capture_cycles(held) + frame_budget(held, True))
+    await bench.finish()
+
+    # The reset comes 3,000 samples into a two-millisecond capture
+    bench.abort_plan.append(3000)
+    bench.abort_delay = 7
+    cut = Job(51, code, bins=2, coh=1, noncoh=2, capture=True)
+    behind = Job(52, code)
+    again = Job(53, code, bins=1, coh=1, noncoh=1, capture=True)
+    search = Job(54, code, bins=2)
+    bench.submit(cut, behind, again, search)
+    budget = capture_cycles(cut) + capture_cycles(again) + frame_budget(again, False) + \
+        frame_budget(search, False)
+    await bench.wait_results(5, budget)
+    await bench.finish()
+    (held_end, _), (cut_end, cut_record), (_, behind_record), (_, again_record), \
+        (_, search_record) = bench.results
+    dut._log.info("capture ended at cycle %s, record of job 51 at cycle %d", bench.aborts,
+                  cut_end)
+    assert len(bench.aborts) == 1 and 0 < cut_end - bench.aborts[0] <= 20, \
+        "the record of the ended job did not follow the reset"
+    check_empty_record(cut_record, STATUS_FE_RESET)
+    check_empty_record(behind_record, STATUS_REJECTED)
+    assert not [c for c, _ in bench.frames if held_end < c <= cut_end], "the ended job searched"
+
+    # The next capture and a search of it run as usual
+    count, invalid = bench.capture_counts[-1], bench.invalid_counts[-1]
+    for record in (again_record, search_record):
+        dut._log.info("job %d: status %d, snapshot count %d, %d invalid samples, noise %d",
+                      record["job_id"], record["status"], record["snapshot_count"],
+                      record["invalid_samples"], record["noise_floor"])
+        assert record["status"] == STATUS_DONE and record["noise_floor"] != 0, record
+        assert record["snapshot_count"] == count and record["invalid_samples"] == invalid, record
+    statuses = [event["word1"] >> 8 & 0xFF for _, event in bench.done.events]
+    assert statuses == [0, 2, 1, 0, 0], f"ACQ_DONE statuses {statuses}"
+    await ReadOnly()
+    assert int(dut.busy_o.value) == 0, "busy_o high after the last record"
+
+
+@cocotb.test()
+async def front_end_held_in_reset(dut):
+    """Capturing jobs that find the front end held in reset end one after another with status 2
+    and their ACQ_DONE, and the unit goes idle instead of waiting for samples."""
+    bench = await new_bench(dut, 21)
+    code = gold_code(0x2C4)
+    jobs = [Job(60 + k, code, capture=True, coh=k + 1) for k in range(3)] + [Job(63, code)]
+    bench.abort_plan.extend([0, 0, 0])
+    bench.abort_delay = 2
+    bench.submit(*jobs)
+    await bench.wait_results(len(jobs), 2_000)
+    await bench.finish()
+    for _, record in bench.results[:3]:
+        check_empty_record(record, STATUS_FE_RESET)
+    check_empty_record(bench.results[3][1], STATUS_REJECTED)
+    statuses = [event["word1"] >> 8 & 0xFF for _, event in bench.done.events]
+    dut._log.info("records at cycles %s, ACQ_DONE statuses %s",
+                  [c for c, _ in bench.results], statuses)
+    assert statuses == [2, 2, 2, 1], f"ACQ_DONE statuses {statuses}"
+    assert not bench.requests and not bench.frames, "a job ended by the reset searched"
+    await ReadOnly()
+    assert int(dut.busy_o.value) == 0, "busy_o high with the front end in reset"
+
+
+def two_path_snapshot(rng, chips, chips_per_ms, first_point, spacing):
+    """One millisecond of a code at first_point and an opposite copy spacing points later, with
+    one LSB of noise. The two correlation peaks share a bin, and the cells between them dip."""
+    snapshot = []
+    for m in range(SEGMENT_SAMPLES):
+        n = -(-m * 1024 // 1023)
+        direct = 1 - 2 * chips[((n - first_point) % POINTS) * chips_per_ms // POINTS]
+        delayed = 1 - 2 * chips[((n - first_point - spacing) % POINTS) * chips_per_ms // POINTS]
+        i = 3 * direct - 3 * delayed + rng.choice((-1, 0, 1))
+        q = rng.choice((-1, 0, 1))
+        snapshot.append((i & 0xF) | (q & 0xF) << 4)
+    return snapshot
+
+
+def candidates_within(row, chips_per_ms, reach):
+    near = [d for d in range(1, reach + 1) if d * chips_per_ms < POINTS]
+    found = [(int(row[n]), n) for n in range(POINTS)
+             if all(row[(n + d) % POINTS] <= row[n] and row[(n - d) % POINTS] <= row[n]
+                    for d in near)]
+    return sorted(found, key=lambda c: (-c[0], c[1]))
+
+
+@cocotb.test()
+async def peak_window_at_511(dut):
+    """At 511 chips per ms a cell 16 points (less than one chip) from the peak is larger than the
+    true second peak. The record must skip it, which a 15-point window would not."""
+    bench = await new_bench(dut, 22)
+    chips_per_ms = 511
+    job = Job(70, gold_code(0x2C4), chips_per_ms=chips_per_ms, capture=True, first_bin_hz=0)
+    cfg = unpack(JOB_FIELDS, job.word())
+    chips = code_chips(pack(CODE_FIELDS, {name: cfg[name] for name, _ in CODE_FIELDS}),
+                       chips_per_ms)
+    bench.next_snapshot = two_path_snapshot(bench.rng, chips, chips_per_ms, 3000, 16)
+    bench.submit(job)
+    await bench.wait_results(1, capture_cycles(job) + frame_budget(job, True))
+    await bench.finish()
+    record = bench.results[0][1]
+    requested = int(dut.code_req_o.value) & ((1 << CODE_W) - 1)
+    assert code_chips(requested, chips_per_ms) == chips, "the job requested another code"
+
+    # Expected record from the model, and the case checked on its cells
+    snap = np.array(bench.snapshot)
+    snap_i = (snap & 0xF) - ((snap & 0x8) << 1)
+    snap_q = (snap >> 4) - ((snap & 0x80) >> 3)
+    model = acq.search_exact(snap_i, snap_q, chips, chips_per_ms, 0, job.step_hz, 1)
+    row = model.cells[0]
+    wide = candidates_within(row, chips_per_ms, REACH_MAX)
+    narrow = candidates_within(row, chips_per_ms, 15)
+    top = wide[0][1]
+    beside = [(v, n) for v, n in narrow[1:3] if min((n - top) % POINTS, (top - n) % POINTS) == 16]
+    dut._log.info("peak %s, candidates of a 31-point window %s, of a 15-point window %s",
+                  wide[0], wide[1:3], narrow[1:3])
+    assert beside and beside[0][0] > wide[1][0], \
+        "the snapshot does not put a cell one chip beside the peak above the second peak"
+    got = [(record[f"peak{k}_value"], record[f"peak{k}_code_point"], record[f"peak{k}_bin"])
+           for k in range(3)]
+    dut._log.info("record peaks %s, model %s", got, model.peaks)
+    assert got == [tuple(p) for p in model.peaks], "peaks differ from the model"
+    assert record["noise_floor"] == model.noise_floor, "noise floor differs from the model"
+    assert [(v, n) for v, n, _ in got[:3]] == wide[:3], "peaks differ from the window rule"
+    assert all(min((n - top) % POINTS, (top - n) % POINTS) > 16 for _, n, _ in got[1:]), \
+        "a cell within one chip of the peak was recorded"
