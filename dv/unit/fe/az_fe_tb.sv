@@ -19,8 +19,8 @@ module az_fe_tb #(
 
   logic core_clk = 1'b0;
   logic fe_clk = 1'b0;
-  logic core_rst_n = 1'b0;
-  logic fe_rst_n = 1'b0;
+  logic core_rst_n = 1'b1;
+  logic fe_rst_n = 1'b1;
   logic fe_valid = 1'b0;
   logic [15:0] fe_sample = '0;
   logic time_mark = 1'b0;
@@ -232,12 +232,19 @@ module az_fe_tb #(
     return count;
   endfunction
 
-  // Check the PPS edge against the slot of its sample
+  // Check the PPS edge against the slot of its sample. Edges count from the first reset on,
+  // because the output may start high.
   longint pps_seen = -1;
-  always @(posedge pps) if (pps_seen < 0) pps_seen = $time;
+  logic pps_armed = 1'b0;
+  always @(posedge pps) if (pps_seen < 0 && pps_armed) pps_seen = $time;
 
+  // Assert both resets before the first clock edge, so that a random start sees an edge
   initial begin
-    #(5 * FE_PERIOD + 700);
+    #(CORE_PERIOD / 4);
+    core_rst_n = 1'b0;
+    fe_rst_n   = 1'b0;
+    pps_armed  = 1'b1;
+    #(5 * FE_PERIOD + 700 - CORE_PERIOD / 4);
     fe_rst_n = 1'b1;
     #(3 * CORE_PERIOD);
     core_rst_n = 1'b1;

@@ -9,7 +9,7 @@ import random
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 from azmodel.acq import capture_exact
@@ -40,6 +40,13 @@ class CaptureBench:
         dut.capture_lo_rate.value = 0
         dut.capture_start.value = 0
         dut.capture_ms.value = 1
+
+        # Give both resets a falling edge before the testbench's first clock edge at 940 ps
+        dut.core_rst_n.value = 1
+        dut.fe_rst_n.value = 1
+        await Timer(1, unit="ps")
+        dut.core_rst_n.value = 0
+        dut.fe_rst_n.value = 0
         await self.reset(core=True, fe=True)
         cocotb.start_soon(self.watch_tokens())
         cocotb.start_soon(self.watch_snapshot())

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 CORE_PERIOD_PS = 1880
 FE_PERIOD_PS = 13 * CORE_PERIOD_PS
@@ -46,8 +46,8 @@ def random_word(rng):
 async def test_agc_windows(dut):
     """Each complete window of 2^AGC_LOG2 valid samples gives its sums, invalid samples excluded."""
     rng = random.Random(77)
-    dut.fe_rst_ni.value = 0
-    dut.core_rst_ni.value = 0
+    dut.fe_rst_ni.value = 1
+    dut.core_rst_ni.value = 1
     dut.fe_valid_i.value = 0
     dut.fe_sample_i.value = 0
     dut.dc_enable_i.value = 0
@@ -56,6 +56,12 @@ async def test_agc_windows(dut):
     dut.ev_ready_i.value = 1
     dut.capture_valid_i.value = 0
     dut.capture_i.value = 0
+
+    # Give both resets a falling edge before the first clock, whatever the start state
+    await Timer(1, unit="ns")
+    dut.fe_rst_ni.value = 0
+    dut.core_rst_ni.value = 0
+    await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.core_clk_i, CORE_PERIOD_PS, unit="ps").start())
     cocotb.start_soon(Clock(dut.fe_clk_i, FE_PERIOD_PS, unit="ps").start())
     await ClockCycles(dut.fe_clk_i, 4)

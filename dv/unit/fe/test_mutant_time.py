@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 CLOCK_PERIOD_PS = 1880
 SLOT_CYCLES = 13
@@ -44,7 +44,7 @@ class TimeBench:
 
     async def start(self):
         dut = self.dut
-        dut.core_rst_ni.value = 0
+        dut.core_rst_ni.value = 1
         dut.slot_start_i.value = 0
         dut.slot_phase_i.value = 0
         dut.slot_i.value = 0
@@ -55,6 +55,11 @@ class TimeBench:
         dut.pps_cfg_i.value = 0
         dut.time_mark_i.value = 0
         dut.ev_ready_i.value = 1
+
+        # Give the reset a falling edge before the first clock, whatever the start state
+        await Timer(1, unit="ns")
+        dut.core_rst_ni.value = 0
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_PERIOD_PS, unit="ps").start())
         await ClockCycles(dut.core_clk_i, 5)
         await FallingEdge(dut.core_clk_i)
