@@ -7,7 +7,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from azmodel import acq, codes, frontend, records
+from azmodel import acq, codes, commands, frontend, records
 
 
 def test_finds_code_phase_and_doppler():
@@ -404,3 +404,31 @@ def test_exact_detection_within_1_db_of_theory():
             assert abs(equivalent - cn0) <= 1.0
             checked += 1
     assert checked >= 2
+
+
+def test_acq_argument_checks():
+    from azmodel.block import Block
+    block = Block(num_bands=1)
+    m255 = codes.lfsr(8, codes.taps_from_exponents(8, [6, 5, 4]), 0xFF)
+    plan = [
+        commands.acq(0, 1, 1, 0, 500, 1, 255),
+        commands.acq(0, 1, 1, 0, 500, 1, 0),
+        commands.acq(0, 1, 1, 0, 500, 1, 256),
+        commands.acq(1, 1, 1, 0, 500, 1, 255),
+        commands.chan_code(104, m255),
+        commands.acq(0, 1, 1, 0, 500, 1, 255),
+        commands.acq(0, 1, 1, 0, 500, 0, 510),
+        commands.acq(0, 1, 1, 0, 500, 1, 256),
+        commands.acq(0, 1, 1, 0, 500, 1, 510),
+        commands.acq(0, 1, 1, 0, 500, 1, 16_320),
+    ]
+    for number, command in enumerate(plan):
+        block._execute(0, number, command)
+    causes = {e.fields()["number"]: e.fields()["cause"]
+              for e in block.event_records({records.EV_CMD_REJECTED})}
+    assert causes == {0: commands.REJ_BAD_ARGUMENT, 1: commands.REJ_BAD_ARGUMENT,
+                      2: commands.REJ_NO_CODE, 3: commands.REJ_UNIT_ABSENT,
+                      5: commands.REJ_BAD_ARGUMENT, 6: commands.REJ_BAD_ARGUMENT,
+                      7: commands.REJ_BAD_ARGUMENT}
+    assert [number for number, _ in block.acq_jobs] == [8, 9]
+    print("ACQ below 256 chips per ms is a bad argument ahead of NO_CODE; 510 and 16,320 taken")
