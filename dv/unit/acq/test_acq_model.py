@@ -38,7 +38,7 @@ PEAK_FIELDS = (("value", 32), ("code_point", 13), ("bin", 7))
 RESULT_FIELDS = (("job_id", 8), ("status", 8), ("bin_count", 8), ("coh", 4), ("noncoh", 8),
                  ("snapshot_count", 64), ("noise_floor", 32)) + tuple(
     (f"peak{k}_{name}", width) for k in (2, 1, 0) for name, width in PEAK_FIELDS) + (
-    ("first_bin_hz", 32),)
+    ("first_bin_hz", 32), ("invalid_samples", 32), ("saturated_frames", 16))
 
 
 def code_fields(code):
@@ -106,7 +106,9 @@ def expected_fields(record):
     fields = dict(job_id=record.job_id, status=record.status, bin_count=record.bins,
                   coh=record.coh - 1, noncoh=record.noncoh,
                   snapshot_count=record.snapshot_count, noise_floor=record.noise_floor,
-                  first_bin_hz=record.first_bin_hz & M32)
+                  first_bin_hz=record.first_bin_hz & M32,
+                  invalid_samples=record.invalid_samples,
+                  saturated_frames=record.saturated_frames)
     for k, (value, point, bin_index) in enumerate(record.peaks):
         fields.update({f"peak{k}_value": value, f"peak{k}_code_point": point,
                        f"peak{k}_bin": bin_index})
@@ -167,6 +169,8 @@ class Bench:
         dut.job_valid_i.value = 0
         dut.job_i.value = 0
         dut.capture_ready_i.value = 0
+        dut.capture_abort_i.value = 0
+        dut.snap_invalid_i.value = 0
         dut.snap_valid_i.value = 0
         dut.snap_sample_i.value = 0
         dut.snap_first_i.value = 0
