@@ -10,9 +10,10 @@ module az_acq_directed_tb;
   localparam int unsigned TIMEOUT_CYCLES = 4_000_000;
   localparam int unsigned CODE_LATENCY = 120;
   localparam int unsigned REPORT_CYCLES = 500_000;
+  localparam logic [31:0] INVALID_SAMPLES = 32'd1234;
 
   logic core_clk = 1'b0;
-  logic core_rst_n = 1'b0;
+  logic core_rst_n = 1'b1;
 
   always #0.94 core_clk = ~core_clk;
 
@@ -50,6 +51,8 @@ module az_acq_directed_tb;
       .capture_valid_o   (capture_valid),
       .capture_o         (capture),
       .capture_ready_i   (capture_ready),
+      .capture_abort_i   (1'b0),
+      .snap_invalid_i    (INVALID_SAMPLES),
       .snap_valid_i      (snap_valid),
       .snap_sample_i     (snap_sample),
       .snap_first_i      (snap_first),
@@ -200,6 +203,10 @@ module az_acq_directed_tb;
     longint unsigned cycles;
     job_valid = 1'b0;
     job = '0;
+
+    // Assert the reset before the first clock edge, so that a random start sees an edge
+    #0.2;
+    core_rst_n = 1'b0;
     repeat (4) @(negedge core_clk);
     core_rst_n = 1'b1;
     foreach (record_cycle[k]) begin
@@ -226,6 +233,8 @@ module az_acq_directed_tb;
       $error("%0d ACQ_DONE events for %0d records", events, records);
     end else if (record[1].status != 8'd0) begin
       $error("the search was rejected at start");
+    end else if (record[1].invalid_samples != INVALID_SAMPLES) begin
+      $error("the record reports %0d invalid samples", record[1].invalid_samples);
     end else if (cycles > BUDGET_CYCLES) begin
       $error("the search took %0d cycles", cycles);
     end else begin
