@@ -144,6 +144,25 @@ Top-level tests
      - Loops closing on a synthetic signal and holding lock, bit sync and the secondary search on a
        tracked channel, and a loop update at the coincidence of a short-cycle wrap, a secondary wrap
        and an epoch
+   * - ``test_top_aiding``
+     - A closed loop on a signal whose Doppler steps by 300 Hz, aided by a ``CHAN_UPDATE`` of the
+       carrier rate at the step. The commanded rate holds until the loop's first write of the
+       update's tag, the loop stays locked, and every dump, measurement and ``LOCK`` event is
+       bit-exact against the model
+   * - ``test_top_secondary``
+     - A second ``SECONDARY_SEARCH``, a ``SECONDARY_LOAD`` of the slot and an index past its length
+       are refused from the accepted search with apply, while it runs, after its event and after
+       the apply, and a stop and restart clear it
+   * - ``test_top_rings``
+     - The dump ring disabled for one cycle, for fewer cycles than its queued records and over
+       three dump groups, with the write channel stalled: the records in flight publish, the
+       queued and later ones are dropped and counted in ``RING_DROP_COUNT`` and one
+       ``RING_DISABLED`` event, and the ring restarts from index 0 at its base with the next group.
+       Every dump is written bit-exact or counted as dropped
+   * - ``test_top_refill``
+     - ``CODE_REFILL_MAX`` equals the longest refill that the testbench times at the slice ports
+       over the same interval, with 104 channels on Weil codes at 10.23 Mcps and a code load
+       running, and stays below the 1,456-cycle deadline
    * - ``test_top_full``
      - Every unit at once: channels with LFSR, Weil and memory codes on both bands, loops, bit sync,
        an acquisition job, a code load, epochs, PPS and time marks at 25% write-ready, both

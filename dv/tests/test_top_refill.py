@@ -135,9 +135,11 @@ class RefillMaxUnderLoad(CodesTest):
         inner = monitor.between(reads[0] + READ_MARGIN, reads[1] - READ_MARGIN)
         outer = monitor.between(reads[0] - READ_MARGIN, reads[1] + READ_MARGIN)
         worst = max(latency for _, latency in monitor.refills)
+        shortest = min(latency for _, latency in monitor.refills)
         self.progress("%d refills timed from sample %d to %d, %d in the interval, longest %d "
-                      "(%d to %d at its edges), longest of the run %d", len(monitor.refills),
-                      first, last, len(inner), max(inner), max(inner), max(outer), worst)
+                      "(%d to %d at its edges), %d to %d cycles over the run",
+                      len(monitor.refills), first, last, len(inner), max(inner), max(inner),
+                      max(outer), shortest, worst)
         assert len(inner) > CHANNELS, f"only {len(inner)} refills in the interval"
         assert max(inner) <= value <= max(outer) and (value == max(inner) or value in outer), \
             f"CODE_REFILL_MAX {value}, testbench maximum {max(inner)} (up to {max(outer)} with " \

@@ -26,6 +26,7 @@ CODE = codes.lfsr(4, codes.taps_from_exponents(4, [1]), 0xB)
 
 class RingTest(AzTest):
     rings_log2 = (DUMP_LOG2, 8, 4, 8)
+    rewrite_read_index = True
 
     def connect_phase(self):
         super().connect_phase()
@@ -150,7 +151,8 @@ class RingTest(AzTest):
             await self.axil.write_ok(regs.ring_reg(0, regs.RING_CTRL), self.ctrl(True))
 
         # Consume from index 0 again, because the write index restarts there
-        await self.axil.write_ok(regs.ring_reg(0, regs.RING_READ_INDEX), 0)
+        if self.rewrite_read_index:
+            await self.axil.write_ok(regs.ring_reg(0, regs.RING_READ_INDEX), 0)
         reenabled = await self.sample_count()
         writes = [c for c, d in self.lite_writes if d in (self.ctrl(False), self.ctrl(True))]
         disabled, enabled = writes[-2:]
@@ -273,3 +275,13 @@ class DisableManyCycles(RingTest):
     disabled without an interrupt, and the ring restarts at the base written meanwhile."""
 
     case = ("many cycles", 3 * PERIOD + 60, True)
+
+
+@pyuvm.test(timeout_time=500, timeout_unit="us")
+class DisableKeepingReadIndex(RingTest):
+    """As DisableOneCycle, with RING_READ_INDEX left at the count consumed before the disable.
+    The restarted ring is not full, since its write index minus that read index does not
+    equal the ring size, so it must write the next group from index 0."""
+
+    case = ("one cycle, read index kept", None, False)
+    rewrite_read_index = False
