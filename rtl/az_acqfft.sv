@@ -199,8 +199,7 @@ module az_acqfft
   logic [ROUND_W-1:0] pending_round_q;
 
   assign magnitude_top = TOP_W'(magnitude_q >> MARGIN_SHIFT) >> magnitude_exponent_q;
-  assign pending_run = RUN_W'(magnitude_exponent_q) + RUN_W'(MAX_BOUND)
-      - RUN_W'(magnitude_bound_q);
+  assign pending_run = RUN_W'(magnitude_exponent_q) + RUN_W'(MAX_BOUND) - RUN_W'(magnitude_bound_q);
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
@@ -209,7 +208,7 @@ module az_acqfft
       pending_round_q <= ROUND_W'(2);
     end else if (step && magnitude_done_q) begin
       pending_saturated_q <= over_q || magnitude_top >= TOP_W'(MARGIN);
-      pending_exponent_q <= magnitude_exponent_q;
+      pending_exponent_q  <= magnitude_exponent_q;
       // Round by r = L + 2 - min(L, 14), which gives 0 for any r of 20 or more
       if (pending_run <= RUN_W'(LOG_POINTS + 1)) begin
         pending_round_q <= ROUND_W'(2);

@@ -169,8 +169,12 @@ module az_acqfft_rotate
     return sum[SUM_W-1] ? {1'b1, {(WIDTH - 1) {1'b0}}} : {1'b0, {(WIDTH - 1) {1'b1}}};
   endfunction
 
-  assign sum_re = SUM_W'(product_q[0]) - SUM_W'(product_q[1]) + SUM_W'(2 ** (SHIFT - 1));
-  assign sum_im = SUM_W'(product_q[2]) + SUM_W'(product_q[3]) + SUM_W'(2 ** (SHIFT - 1));
+  logic sums_fit;
+
+  assign sum_re   = SUM_W'(product_q[0]) - SUM_W'(product_q[1]) + SUM_W'(2 ** (SHIFT - 1));
+  assign sum_im   = SUM_W'(product_q[2]) + SUM_W'(product_q[3]) + SUM_W'(2 ** (SHIFT - 1));
+
+  assign sums_fit = fits(sum_re[SUM_W-1:SHIFT+WIDTH-1]) && fits(sum_im[SUM_W-1:SHIFT+WIDTH-1]);
 
   always_ff @(posedge core_clk_i) begin
     if (step_i) begin
@@ -185,7 +189,6 @@ module az_acqfft_rotate
   `AZ_ASSERT(lead_known, core_clk_i, core_rst_ni, !$isunknown(lead_q))
   `AZ_ASSERT(twiddle_in_range, core_clk_i, core_rst_ni,
              step_i |-> (index_q <= 11'd1024 && exponent_q < 13'd6144))
-  `AZ_COVER(rotation_saturated, core_clk_i, core_rst_ni, step_i &&
-            !(fits(sum_re[SUM_W-1:SHIFT+WIDTH-1]) && fits(sum_im[SUM_W-1:SHIFT+WIDTH-1])))
+  `AZ_COVER(rotation_saturated, core_clk_i, core_rst_ni, step_i && !sums_fit)
 
 endmodule

@@ -11,15 +11,15 @@ module az_acqfft_stage
     parameter int unsigned OFFSET = 2,
     localparam int unsigned SHIFTS_W = $clog2($clog2(ACQ_POINTS) + 2)
 ) (
-    input  logic                    core_clk_i,
-    input  logic                    core_rst_ni,
-    input  logic                    step_i,
-    input  logic     [SHIFTS_W-1:0] frame_shifts_i,
-    input  logic signed [WIDTH-1:0] in_re_i,
-    input  logic signed [WIDTH-1:0] in_im_i,
-    output logic     [SHIFTS_W-1:0] frame_shifts_o,
-    output logic signed [WIDTH-1:0] out_re_o,
-    output logic signed [WIDTH-1:0] out_im_o
+    input  logic                       core_clk_i,
+    input  logic                       core_rst_ni,
+    input  logic                       step_i,
+    input  logic        [SHIFTS_W-1:0] frame_shifts_i,
+    input  logic signed [   WIDTH-1:0] in_re_i,
+    input  logic signed [   WIDTH-1:0] in_im_i,
+    output logic        [SHIFTS_W-1:0] frame_shifts_o,
+    output logic signed [   WIDTH-1:0] out_re_o,
+    output logic signed [   WIDTH-1:0] out_im_o
 );
 
   localparam int unsigned LOG_POINTS = $clog2(ACQ_POINTS);
@@ -161,10 +161,14 @@ module az_acqfft_stage
   assign out_re_o = out_re_q;
   assign out_im_o = out_im_q;
 
+  logic [3:0] results_fit;
   logic saturates;
-  assign saturates = lower && !(fits(sum_shifted_re[SUM_W-1:WIDTH-1])
-      && fits(sum_shifted_im[SUM_W-1:WIDTH-1]) && fits(difference_shifted_re[SUM_W-1:WIDTH-1])
-      && fits(difference_shifted_im[SUM_W-1:WIDTH-1]));
+
+  assign results_fit[0] = fits(sum_shifted_re[SUM_W-1:WIDTH-1]);
+  assign results_fit[1] = fits(sum_shifted_im[SUM_W-1:WIDTH-1]);
+  assign results_fit[2] = fits(difference_shifted_re[SUM_W-1:WIDTH-1]);
+  assign results_fit[3] = fits(difference_shifted_im[SUM_W-1:WIDTH-1]);
+  assign saturates = lower && results_fit != '1;
 
   `AZ_ASSERT(selects_in_step, core_clk_i, core_rst_ni,
              lower_q == position_q[BIT] && rotate_q == rotates(position_q))

@@ -65,7 +65,7 @@ def make_frame(kind, word_w, rng, inverse):
         im = np.zeros(POINTS)
     elif kind == "tone_low_exponent":
         return make_frame("tone", word_w, rng, inverse)
-    elif kind == "random_low_bound":
+    elif kind in ("random_low_bound", "random_wide_bound"):
         return make_frame("random", word_w, rng, inverse)
     else:
         raise ValueError(kind)
@@ -83,6 +83,8 @@ def frame_bounds(kind, re, im):
         exponent -= 3
     elif kind == "random_low_bound":
         bound = 15
+    elif kind == "random_wide_bound":
+        bound = (1 << EXPONENT_W) - 1
     return exponent, bound
 
 
@@ -261,10 +263,10 @@ async def back_to_back(dut):
 
 @cocotb.test()
 async def idle_cycles(dut):
-    """Frames offered with random idle cycles between the points."""
+    """Frames offered with random idle cycles between the points, one given a part bound above 17."""
     bench = Bench(dut, 12)
     await bench.start()
-    kinds = ["tone", "random"]
+    kinds = ["tone", "random_wide_bound"]
     frames = await run_frames(bench, kinds, 2001 + bench.inverse, valid_probability=0.6)
     bench.check(frames, kinds)
 
