@@ -296,6 +296,7 @@ async def test_acq(dut):
 
     # Field checks come before the staged code, and the code before the queue
     await expect_reject(env, ACQ, acq_args(noncoh=0), BAD_ARGUMENT)
+    await expect_reject(env, ACQ, acq_args(chips_per_ms=255), BAD_ARGUMENT)
     await expect_reject(env, ACQ, acq_args(), NO_CODE)
     await expect_accept(env, CHAN_CODE, chan_code_args(104, length=1023))
     for args in [acq_args(noncoh=17, coh=1), acq_args(coh=2, noncoh=9), acq_args(coh=16, noncoh=2),
@@ -328,6 +329,17 @@ async def test_acq(dut):
                         start_count=0x1_2345_6789, code=code)
         assert job == expected, (job, expected)
 
+    # A chip rate below 256 per millisecond is refused even where the code length divides it
+    for length, chips, accepted in [(3, 255, False), (3, 258, True), (2, 254, False),
+                                    (2, 256, True), (31, 248, False), (31, 279, True)]:
+        await expect_accept(env, CHAN_CODE, chan_code_args(104, a_stages=17, length=length))
+        jobs = len(env.acq_jobs)
+        if accepted:
+            await expect_accept(env, ACQ, acq_args(chips_per_ms=chips))
+            assert len(env.acq_jobs) == jobs + 1 and env.acq_jobs[-1]["chips_per_ms"] == chips
+        else:
+            await expect_reject(env, ACQ, acq_args(chips_per_ms=chips), BAD_ARGUMENT)
+
     # The code length must divide the chips per millisecond
     rng = random.Random(12)
     checked = 0
@@ -339,7 +351,7 @@ async def test_acq(dut):
             continue
         await expect_accept(env, CHAN_CODE, chan_code_args(104, a_stages=17, length=length))
         jobs = len(env.acq_jobs)
-        if chips % length == 0:
+        if chips % length == 0 and chips >= 256:
             await expect_accept(env, ACQ, acq_args(chips_per_ms=chips))
             assert len(env.acq_jobs) == jobs + 1
         else:
