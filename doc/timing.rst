@@ -106,9 +106,10 @@ of its own. The bit synchronizer's 38-bit margin subtraction is split over two s
 
 The macros of the acquisition units and the bit synchronizer are large. The transform scales each
 frame inside the pipeline, so its delay lines hold 20-bit parts, 327,640 bits in each direction and
-655,280 bits for both. The bit synchronizer's macros hold 230 kbit with their padding: the trellis
-(129 kbit), the secondary search with its code copy (69 kbit) and the 32 waiting sums of each slot
-(32 kbit).
+655,280 bits for both. With their padding the macros of one direction hold 433,408 bits, and the lines
+of 64 points or fewer are registers. The bit synchronizer's macros hold 230 kbit with their padding:
+the trellis (129 kbit), the secondary search with its code copy (69 kbit) and the 32 waiting sums of
+each slot (32 kbit).
 
 These figures come from synthesis alone. Place and route, hold timing and the fast corner were not
 run for these units.
