@@ -1871,7 +1871,7 @@ Input queue and rates
 az_loop takes every dump of every channel into a 128-entry queue and keeps ``dump_ready_o`` high
 out of reset. A dump that finds the queue full is dropped and sets ``ERR_STATUS[13]``. The engine
 takes a new dump or operation every 4 core cycles, and a channel's next dump or operation starts
-at least 36 cycles after its previous one. A rate write reaches the correlator about 52 cycles
+at least 36 cycles after its previous one. A rate write reaches the correlator about 53 cycles
 after its dump leaves the queue, so it applies at the channel's next boundary after that.
 
 Bit synchronization

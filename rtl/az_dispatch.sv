@@ -339,7 +339,7 @@ module az_dispatch
 
   assign stop_loop   = HAS_LOOP;
   assign stop_bsync  = HAS_BSYNC;
-  assign update_loop = HAS_LOOP && arg0[13];
+  assign update_loop = HAS_LOOP && (arg0[13] || arg0[8] || arg0[9]);
 
   always_comb begin
     state_d = state_q;

@@ -128,8 +128,13 @@ module az_dispatch_units
         end
         OP_CHAN_STOP: loop_cmd_o.op <= LOOP_OP_STOP;
         OP_CHAN_UPDATE: begin
-          loop_cmd_o.op  <= LOOP_OP_BIND;
+          loop_cmd_o.op <= LOOP_OP_BIND;
           loop_cmd_o.tag <= next_tag_i;
+          loop_cmd_o.settings_bind <= arg[0][13];
+          loop_cmd_o.carrier_set <= arg[0][8];
+          loop_cmd_o.code_set <= arg[0][9];
+          loop_cmd_o.carrier_rate <= arg[1];
+          loop_cmd_o.code_rate <= arg[2];
         end
         default: begin
           loop_cmd_o.op <= LOOP_OP_STAGE;

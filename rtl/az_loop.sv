@@ -41,13 +41,18 @@ module az_loop
   localparam int unsigned AT_LOCK = 16;
   localparam int unsigned AT_CONTROL_WRITE = 18;
   localparam int unsigned AT_FILTER_READ = 18;
+  localparam int unsigned AT_SEED = AT_FILTER_READ + 1;
+  localparam int unsigned AT_SEED_WRITE = AT_FILTER_READ + 3;
   localparam int unsigned AT_FILTER = 21;
   localparam int unsigned AT_SETTINGS_AGAIN = 22;
   localparam int unsigned AT_DIVIDE = 24;
-  localparam int unsigned AT_FILTER_WRITE = 32;
+  localparam int unsigned AT_FILTER_WRITE = 33;
   localparam int unsigned AT_CODE_ERROR = AT_DIVIDE + CORDIC_LATENCY;
-  localparam int unsigned AT_RATE = 51;
-  localparam int unsigned HAZARD_SLOTS = (AT_CONTROL_WRITE + SLOT) / SLOT - 1;
+  localparam int unsigned AT_RATE = 52;
+  localparam int unsigned LAST_RATES_DISTANCE = AT_RATE - AT_FILTER_READ;
+  localparam int unsigned HAZARD_CYCLES = (AT_CONTROL_WRITE > LAST_RATES_DISTANCE) ?
+      AT_CONTROL_WRITE : LAST_RATES_DISTANCE;
+  localparam int unsigned HAZARD_SLOTS = (HAZARD_CYCLES + SLOT) / SLOT - 1;
   localparam int unsigned SETTINGS_DEPTH = SETTINGS_BANKS * NUM_CHANNELS;
   localparam int unsigned SETTINGS_ADDR_W = $clog2(SETTINGS_DEPTH);
   localparam int unsigned CHANNEL_ADDR_W = $clog2(NUM_CHANNELS);
@@ -107,6 +112,9 @@ module az_loop
   loop_token_t                                token_q              [                 1:AT_RATE];
   loop_entry_t                                entry_q              [                       1:3];
   logic                                       cmd_loop_enable_q;
+  logic                                       cmd_settings_bind_q;
+  logic                                       cmd_carrier_set_q;
+  logic                                       cmd_code_set_q;
   loop_settings_t                             cmd_settings_q;
   logic           [          TAG_W-1:0]       tag_q;
   logic           [        PHASE_W-1:0]       start_carrier_q      [          1:AT_FILTER_READ];
@@ -126,6 +134,9 @@ module az_loop
   logic                                       enable_now;
   logic                                       channel_active;
   logic           [          TAG_W-1:0]       tag_distance;
+  logic           [          TAG_W-1:0]       reseed_distance;
+  logic                                       reseed_now;
+  logic                                       reseed_later;
   logic                                       process_now;
 
   // Memories
@@ -143,6 +154,13 @@ module az_loop
   loop_filter_t                               filter_wdata;
   loop_filter_t                               filter_read;
   loop_filter_t                               filter_state_q       [AT_FILTER_READ+2:AT_FILTER];
+  loop_filter_t                               filter_seeded;
+  logic                                       seed_fetch_valid;
+  logic                                       seed_read_valid;
+  logic                                       seed_store_valid;
+  logic                                       last_computed;
+  loop_rates_t                                command_rates;
+  loop_rates_t                                computed_rates;
 
   // CORDIC
   logic                                       cordic_valid;
@@ -182,6 +200,7 @@ module az_loop
   logic           [        PHASE_W-1:0]       rate_carrier;
   logic           [        PHASE_W-1:0]       rate_code;
   rate_write_t                                rate_in;
+  logic                                       rate_in_valid;
   logic                                       rate_in_ready;
   logic           [   RATE_LEVEL_W-1:0]       rate_level;
 
@@ -301,7 +320,7 @@ module az_loop
   // Reserve a rate FIFO entry for every dump in flight
   assign rate_pop = rate_valid_o && rate_ready_i;
   assign credit_return = token_valid_q[AT_RATE] && token_q[AT_RATE].kind == JOB_DUMP &&
-      !token_q[AT_RATE].process;
+      !rate_in_valid;
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
@@ -325,6 +344,9 @@ module az_loop
     token_q[1] <= issue_token;
     entry_q[1] <= queue_out;
     cmd_loop_enable_q <= cmd_i.loop_enable;
+    cmd_settings_bind_q <= cmd_i.settings_bind;
+    cmd_carrier_set_q <= cmd_i.carrier_set;
+    cmd_code_set_q <= cmd_i.code_set;
     cmd_settings_q <= cmd_i.settings;
     tag_q <= cmd_take ? cmd_i.tag : queue_out.tag;
     start_carrier_q[1] <= cmd_i.carrier_rate;
@@ -397,6 +419,9 @@ module az_loop
   assign staged_bank = 2'd3 - control_read.active_bank - control_read.bound_bank;
   assign tag_distance = tag_q - control_read.bound_tag;
   assign promote = control_read.bound_valid && !tag_distance[TAG_W-1];
+  assign reseed_distance = tag_q - control_read.reseed_tag;
+  assign reseed_now = control_read.reseed_valid && !reseed_distance[TAG_W-1];
+  assign reseed_later = control_read.reseed_valid && reseed_distance[TAG_W-1];
 
   always_comb begin
     control_next = control_read;
@@ -411,11 +436,21 @@ module az_loop
         control_next.staged_valid = 1'b1;
       end
       JOB_BIND: begin
-        if (control_read.staged_valid) begin
+        if (cmd_settings_bind_q && control_read.staged_valid) begin
           control_next.bound_bank = staged_bank;
           control_next.bound_valid = 1'b1;
           control_next.bound_tag = tag_q;
           control_next.staged_valid = 1'b0;
+        end
+
+        // Add the commanded rates to a waiting reseed
+        if (cmd_carrier_set_q || cmd_code_set_q) begin
+          control_next.reseed_valid = 1'b1;
+          control_next.reseed_tag = tag_q;
+          control_next.reseed_carrier = cmd_carrier_set_q ||
+              (control_read.reseed_valid && control_read.reseed_carrier);
+          control_next.reseed_code = cmd_code_set_q ||
+              (control_read.reseed_valid && control_read.reseed_code);
         end
       end
       JOB_DUMP: begin
@@ -424,6 +459,9 @@ module az_loop
           control_next.bound_bank   = control_read.active_bank;
           control_next.bound_valid  = 1'b0;
           control_next.has_settings = 1'b1;
+        end
+        if (reseed_now) begin
+          control_next.reseed_valid = 1'b0;
         end
         control_next.previous_valid = 1'b1;
         control_next.previous_count = entry_q[1].boundary_count[31:0];
@@ -444,6 +482,16 @@ module az_loop
     token_q[2].fll <= 1'b0;
     token_q[2].third_order <= 1'b0;
     token_q[2].bank <= control_next.active_bank;
+    token_q[2].quiet <= token_q[1].kind == JOB_DUMP && reseed_later;
+    if (token_q[1].kind == JOB_BIND) begin
+      token_q[2].reseed <= cmd_carrier_set_q || cmd_code_set_q;
+      token_q[2].reseed_carrier <= cmd_carrier_set_q;
+      token_q[2].reseed_code <= cmd_code_set_q;
+    end else begin
+      token_q[2].reseed <= token_q[1].kind == JOB_DUMP && reseed_now;
+      token_q[2].reseed_carrier <= control_read.reseed_carrier;
+      token_q[2].reseed_code <= control_read.reseed_code;
+    end
     control_q <= control_next;
     promote_q <= token_q[1].kind == JOB_DUMP && promote;
     length_q <= entry_q[1].boundary_count[31:0] - control_read.previous_count;
@@ -491,15 +539,19 @@ module az_loop
       enable_now && control_q.has_settings && !entry_q[2].short_dump;
 
   always_ff @(posedge core_clk_i) begin
-    token_q[3].kind        <= token_q[2].kind;
-    token_q[3].channel     <= token_q[2].channel;
-    token_q[3].gen         <= token_q[2].gen;
-    token_q[3].match       <= token_q[2].match;
-    token_q[3].process     <= process_now;
-    token_q[3].pilot       <= settings_read.pilot;
-    token_q[3].fll         <= settings_read.fll;
-    token_q[3].third_order <= settings_read.third_order;
-    token_q[3].bank        <= token_q[2].bank;
+    token_q[3].kind           <= token_q[2].kind;
+    token_q[3].channel        <= token_q[2].channel;
+    token_q[3].gen            <= token_q[2].gen;
+    token_q[3].match          <= token_q[2].match;
+    token_q[3].process        <= process_now;
+    token_q[3].pilot          <= settings_read.pilot;
+    token_q[3].fll            <= settings_read.fll;
+    token_q[3].third_order    <= settings_read.third_order;
+    token_q[3].bank           <= token_q[2].bank;
+    token_q[3].reseed         <= token_q[2].reseed;
+    token_q[3].reseed_carrier <= token_q[2].reseed_carrier;
+    token_q[3].reseed_code    <= token_q[2].reseed_code;
+    token_q[3].quiet          <= token_q[2].quiet;
   end
 
   always_comb begin
@@ -634,8 +686,37 @@ module az_loop
       .rdata_o(filter_read)
   );
 
+  // Reseed the filter from the commanded or last rates
+  assign seed_fetch_valid = token_valid_q[AT_FILTER_READ-1] && token_q[AT_FILTER_READ-1].match;
+  assign seed_read_valid = token_valid_q[AT_FILTER_READ] && token_q[AT_FILTER_READ].match;
+  assign seed_store_valid = token_valid_q[AT_SEED_WRITE] && token_q[AT_SEED_WRITE].match;
+  assign last_computed = token_valid_q[AT_RATE] && token_q[AT_RATE].process;
+  assign command_rates.carrier = start_carrier_q[AT_FILTER_READ];
+  assign command_rates.code = start_code_q[AT_FILTER_READ];
+  assign computed_rates.carrier = rate_carrier;
+  assign computed_rates.code = rate_code;
+
+  az_loop_seed u_seed (
+      .clk_i             (core_clk_i),
+      .rst_ni            (core_rst_ni),
+      .fetch_valid_i     (seed_fetch_valid),
+      .fetch_token_i     (token_q[AT_FILTER_READ-1]),
+      .read_valid_i      (seed_read_valid),
+      .read_token_i      (token_q[AT_FILTER_READ]),
+      .read_rates_i      (command_rates),
+      .seed_token_i      (token_q[AT_SEED]),
+      .state_i           (filter_read),
+      .state_o           (filter_seeded),
+      .store_valid_i     (seed_store_valid),
+      .store_token_i     (token_q[AT_SEED_WRITE]),
+      .store_state_i     (filter_state_q[AT_SEED_WRITE]),
+      .computed_valid_i  (last_computed),
+      .computed_channel_i(token_q[AT_RATE].channel),
+      .computed_rates_i  (computed_rates)
+  );
+
   always_ff @(posedge core_clk_i) begin
-    filter_state_q[AT_FILTER_READ+2] <= filter_read;
+    filter_state_q[AT_FILTER_READ+2] <= filter_seeded;
     for (int unsigned s = AT_FILTER_READ + 3; s <= AT_FILTER; s++) begin
       filter_state_q[s] <= filter_state_q[s-1];
     end
@@ -723,10 +804,14 @@ module az_loop
   );
 
   // Queue the rate writes
-  assign rate_in.channel      = token_q[AT_RATE].channel;
-  assign rate_in.gen          = token_q[AT_RATE].gen;
+  assign rate_in.channel = token_q[AT_RATE].channel;
+  assign rate_in.gen = token_q[AT_RATE].gen;
   assign rate_in.carrier_rate = rate_carrier;
-  assign rate_in.code_rate    = rate_code;
+  assign rate_in.code_rate = rate_code;
+
+  // Drop the rates of a dump that precedes a waiting reseed
+  assign rate_in_valid = token_valid_q[AT_RATE] && token_q[AT_RATE].process &&
+      !token_q[AT_RATE].quiet;
 
   az_fifo #(
       .WIDTH($bits(rate_write_t)),
@@ -734,7 +819,7 @@ module az_loop
   ) u_rates (
       .clk_i      (core_clk_i),
       .rst_ni     (core_rst_ni),
-      .in_valid_i (token_valid_q[AT_RATE] && token_q[AT_RATE].process),
+      .in_valid_i (rate_in_valid),
       .in_ready_o (rate_in_ready),
       .in_data_i  (rate_in),
       .out_valid_o(rate_valid_o),
@@ -750,8 +835,7 @@ module az_loop
   `AZ_ASSERT(rate_held, core_clk_i, core_rst_ni,
              rate_valid_o && !rate_ready_i |=> rate_valid_o && $stable(rate_o))
 
-  `AZ_ASSERT(rate_has_room, core_clk_i, core_rst_ni,
-             token_valid_q[AT_RATE] && token_q[AT_RATE].process |-> rate_in_ready)
+  `AZ_ASSERT(rate_has_room, core_clk_i, core_rst_ni, rate_in_valid |-> rate_in_ready)
 
   `AZ_ASSERT(credits_cover_rates, core_clk_i, core_rst_ni,
              32'(credits_q) + 32'(rate_level) <= RATE_DEPTH)
@@ -780,5 +864,12 @@ module az_loop
   `AZ_COVER(hazard_wait, core_clk_i, core_rst_ni, slot_start && queue_out_valid && dump_blocked)
 
   `AZ_COVER(lock_event, core_clk_i, core_rst_ni, ev_valid_o)
+
+  `AZ_COVER(
+      reseed_applied, core_clk_i, core_rst_ni,
+      token_valid_q[AT_SEED] && token_q[AT_SEED].match && token_q[AT_SEED].kind == JOB_DUMP && token_q[AT_SEED].reseed)
+
+  `AZ_COVER(rate_write_dropped, core_clk_i, core_rst_ni,
+            token_valid_q[AT_RATE] && token_q[AT_RATE].process && token_q[AT_RATE].quiet)
 
 endmodule

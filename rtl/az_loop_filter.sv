@@ -28,10 +28,10 @@ module az_loop_filter
 );
 
   localparam int unsigned FIRST = 21;
-  localparam int unsigned STATE_OUT = 32;
-  localparam int unsigned AIDED = 36;
+  localparam int unsigned STATE_OUT = 33;
+  localparam int unsigned AIDED = 37;
   localparam int unsigned CODE_ERROR = 44;
-  localparam int unsigned RATE_OUT = 51;
+  localparam int unsigned RATE_OUT = 52;
   localparam int unsigned TERMS = 5;
   localparam int unsigned PRODUCT_W = MANTISSA_W + ERROR_W;
   localparam int unsigned CODE_PRODUCT_W = MANTISSA_W + CODE_ERROR_W;
@@ -68,19 +68,21 @@ module az_loop_filter
   logic                              process_q         [   FIRST+1:RATE_OUT];
   logic                              pilot_q;
   logic                              fll_q;
-  logic                              third_order_q     [         FIRST+1:27];
+  logic                              third_order_q     [         FIRST+1:28];
   loop_filter_t                      state_q           [FIRST+1:STATE_OUT-1];
   logic signed  [       ERROR_W-1:0] theta_q;
   logic signed  [       ERROR_W-1:0] phase_error_q;
   logic signed  [       ERROR_W-1:0] frequency_error_q;
+  logic signed  [    MANTISSA_W-1:0] mantissa_q        [              TERMS];
+  logic signed  [       ERROR_W-1:0] error_q           [              TERMS];
   logic signed  [     PRODUCT_W-1:0] product           [              TERMS];
-  logic         [ COEFF_SHIFT_W-1:0] shift_q           [              24:26] [TERMS];
+  logic         [ COEFF_SHIFT_W-1:0] shift_q           [              24:27] [TERMS];
   logic signed  [       PRODUCT_W:0] rounded_q         [              TERMS];
   logic signed  [       STATE_W-1:0] term_q            [              TERMS];
   logic signed  [       STATE_W-1:0] a_step_q;
-  logic signed  [       STATE_W-1:0] v_step_q          [              28:30];
-  logic signed  [       STATE_W-1:0] carrier_term_q    [              28:31];
-  logic signed  [       STATE_W-1:0] a_new_q           [              29:31];
+  logic signed  [       STATE_W-1:0] v_step_q          [              29:31];
+  logic signed  [       STATE_W-1:0] carrier_term_q    [              29:32];
+  logic signed  [       STATE_W-1:0] a_new_q           [              30:32];
   logic signed  [       STATE_W-1:0] v_partial_q;
   logic signed  [       STATE_W-1:0] v_new_q;
   // The rate drops the 16 fraction bits
@@ -92,7 +94,7 @@ module az_loop_filter
   logic         [       PHASE_W-1:0] code_start_q      [    STATE_OUT:AIDED];
   logic         [       PHASE_W-1:0] carrier_start_q;
   logic         [              31:0] code_word_q       [              24:47];
-  logic         [              15:0] aiding_q          [              24:33];
+  logic         [              15:0] aiding_q          [              24:34];
   logic signed  [         PHASE_W:0] carrier_change_q;
   logic signed  [         AID_W-1:0] aid_product;
   logic         [       PHASE_W-1:0] aid_q;
@@ -101,10 +103,10 @@ module az_loop_filter
   logic signed  [CODE_PRODUCT_W-1:0] code_product;
   logic signed  [  CODE_PRODUCT_W:0] code_rounded_q;
   logic signed  [  CODE_PRODUCT_W:0] code_shifted_q;
-  logic         [       PHASE_W-1:0] code_step_q;
+  logic         [       PHASE_W-1:0] code_step_q       [              50:51];
   logic         [       PHASE_W-1:0] code_rate_q;
   logic         [ COEFF_SHIFT_W-1:0] code_shift_q;
-  logic signed  [       ERROR_W-1:0] theta_carry_q     [              23:31];
+  logic signed  [       ERROR_W-1:0] theta_carry_q     [              23:32];
 
   // Quantize the prompt angle
   always_ff @(posedge clk_i) begin
@@ -122,7 +124,7 @@ module az_loop_filter
     end
   end
 
-  for (genvar s = FIRST + 2; s <= 27; s++) begin : gen_order
+  for (genvar s = FIRST + 2; s <= 28; s++) begin : gen_order
     always_ff @(posedge clk_i) begin
       third_order_q[s] <= third_order_q[s-1];
     end
@@ -162,14 +164,20 @@ module az_loop_filter
 
     assign error = (t >= TERM_F1) ? frequency_error_q : phase_error_q;
 
+    // Register the settings word ahead of the multiplier, since it comes straight from a RAM
+    always_ff @(posedge clk_i) begin
+      mantissa_q[t] <= mantissa(word);
+      error_q[t] <= error;
+    end
+
     az_loop_mul #(
         .A_W  (MANTISSA_W),
         .B_W  (ERROR_W),
         .LOW_W(8)
     ) u_product (
         .clk_i(clk_i),
-        .a_i  (mantissa(word)),
-        .b_i  (error),
+        .a_i  (mantissa_q[t]),
+        .b_i  (error_q[t]),
         .p_o  (product[t])
     );
 
@@ -177,15 +185,16 @@ module az_loop_filter
       shift_q[24][t] <= shift_of(word);
       shift_q[25][t] <= shift_q[24][t];
       shift_q[26][t] <= shift_q[25][t];
+      shift_q[27][t] <= shift_q[26][t];
     end
 
     // Round to nearest, then shift
     always_ff @(posedge clk_i) begin
-      rounded_q[t] <= (PRODUCT_W + 1)'(product[t]) + half_of(shift_q[25][t]);
+      rounded_q[t] <= (PRODUCT_W + 1)'(product[t]) + half_of(shift_q[26][t]);
     end
 
     always_ff @(posedge clk_i) begin
-      term_q[t] <= STATE_W'(rounded_q[t] >>> shift_q[26][t]);
+      term_q[t] <= STATE_W'(rounded_q[t] >>> shift_q[27][t]);
     end
   end
 
@@ -201,7 +210,7 @@ module az_loop_filter
     end
   end
 
-  for (genvar s = 25; s <= 33; s++) begin : gen_aiding
+  for (genvar s = 25; s <= 34; s++) begin : gen_aiding
     always_ff @(posedge clk_i) begin
       aiding_q[s] <= aiding_q[s-1];
     end
@@ -209,53 +218,53 @@ module az_loop_filter
 
   // Update the third-order state, then the second-order state
   always_ff @(posedge clk_i) begin
-    a_step_q <= third_order_q[27] ? term_q[TERM_K3] + term_q[TERM_F2] : '0;
-    v_step_q[28] <= term_q[TERM_K2] + term_q[TERM_F1];
-    carrier_term_q[28] <= term_q[TERM_K1] + STATE_W'(1 << 15);
+    a_step_q <= third_order_q[28] ? term_q[TERM_K3] + term_q[TERM_F2] : '0;
+    v_step_q[29] <= term_q[TERM_K2] + term_q[TERM_F1];
+    carrier_term_q[29] <= term_q[TERM_K1] + STATE_W'(1 << 15);
   end
 
   always_ff @(posedge clk_i) begin
-    a_new_q[29] <= state_q[28].a + a_step_q;
-    v_step_q[29] <= v_step_q[28];
-    carrier_term_q[29] <= carrier_term_q[28];
-  end
-
-  always_ff @(posedge clk_i) begin
-    v_partial_q <= state_q[29].v + a_new_q[29];
-    a_new_q[30] <= a_new_q[29];
+    a_new_q[30] <= state_q[29].a + a_step_q;
     v_step_q[30] <= v_step_q[29];
     carrier_term_q[30] <= carrier_term_q[29];
   end
 
   always_ff @(posedge clk_i) begin
-    v_new_q <= v_partial_q + v_step_q[30];
+    v_partial_q <= state_q[30].v + a_new_q[30];
     a_new_q[31] <= a_new_q[30];
+    v_step_q[31] <= v_step_q[30];
     carrier_term_q[31] <= carrier_term_q[30];
   end
 
-  assign carrier_full = v_new_q + carrier_term_q[31];
+  always_ff @(posedge clk_i) begin
+    v_new_q <= v_partial_q + v_step_q[31];
+    a_new_q[32] <= a_new_q[31];
+    carrier_term_q[32] <= carrier_term_q[31];
+  end
+
+  assign carrier_full = v_new_q + carrier_term_q[32];
 
   // Hand back the new state and carrier rate
   always_ff @(posedge clk_i) begin
-    state_out_q <= state_q[31];
-    if (process_q[31]) begin
+    state_out_q <= state_q[32];
+    if (process_q[32]) begin
       state_out_q.v <= v_new_q;
-      state_out_q.a <= a_new_q[31];
-      state_out_q.theta <= theta_carry_q[31];
+      state_out_q.a <= a_new_q[32];
+      state_out_q.theta <= theta_carry_q[32];
       state_out_q.theta_valid <= 1'b1;
     end else begin
       state_out_q.theta_valid <= 1'b0;
     end
     carrier_q[STATE_OUT] <= carrier_full[STATE_W-1:16];
-    code_start_q[STATE_OUT] <= state_q[31].code_start;
-    carrier_start_q <= state_q[31].carrier_start;
+    code_start_q[STATE_OUT] <= state_q[32].code_start;
+    carrier_start_q <= state_q[32].carrier_start;
   end
 
   assign state_o = state_out_q;
 
   always_ff @(posedge clk_i) begin
     theta_carry_q[23] <= theta_q;
-    for (int unsigned s = 24; s <= 31; s++) begin
+    for (int unsigned s = 24; s <= 32; s++) begin
       theta_carry_q[s] <= theta_carry_q[s-1];
     end
   end
@@ -285,7 +294,7 @@ module az_loop_filter
   ) u_aid (
       .clk_i(clk_i),
       .a_i  (carrier_change_q),
-      .b_i  ($signed({1'b0, aiding_q[33]})),
+      .b_i  ($signed({1'b0, aiding_q[34]})),
       .p_o  (aid_product)
   );
 
@@ -331,11 +340,12 @@ module az_loop_filter
   end
 
   always_ff @(posedge clk_i) begin
-    code_step_q <= PHASE_W'((code_shifted_q + (CODE_PRODUCT_W + 1)'(1 << 15)) >>> 16);
+    code_step_q[50] <= PHASE_W'((code_shifted_q + (CODE_PRODUCT_W + 1)'(1 << 15)) >>> 16);
+    code_step_q[51] <= code_step_q[50];
   end
 
   always_ff @(posedge clk_i) begin
-    code_rate_q <= code_base_q[RATE_OUT-1] + code_step_q;
+    code_rate_q <= code_base_q[RATE_OUT-1] + code_step_q[RATE_OUT-1];
   end
 
   assign carrier_rate_o = carrier_q[RATE_OUT];

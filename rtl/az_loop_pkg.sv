@@ -63,6 +63,10 @@ package az_loop_pkg;
     logic [1:0]                 active_bank;
     logic [1:0]                 bound_bank;
     logic [TAG_W-1:0]           bound_tag;
+    logic                       reseed_valid;
+    logic                       reseed_carrier;
+    logic                       reseed_code;
+    logic [TAG_W-1:0]           reseed_tag;
     logic                       previous_valid;
     logic [31:0]                previous_count;
     logic [7:0]                 window_count;
@@ -96,7 +100,17 @@ package az_loop_pkg;
     logic                 fll;
     logic                 third_order;
     logic [1:0]           bank;
+    logic                 reseed;
+    logic                 reseed_carrier;
+    logic                 reseed_code;
+    logic                 quiet;
   } loop_token_t;
+
+  // Rates a channel's filter last computed or was seeded with
+  typedef struct packed {
+    logic [PHASE_W-1:0] carrier;
+    logic [PHASE_W-1:0] code;
+  } loop_rates_t;
 
   // What the monitor reports at the end of a window
   typedef struct packed {

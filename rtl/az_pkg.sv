@@ -407,7 +407,8 @@ package az_pkg;
 
   // Loop engine operations, ordered with the dumps
   //   START: a channel starts with its rates, STOP: it stops,
-  //   STAGE: CHAN_LOOP stages settings, BIND: CHAN_UPDATE binds the staged settings to its tag
+  //   STAGE: CHAN_LOOP stages settings, BIND: CHAN_UPDATE binds the staged settings and its
+  //   commanded rates to its tag
   typedef enum logic [1:0] {
     LOOP_OP_START = 2'd0,
     LOOP_OP_STOP  = 2'd1,
@@ -421,6 +422,9 @@ package az_pkg;
     logic [GEN_W-1:0]     gen;
     logic [TAG_W-1:0]     tag;
     logic                 loop_enable;
+    logic                 settings_bind;
+    logic                 carrier_set;
+    logic                 code_set;
     logic [PHASE_W-1:0]   carrier_rate;
     logic [PHASE_W-1:0]   code_rate;
     loop_settings_t       settings;

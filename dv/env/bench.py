@@ -37,7 +37,8 @@ LOOP_SETTINGS_FIELDS = (("enable", 1), ("third_order", 1), ("pilot", 1), ("fll",
                         ("f2", 32), ("d1", 32), ("phase_lock_threshold", 8),
                         ("code_lock_threshold", 8), ("aiding_ratio", 16))
 LOOP_CMD_FIELDS = (("op", 2), ("channel", CHANNEL_W), ("gen", GEN_W), ("tag", TAG_W),
-                   ("loop_enable", 1), ("carrier_rate", PHASE_W), ("code_rate", PHASE_W),
+                   ("loop_enable", 1), ("settings_bind", 1), ("carrier_set", 1), ("code_set", 1),
+                   ("carrier_rate", PHASE_W), ("code_rate", PHASE_W),
                    ("settings", LOOP_SETTINGS_FIELDS))
 BSYNC_CMD_FIELDS = (("op", 2), ("channel", CHANNEL_W), ("gen", GEN_W), ("sample_count", COUNT_W),
                     ("tint3", 1), ("ppb_m1", 6), ("margin", 16), ("min_sums", 16),

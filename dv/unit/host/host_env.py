@@ -85,6 +85,7 @@ LOOP_SETTINGS = [("enable", 1), ("third_order", 1), ("pilot", 1), ("fll", 1), ("
                  ("k1", 32), ("k2", 32), ("k3", 32), ("f1", 32), ("f2", 32), ("d1", 32),
                  ("phase_lock_threshold", 8), ("code_lock_threshold", 8), ("aiding_ratio", 16)]
 LOOP_CMD = [("op", 2), ("channel", 7), ("gen", 4), ("tag", 8), ("loop_enable", 1),
+            ("settings_bind", 1), ("carrier_set", 1), ("code_set", 1),
             ("carrier_rate", 32), ("code_rate", 32), ("settings", LOOP_SETTINGS)]
 BSYNC_CMD = [("op", 2), ("channel", 7), ("gen", 4), ("sample_count", 64), ("tint3", 1),
              ("ppb_m1", 6), ("margin", 16), ("min_sums", 16), ("max_sums", 16), ("apply", 1),

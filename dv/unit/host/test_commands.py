@@ -121,18 +121,30 @@ async def test_loop_commands(dut):
                         code_lock_threshold=args[7] >> 8 & 0xFF, aiding_ratio=args[7] >> 16)
         assert settings == expected, (settings, expected)
 
-    # An update with the loop bit binds the staged settings to its tag before the correlator
-    # sees the update; one without it leaves the loop engine alone
+    # An update with the loop bit or a rate binds the staged settings and the commanded rates to
+    # its tag before the correlator sees the update; one with neither leaves the loop engine alone
+    def bind_fields(command):
+        return tuple(command[name] for name in ("tag", "settings_bind", "carrier_set", "code_set",
+                                                 "carrier_rate", "code_rate"))
+
     env.order.clear()
     await expect_accept(env, CHAN_UPDATE, [6 | 1 << 13 | 1 << 8, 77, 0, 0])
     assert env.order == [("loop", LOOP_OP_BIND, 6), ("corr", CHAN_OP_UPDATE, 6)], env.order
-    assert env.loop_cmds[-1]["tag"] == 1 and env.chan_cmds[-1]["tag"] == 1
-    assert env.chan_cmds[-1]["mask"]["loop"] == 1
+    assert bind_fields(env.loop_cmds[-1]) == (1, 1, 1, 0, 77, 0), env.loop_cmds[-1]
+    assert env.chan_cmds[-1]["tag"] == 1 and env.chan_cmds[-1]["mask"]["loop"] == 1
     env.order.clear()
     await expect_accept(env, CHAN_UPDATE, [6 | 1 << 8, 78, 0, 0])
+    assert env.order == [("loop", LOOP_OP_BIND, 6), ("corr", CHAN_OP_UPDATE, 6)], env.order
+    assert bind_fields(env.loop_cmds[-1]) == (2, 0, 1, 0, 78, 0), env.loop_cmds[-1]
+    env.order.clear()
+    await expect_accept(env, CHAN_UPDATE, [6 | 1 << 9, 0, 0x1234_5678, 0])
+    assert env.order == [("loop", LOOP_OP_BIND, 6), ("corr", CHAN_OP_UPDATE, 6)], env.order
+    assert bind_fields(env.loop_cmds[-1]) == (3, 0, 0, 1, 0, 0x1234_5678), env.loop_cmds[-1]
+    env.order.clear()
+    await expect_accept(env, CHAN_UPDATE, [6 | 1 << 10, 0, 0, 3 << 8])
     assert env.order == [("corr", CHAN_OP_UPDATE, 6)], env.order
     await expect_accept(env, CHAN_UPDATE, [6 | 1 << 13, 0, 0, 0])
-    assert env.loop_cmds[-1]["op"] == LOOP_OP_BIND and env.loop_cmds[-1]["tag"] == 3
+    assert bind_fields(env.loop_cmds[-1]) == (5, 1, 0, 0, 0, 0), env.loop_cmds[-1]
 
     # Stop: correlator, loop engine, bit sync, then the code engine
     env.order.clear()

@@ -1,6 +1,8 @@
 # Loop engine directed tests
 
 import math
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
@@ -8,6 +10,10 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from env.bench import (DUMP_FIELDS, LOOP_CMD_FIELDS, LOOP_OP_BIND, LOOP_OP_STAGE, LOOP_OP_START,
                        LOOP_OP_STOP, LOOP_SETTINGS_FIELDS, LoopBench, pack_sums)
 from env.fields import pack
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from azmodel import loop  # noqa: E402
 
 NUM_CHANNELS = 104
 QUEUE_DEPTH = 128
@@ -18,10 +24,12 @@ K1_UNIT = 1 << 16
 STRONG = 1 << 20
 
 
-def settings(k1=0, pilot=1, window=255, phase_threshold=0, code_threshold=0, enable=1):
+def settings(k1=0, pilot=1, window=255, phase_threshold=0, code_threshold=0, enable=1, k2=0,
+             aiding=0):
     return pack(LOOP_SETTINGS_FIELDS, dict(enable=enable, pilot=pilot, cn0_window=window,
-                                           k1=k1, phase_lock_threshold=phase_threshold,
-                                           code_lock_threshold=code_threshold))
+                                           k1=k1, k2=k2, phase_lock_threshold=phase_threshold,
+                                           code_lock_threshold=code_threshold,
+                                           aiding_ratio=aiding))
 
 
 def pilot_error(i, q):
@@ -35,9 +43,13 @@ class Bench(LoopBench):
         super().__init__(dut, seed, rate_share=1.0, event_share=None, ready_in_reset=1)
         self.boundary = 1000
 
-    async def command(self, op, channel, gen, tag=0, loop_enable=1, carrier=0, code=0, word=0):
+    async def command(self, op, channel, gen, tag=0, loop_enable=1, carrier=0, code=0, word=0,
+                      bind=1, carrier_set=0, code_set=0):
         await self.send_command(pack(LOOP_CMD_FIELDS, dict(op=op, channel=channel, gen=gen,
                                                            tag=tag, loop_enable=loop_enable,
+                                                           settings_bind=bind,
+                                                           carrier_set=carrier_set,
+                                                           code_set=code_set,
                                                            carrier_rate=carrier, code_rate=code,
                                                            settings=word)), limit=2000)
 
@@ -262,7 +274,7 @@ async def full_queue_counts_losses(dut):
     await bench.command(LOOP_OP_BIND, 3, 2, tag=1)
     offered = 200
     await bench.dumps([bench.dump_word(3, 2, 1) for _ in range(offered)])
-    await bench.settle(offered * 24)
+    await bench.settle(offered * 40)
     rates = bench.take_rates()
     dut._log.info("offered %d, written %d, lost %d", offered, len(rates), bench.lost)
     assert bench.lost > 0, "a single channel's burst should overflow the queue"
@@ -326,3 +338,118 @@ async def rate_backpressure_holds_dumps(dut):
     assert sorted(r["channel"] for r in rates) == list(channels), rates
     assert all(r["carrier_rate"] == r["channel"] and r["gen"] == 4 for r in rates), rates
     dut._log.info("40 rate writes after the stall, none lost: ok")
+
+
+class Reseed:
+    """The filter of one pilot channel with K1 = 0, K2 = 1 (v moves by e_p x 2^16 a dump), D1 = 0
+    and aiding ratio R, run by the rules of Loops and Reseed."""
+
+    def __init__(self, carrier, code, aiding):
+        self.v = carrier << 16
+        self.reference = carrier
+        self.base = code
+        self.aiding = aiding
+        self.last = (carrier, code)
+        self.waiting = None
+
+    def bind(self, tag, carrier=None, code=None):
+        rates = dict(self.waiting[1]) if self.waiting else {}
+        if carrier is not None:
+            rates["carrier"] = carrier
+        if code is not None:
+            rates["code"] = code
+        self.waiting = (tag, rates)
+
+    def dump(self, tag, i, q, short=False):
+        """Return the rate write of the dump, or None."""
+        quiet = False
+        if self.waiting is not None:
+            if (tag - self.waiting[0]) % 256 < 128:
+                rates = self.waiting[1]
+                if "carrier" in rates:
+                    self.v = rates["carrier"] << 16
+                self.reference = rates.get("carrier", self.last[0])
+                self.base = rates.get("code", self.last[1])
+                self.last = (self.reference, self.base)
+                self.waiting = None
+            else:
+                quiet = True
+        if short:
+            return None
+        self.v += loop.prompt_angle(i, q) << 16
+        carrier = (self.v + (1 << 15)) >> 16
+        code = (self.base + (((carrier - self.reference) * self.aiding + (1 << 19)) >> 20)) \
+            & 0xFFFF_FFFF
+        self.last = (carrier, code)
+        return None if quiet else (carrier, code)
+
+
+@cocotb.test()
+async def rate_update_reseeds_the_filter(dut):
+    """A commanded carrier or code rate reseeds the filter at the first dump with its tag, and
+    dumps of older tags write nothing while the reseed waits."""
+    bench = await started(dut, 9)
+    channel, gen, aiding = 12, 5, 0x4000
+    carrier, code = 0x0010_0000, 0x0600_0000
+    turn = (STRONG, STRONG // 4)
+    straight = (STRONG, 0)
+    model = Reseed(carrier, code, aiding)
+    expected = []
+
+    async def run(tag, angle, count=1, short=False):
+        for _ in range(count):
+            await bench.dumps([bench.dump_word(channel, gen, tag, *angle, short=int(short))],
+                              gap=70)
+            rate = model.dump(tag, *angle, short=short)
+            if rate is not None:
+                expected.append(rate)
+
+    async def check(step):
+        await bench.settle()
+        rates = [(r["carrier_rate"], r["code_rate"]) for r in bench.take_rates()]
+        wanted = [(c & 0xFFFF_FFFF, k) for c, k in expected]
+        expected.clear()
+        assert rates == wanted, f"{step}: wrote {rates}, rule gives {wanted}"
+        dut._log.info("%s: %d rate writes as the rule gives", step, len(rates))
+
+    await bench.command(LOOP_OP_START, channel, gen, carrier=carrier, code=code)
+    await bench.command(LOOP_OP_STAGE, channel, gen, word=settings(k2=K1_UNIT, aiding=aiding))
+    await bench.command(LOOP_OP_BIND, channel, gen, tag=1)
+    await run(1, turn, 3)
+    await check("loop running")
+
+    # A carrier rate bound to tag 2: the tag-1 dumps still run the filter but write nothing
+    await bench.command(LOOP_OP_BIND, channel, gen, tag=2, bind=0, carrier_set=1,
+                        carrier=0x0020_0000)
+    model.bind(2, carrier=0x0020_0000)
+    await run(1, turn, 2)
+    await check("tag 1 dumps after a carrier update")
+    await run(2, straight)
+    await run(2, turn, 2)
+    await check("carrier reseed at tag 2")
+
+    # A code rate alone keeps v and takes the last carrier rate as the aiding reference
+    await bench.command(LOOP_OP_BIND, channel, gen, tag=3, bind=0, code_set=1, code=0x0700_0000)
+    model.bind(3, code=0x0700_0000)
+    await run(3, straight)
+    await run(3, turn, 2)
+    await check("code reseed at tag 3")
+
+    # Two updates before their tags arrive merge under the later tag
+    await bench.command(LOOP_OP_BIND, channel, gen, tag=4, bind=0, carrier_set=1,
+                        carrier=0xFFF0_0000)
+    model.bind(4, carrier=0xFFF0_0000 - (1 << 32))
+    await bench.command(LOOP_OP_BIND, channel, gen, tag=5, bind=0, code_set=1, code=0x0500_0000)
+    model.bind(5, code=0x0500_0000)
+    await run(4, turn)
+    await run(5, straight)
+    await run(5, turn)
+    await check("merged reseed at tag 5")
+
+    # A short dump with the tag applies the reseed without writing
+    await bench.command(LOOP_OP_BIND, channel, gen, tag=6, bind=0, carrier_set=1, code_set=1,
+                        carrier=0x0030_0000, code=0x0400_0000)
+    model.bind(6, carrier=0x0030_0000, code=0x0400_0000)
+    await run(6, turn, short=True)
+    await run(6, turn, 2)
+    await check("reseed at a short dump")

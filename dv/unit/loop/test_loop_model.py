@@ -133,7 +133,8 @@ class Track:
                      carrier_rate=self.carrier_rate, code_rate=self.code_rate)
         stage = dict(op=LOOP_OP_STAGE, channel=self.channel, gen=self.gen,
                      settings=self.settings_word())
-        bind = dict(op=LOOP_OP_BIND, channel=self.channel, gen=self.gen, tag=self.tag)
+        bind = dict(op=LOOP_OP_BIND, channel=self.channel, gen=self.gen, tag=self.tag,
+                    settings_bind=1)
         return [pack(LOOP_CMD_FIELDS, c) for c in (start, stage, bind)]
 
     def signal_present(self):
@@ -356,6 +357,37 @@ async def pull_in_ramp_and_code(dut):
 
 
 @cocotb.test()
+async def wide_loops_close_and_hold(dut):
+    """A 50 Hz PLL of either order and a 30 Hz FLL assist pull in, lock and hold lock."""
+    bench = Bench(dut, 40)
+    await bench.start()
+    tracks = [
+        await bench.add(5, 1, Scenario("50 Hz second-order PLL", cn0_dbhz=40.0, pll_bw=50.0,
+                                       seed=70)),
+        await bench.add(44, 2, Scenario("50 Hz third-order PLL, 30 Hz FLL, from 40 Hz",
+                                        cn0_dbhz=45.0, nco_error_hz=40.0, pll_bw=50.0, order=3,
+                                        fll_bw=30.0, seed=71)),
+        await bench.add(83, 3, Scenario("15 Hz PLL, 30 Hz FLL, from 40 Hz", cn0_dbhz=45.0,
+                                        nco_error_hz=40.0, fll_bw=30.0, seed=72)),
+    ]
+    await bench.run(2000)
+
+    # A tracking loop holds when 3 sigma of its phase error stays inside the 45 degree limit
+    for track in tracks:
+        bench.check_exact(track)
+        locked = [k for k, (phase, _) in enumerate(track.lock_history) if phase]
+        std, mean = jitter(track, 500)
+        formula = loop.thermal_jitter_cycles(track.scenario.cn0_dbhz, track.scenario.pll_bw, 1e-3)
+        dut._log.info("%s: phase lock at dump %s, jitter %.2f deg (formula %.2f deg), mean "
+                      "%.2f deg", track.scenario.name, locked[:1], std * 360, formula * 360,
+                      mean * 360)
+        assert locked and locked[0] < 500, f"{track.scenario.name}: no phase lock in 500 ms"
+        assert all(p for p, _ in track.lock_history[locked[0]:]), \
+            f"{track.scenario.name}: phase lock lost"
+        assert 3 * std < 45 / 360 and abs(mean) < 0.02, f"{track.scenario.name}: not held"
+
+
+@cocotb.test()
 async def cn0_and_lock_events(dut):
     """C/N0 estimates against the true value, and lock loss and regain across an outage."""
     bench = Bench(dut, 37)
@@ -429,7 +461,7 @@ async def tags_generations_and_stop(dut):
     await bench.command(pack(LOOP_CMD_FIELDS, dict(op=LOOP_OP_STAGE, channel=60, gen=2,
                                                    settings=settings_word(second))))
     await bench.command(pack(LOOP_CMD_FIELDS, dict(op=LOOP_OP_BIND, channel=60, gen=2,
-                                                   tag=3)))
+                                                   tag=3, settings_bind=1)))
     track.bind(3, second)
     for index in range(300):
         track.tag = 1 if index < 5 else 4
