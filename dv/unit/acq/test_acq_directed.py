@@ -853,6 +853,14 @@ async def stage_arithmetic(dut):
 
 
 @cocotb.test()
+async def stage_arithmetic_256(dut):
+    """At 256 chips per ms the suppression reaches 31 points on both sides, across the wrap too."""
+    code = dict(gold_code(0x2C4), length=256, a_short=256, b_short=256)
+    await check_stages(dut, 23, Job(26, code, chips_per_ms=256, bins=2, coh=1, noncoh=1,
+                                    capture=True, first_bin_hz=-750, step_hz=500))
+
+
+@cocotb.test()
 async def stage_arithmetic_single(dut):
     """Bins of one segment each follow each other, and the peak search wraps between them."""
     await check_stages(dut, 19, Job(25, gold_code(0x2C4), bins=3, coh=1, noncoh=1, capture=True,
