@@ -60,7 +60,7 @@ def make_frame(kind, word_w, rng, inverse):
     elif kind == "fullscale_signs":
         re = rng.choice([-limit, limit - 1], POINTS)
         im = rng.choice([-limit, limit - 1], POINTS)
-    elif kind == "zeros":
+    elif kind in ("zeros", "zeros_top_exponent"):
         re = np.zeros(POINTS)
         im = np.zeros(POINTS)
     elif kind == "tone_low_exponent":
@@ -85,6 +85,8 @@ def frame_bounds(kind, re, im):
         bound = 15
     elif kind == "random_wide_bound":
         bound = (1 << EXPONENT_W) - 1
+    elif kind == "zeros_top_exponent":
+        exponent = (1 << EXPONENT_W) - 1
     return exponent, bound
 
 
@@ -284,7 +286,7 @@ async def reset_in_traffic(dut):
     await bench.reset(cycles=2)
 
     # Offer a point in the first cycle after the reset
-    kinds = ["impulse", "random"]
+    kinds = ["impulse", "random", "zeros_top_exponent"]
     frames = await run_frames(bench, kinds, 3002 + bench.inverse)
     assert bench.first_output_step == LATENCY + 1, (
         f"first output after step {bench.first_output_step}, expected {LATENCY + 1}")
