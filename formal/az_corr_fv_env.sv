@@ -100,6 +100,8 @@ module az_corr_fv_env
       .refill_req_ready_i(refill_req_ready_i),
       .refill_rsp_valid_i(refill_rsp_valid_i),
       .refill_rsp_i      (refill_rsp_i),
+      .refill_max_o      (),
+      .refill_max_clear_i(1'b0),
       .sec_req_valid_o   (sec_req_valid),
       .sec_req_o         (sec_req),
       .sec_req_ready_i   (sec_req_ready_i),

@@ -36,6 +36,9 @@ module az_corr
     input  logic        refill_rsp_valid_i,
     input  refill_rsp_t refill_rsp_i,
 
+    output logic [REFILL_LATENCY_W-1:0] refill_max_o,
+    input  logic                        refill_max_clear_i,
+
     output logic     sec_req_valid_o,
     output sec_req_t sec_req_o,
     input  logic     sec_req_ready_i,
@@ -172,6 +175,9 @@ module az_corr
     end
   end
 
+  logic [NUM_SLICES-1:0] latency_valid;
+  logic [NUM_SLICES-1:0][REFILL_LATENCY_W-1:0] latency;
+
   // Build the slices
   for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice
     az_corr_slice #(
@@ -199,6 +205,8 @@ module az_corr
         .refill_rsp_valid_i  (refill_rsp_valid_q[s]),
         .refill_rsp_context_i(refill_rsp_context_q),
         .refill_rsp_i        (refill_rsp_q),
+        .refill_done_o       (latency_valid[s]),
+        .refill_cycles_o     (latency[s]),
         .sec_req_valid_o     (sec_valid[s]),
         .sec_req_o           (sec_req[s]),
         .sec_req_ready_i     (sec_ready[s]),
@@ -221,6 +229,48 @@ module az_corr
         .status_o            (status[s])
     );
   end
+
+  // Collect the refill latencies, at most one a cycle
+  logic                        sample_valid_q;
+  logic [REFILL_LATENCY_W-1:0] sample_q;
+  logic [REFILL_LATENCY_W-1:0] refill_max_q;
+  logic [REFILL_LATENCY_W-1:0] sample;
+
+  always_comb begin
+    sample = '0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      sample |= latency_valid[s] ? latency[s] : '0;
+    end
+  end
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      sample_valid_q <= 1'b0;
+      sample_q <= '0;
+    end else begin
+      sample_valid_q <= latency_valid != '0;
+      sample_q <= sample;
+    end
+  end
+
+  // Keep the longest since the last clearing read. A refill that lands with the read starts the
+  // new maximum, so that none goes unreported.
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      refill_max_q <= '0;
+    end else if (refill_max_clear_i) begin
+      refill_max_q <= sample_valid_q ? sample_q : '0;
+    end else if (sample_valid_q && sample_q > refill_max_q) begin
+      refill_max_q <= sample_q;
+    end
+  end
+
+  assign refill_max_o = refill_max_q;
+
+  `AZ_ASSERT(one_refill_latency_a_cycle, core_clk_i, core_rst_ni, $onehot0(latency_valid))
+
+  `AZ_ASSERT(refill_max_grows_until_read, core_clk_i, core_rst_ni,
+             !refill_max_clear_i |=> refill_max_q >= $past(refill_max_q))
 
   // Arbitrate refill and secondary requests, one a cycle
   az_corr_merge #(

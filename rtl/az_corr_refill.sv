@@ -24,10 +24,17 @@ module az_corr_refill
 
     output logic        refill_req_valid_o,
     output refill_req_t refill_req_o,
-    input  logic        refill_req_ready_i
+    input  logic        refill_req_ready_i,
+
+    input logic                 response_valid_i,
+    input logic [CONTEXT_W-1:0] response_context_i,
+
+    output logic                        latency_valid_o,
+    output logic [REFILL_LATENCY_W-1:0] latency_o
 );
 
   localparam int unsigned CHANNEL_BASE = SLICE_INDEX * CONTEXTS;
+  localparam int unsigned WRAPS_W = 2;
 
   logic        [ CONTEXTS-1:0] request;
   logic                        any;
@@ -80,6 +87,104 @@ module az_corr_refill
 
   assign refill_req_valid_o = valid_q;
   assign refill_req_o = req_q;
+
+  // Time each refill from the first cycle its request is presented to its response
+  //
+  // A free-running cycle count stamps the request. Each context also counts the count's wraps
+  // (up to two) while it waits, so a refill of 2^16 cycles or more saturates instead of aliasing.
+  logic [REFILL_LATENCY_W-1:0] now_q;
+  logic [REFILL_LATENCY_W-1:0] now_next;
+  logic now_wraps;
+  logic [REFILL_LATENCY_W-1:0] stamp_q[CONTEXT_ENTRIES];
+  logic [WRAPS_W-1:0] wraps_q[CONTEXT_ENTRIES];
+  logic timed_valid_q;
+  logic [REFILL_LATENCY_W-1:0] timed_now_q;
+  logic [REFILL_LATENCY_W-1:0] timed_stamp_q;
+  logic [WRAPS_W-1:0] timed_wraps_q;
+  logic [REFILL_LATENCY_W:0] elapsed;
+  logic saturated;
+  logic latency_valid_q;
+  logic [REFILL_LATENCY_W-1:0] latency_q;
+
+  assign now_next  = now_q + 1'b1;
+  assign now_wraps = now_q == '1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_next;
+    end
+  end
+
+  // Stamp the cycle after the issue, the first in which the request is presented
+  for (genvar c = 0; c < CONTEXT_ENTRIES; c++) begin : gen_stamp
+    if (c < CONTEXTS) begin : gen_context
+      always_ff @(posedge clk_i) begin
+        if (issue_o && pick == CONTEXT_W'(c)) begin
+          stamp_q[c] <= now_next;
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          wraps_q[c] <= '0;
+        end else if (issue_o && pick == CONTEXT_W'(c)) begin
+          wraps_q[c] <= '0;
+        end else if (now_wraps && wraps_q[c] != WRAPS_W'(2)) begin
+          wraps_q[c] <= wraps_q[c] + 1'b1;
+        end
+      end
+    end else begin : gen_unused
+      // Tie the entries past the last context to zero
+      assign stamp_q[c] = '0;
+      assign wraps_q[c] = '0;
+    end
+  end
+
+  // Register the response's stamp, then subtract
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timed_valid_q <= 1'b0;
+      timed_now_q   <= '0;
+      timed_stamp_q <= '0;
+      timed_wraps_q <= '0;
+    end else begin
+      timed_valid_q <= response_valid_i;
+      if (response_valid_i) begin
+        timed_now_q   <= now_q;
+        timed_stamp_q <= stamp_q[response_context_i];
+        timed_wraps_q <= wraps_q[response_context_i];
+      end
+    end
+  end
+
+  assign elapsed = {1'b0, timed_now_q} - {1'b0, timed_stamp_q};
+  assign saturated = timed_wraps_q == WRAPS_W'(2) ||
+      (timed_wraps_q == WRAPS_W'(1) && !elapsed[REFILL_LATENCY_W]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latency_valid_q <= 1'b0;
+      latency_q <= '0;
+    end else begin
+      latency_valid_q <= timed_valid_q;
+      if (timed_valid_q) begin
+        latency_q <= saturated ? '1 : elapsed[REFILL_LATENCY_W-1:0];
+      end
+    end
+  end
+
+  assign latency_valid_o = latency_valid_q;
+  assign latency_o = latency_q;
+
+  `AZ_ASSERT(response_context_in_range, clk_i, rst_ni,
+             response_valid_i |-> 32'(response_context_i) < CONTEXTS)
+
+  `AZ_ASSERT(latency_follows_response, clk_i, rst_ni, latency_valid_o |-> $past(response_valid_i, 2
+                                                                                   ))
+
+  `AZ_COVER(latency_saturated, clk_i, rst_ni, timed_valid_q && saturated)
 
   `AZ_ASSERT(request_held, clk_i, rst_ni,
              refill_req_valid_o && !refill_req_ready_i |=> refill_req_valid_o && $stable

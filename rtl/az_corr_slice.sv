@@ -28,12 +28,14 @@ module az_corr_slice
     input  sec_phase_write_t                    phase_i,
     output logic                                phase_ready_o,
 
-    output logic                        refill_req_valid_o,
-    output refill_req_t                 refill_req_o,
-    input  logic                        refill_req_ready_i,
-    input  logic                        refill_rsp_valid_i,
-    input  logic        [CONTEXT_W-1:0] refill_rsp_context_i,
-    input  refill_rsp_t                 refill_rsp_i,
+    output logic                               refill_req_valid_o,
+    output refill_req_t                        refill_req_o,
+    input  logic                               refill_req_ready_i,
+    input  logic                               refill_rsp_valid_i,
+    input  logic        [       CONTEXT_W-1:0] refill_rsp_context_i,
+    input  refill_rsp_t                        refill_rsp_i,
+    output logic                               refill_done_o,
+    output logic        [REFILL_LATENCY_W-1:0] refill_cycles_o,
 
     output logic                     sec_req_valid_o,
     output sec_req_t                 sec_req_o,
@@ -456,7 +458,11 @@ module az_corr_slice
       .issue_half_o      (refill_issue_half),
       .refill_req_valid_o(refill_req_valid_o),
       .refill_req_o      (refill_req_o),
-      .refill_req_ready_i(refill_req_ready_i)
+      .refill_req_ready_i(refill_req_ready_i),
+      .response_valid_i  (refill_rsp_valid_i),
+      .response_context_i(refill_rsp_context_i),
+      .latency_valid_o   (refill_done_o),
+      .latency_o         (refill_cycles_o)
   );
 
   // Track windows, refills and lost dumps

@@ -15,6 +15,7 @@ package az_pkg;
   localparam int unsigned GEN_W = 4;
   localparam int unsigned TAG_W = 8;
   localparam int unsigned SEQ_W = 16;
+  localparam int unsigned REFILL_LATENCY_W = 16;
   localparam int unsigned COUNT_W = 64;
   localparam int unsigned SAMPLE_W = 4;
   localparam int unsigned PHASE_W = 32;

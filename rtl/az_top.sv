@@ -227,6 +227,8 @@ module az_top
   logic corr_loss_valid;
   loss_t corr_loss;
   logic late_start;
+  logic [REFILL_LATENCY_W-1:0] max_refill_latency;
+  logic max_refill_clear;
 
   az_corr #(
       .NUM_SLICES        (NUM_SLICES),
@@ -253,6 +255,8 @@ module az_top
       .refill_req_ready_i(refill_req_ready),
       .refill_rsp_valid_i(refill_rsp_valid && (refill_rsp.channel < CHANNEL_W'(NUM_CHANNELS))),
       .refill_rsp_i      (refill_rsp),
+      .refill_max_o      (max_refill_latency),
+      .refill_max_clear_i(max_refill_clear),
       .sec_req_valid_o   (sec_req_valid),
       .sec_req_o         (sec_req),
       .sec_req_ready_i   (sec_req_ready),
@@ -289,8 +293,7 @@ module az_top
   logic acq_code_req_ready;
   logic acq_code_rsp_valid;
   logic [HALF_CHIPS-1:0] acq_code_rsp;
-  logic [15:0] max_refill_latency;
-  logic max_refill_clear;
+  logic [15:0] codeng_service_max;
   logic codeng_cmd_valid;
   codeng_cmd_t codeng_cmd;
   logic codeng_cmd_ready;
@@ -332,9 +335,14 @@ module az_top
       .weil_rsp_valid_i    (window_rsp_valid),
       .weil_rsp_i          (window_rsp),
       .weil_rsp_ready_o    (window_rsp_ready),
-      .max_refill_latency_o(max_refill_latency),
-      .max_refill_clear_i  (max_refill_clear)
+      .max_refill_latency_o(codeng_service_max),
+      .max_refill_clear_i  (1'b0)
   );
+
+  // The code engine's own service time serves its unit tests. CODE_REFILL_MAX is measured in
+  // the slices, from request to window.
+  logic unused_codeng_service_max;
+  assign unused_codeng_service_max = ^codeng_service_max;
 
   // Acquisition engine
   logic code_ram_written;

@@ -75,6 +75,8 @@ module az_corr_fullscale_tb;
       .refill_req_ready_i(1'b1),
       .refill_rsp_valid_i(refill_rsp_valid),
       .refill_rsp_i      (refill_rsp),
+      .refill_max_o      (),
+      .refill_max_clear_i(1'b0),
       .sec_req_valid_o   (sec_req_valid),
       .sec_req_o         (sec_req),
       .sec_req_ready_i   (1'b1),

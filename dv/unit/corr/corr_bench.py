@@ -138,7 +138,8 @@ class Bench:
         Clock(dut.core_clk_i, 1880, unit="ps").start()
         for name in ("token_valid_i", "chan_cmd_valid_i", "rate_write_valid_i", "sec_phase_valid_i",
                      "refill_req_ready_i", "refill_rsp_valid_i", "sec_req_ready_i", "sec_rsp_valid_i",
-                     "loop_dump_ready_i", "bsync_dump_ready_i", "ring_dump_ready_i", "meas_ready_i"):
+                     "loop_dump_ready_i", "bsync_dump_ready_i", "ring_dump_ready_i", "meas_ready_i",
+                     "refill_max_clear_i"):
             getattr(dut, name).value = 0
         for name in ("token_i", "epoch_number_i", "chan_cmd_i", "chan_cmd_number_i", "rate_write_i",
                      "sec_phase_i", "refill_rsp_i", "sec_rsp_i"):
@@ -459,3 +460,81 @@ class Bench:
             assert have == want, f"channel {channel} epoch {e.count}: {have}, model {want}"
         return got
 
+
+REFILL_MAX_LIMIT = 0xFFFF
+
+# Cycles from a refill's response at the slice to its place in CODE_REFILL_MAX
+REFILL_MAX_DELAY = 4
+
+
+class RefillTimer:
+    """Time every refill at the slice ports and check the correlator's read-clear maximum.
+
+    A refill runs from the first cycle a slice presents its request to the cycle the response
+    reaches that slice. A clear in cycle t returns the maximum of the refills whose responses came
+    at least REFILL_MAX_DELAY cycles earlier and after the previous clear's share.
+    """
+
+    def __init__(self, dut, slices, contexts, rng, clear_every=None):
+        self.dut = dut
+        self.slices = [dut.u_corr.gen_slice[s].u_slice for s in range(slices)]
+        self.contexts = contexts
+        self.rng = rng
+        self.clear_every = clear_every
+        self.cycle = 0
+        self.first_seen = [None] * slices
+        self.requested = {}
+        self.latencies = []
+        self.reads = []
+        self.last_clear = -REFILL_MAX_DELAY
+        self.clear_next = False
+        self.read_wanted = False
+
+    def expected(self, clear_cycle, previous):
+        window = [latency for cycle, latency in self.latencies
+                  if previous - REFILL_MAX_DELAY < cycle <= clear_cycle - REFILL_MAX_DELAY]
+        return min(max(window, default=0), REFILL_MAX_LIMIT)
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.core_clk_i)
+            clear = self.clear_next or self.read_wanted
+            self.read_wanted = False
+            dut.refill_max_clear_i.value = int(clear)
+            await ReadOnly()
+            if clear:
+                got = int(dut.refill_max_o.value)
+                self.reads.append((self.cycle, got, self.expected(self.cycle, self.last_clear)))
+                self.last_clear = self.cycle
+            for s, slice_ in enumerate(self.slices):
+                if int(slice_.refill_req_valid_o.value):
+                    if self.first_seen[s] is None:
+                        self.first_seen[s] = self.cycle
+                    if int(slice_.refill_req_ready_i.value):
+                        request = REFILL_REQ.unpack(int(slice_.refill_req_o.value))
+                        self.requested[(s, request["channel"] % self.contexts)] = self.first_seen[s]
+                        self.first_seen[s] = None
+                if int(slice_.refill_rsp_valid_i.value):
+                    key = (s, int(slice_.refill_rsp_context_i.value))
+                    self.latencies.append((self.cycle, self.cycle - self.requested.pop(key)))
+            self.cycle += 1
+            self.clear_next = bool(self.clear_every) and self.rng.random() < 1 / self.clear_every
+
+    async def read(self):
+        """Clear in the next cycle and return the value read with the expected one."""
+        count = len(self.reads)
+        self.read_wanted = True
+        while len(self.reads) == count:
+            await FallingEdge(self.dut.core_clk_i)
+        return self.reads[-1][1:]
+
+    def check(self):
+        wrong = [(cycle, got, want) for cycle, got, want in self.reads if got != want]
+        assert not wrong, f"{len(wrong)} of {len(self.reads)} reads differ, first {wrong[:3]}"
+
+
+def slice_shape(dut):
+    """Slices and contexts per slice of the build under test."""
+    slices = len(list(dut.u_corr.gen_slice))
+    return slices, len(dut.chan_status_o) // 13 // slices

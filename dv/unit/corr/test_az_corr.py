@@ -3,7 +3,8 @@
 import cocotb
 import numpy as np
 
-from corr_bench import CMD, EV_DUMP_LOST, OP_STOP, EV_LATE_START, LOSS_DUMP, LOSS_MEAS, Bench
+from corr_bench import (CMD, EV_DUMP_LOST, OP_STOP, EV_LATE_START, LOSS_DUMP, LOSS_MEAS,
+                        Bench, RefillTimer, slice_shape)
 from azmodel import codes
 
 RATE = 0x5E35_3F7D
@@ -358,3 +359,37 @@ async def test_stop_after_boundary(dut):
     closing = stop_after_boundaries(bench, channel_list(bench), 700, 120)
     await bench.run()
     check_stopped(bench, closing)
+
+
+@cocotb.test()
+async def test_refill_maximum(dut):
+    """CODE_REFILL_MAX is the longest refill from the slice's request to the window's arrival"""
+    bench = make_bench(dut, 31, 2400)
+    await bench.reset()
+    slices, contexts = slice_shape(dut)
+    timer = RefillTimer(dut, slices, contexts, bench.rng, clear_every=700)
+    cocotb.start_soon(timer.run())
+    normal = bench.refill_latency
+    slow = {"left": 6}
+
+    # Make a few refills slow, so the maximum moves between reads
+    def latency(request):
+        if slow["left"] and bench.rng.random() < 0.02:
+            slow["left"] -= 1
+            return bench.rng.randint(100, 600)
+        return normal(request)
+    bench.refill_latency = latency
+    chips = m_sequence(7, [6])
+    for c in channel_list(bench):
+        random_start(bench, c, chips, 70 + 2 * c)
+    await bench.run()
+    got, want = await timer.read()
+    timer.check()
+    longest = max(latency for _, latency in timer.latencies)
+    dut._log.info(f"{len(timer.latencies)} refills timed at the slice ports, longest {longest} "
+                  f"cycles, {len(timer.reads)} clearing reads agree")
+    assert len(timer.reads) >= 5 and len(timer.latencies) > 100
+    assert longest > 100, "no slow refill was timed"
+    for c in channel_list(bench):
+        bench.check_channel(c)
+
