@@ -1517,13 +1517,20 @@ The point entering the forward transform is::
 The phase steps of 1/64 cycle cost less than 0.01 dB of detection, where the 8-entry table of the
 tracking channels would cost 0.2 dB.
 
+Every segment, and every zero frame after the last one, enters the forward transform with the bounds
+e = 14 and q = 17 (`Bounds and scaling`_). They hold for any snapshot, because a part of w is at
+most 64 x 8 x 180 = 92,160 and abs(w_re) + abs(w_im) is at most 64 x 16 x 180 = 184,320, so a
+frame sums to less than 8,192 x 184,320 < 31 x 2^26. Here 180 is the largest abs(cos_k) +
+abs(sin_k) of the table.
+
 Replica and spectrum
 --------------------
 
 The chips come from pseudo-channel 104 as chip 0, 1, 2 and on of the code, across its periods. Point
 n of the replica is +65536 for chip floor(n x chips per ms / 8192) equal to 0 and -65536 for 1, with
-a zero imaginary part. The forward transform of the replica gives the spectrum C with exponent e_C
-(always 13), which is cached in the transform's output order.
+a zero imaginary part. The replica enters the forward transform with the bounds e = 13 and q = 17,
+which it meets exactly, so its spectrum C has exponent e_C = 13. C is cached in the transform's
+output order.
 
 Conjugate multiply
 ------------------
@@ -1532,14 +1539,15 @@ Point q of a segment's forward output X (exponent e_F) meets point q of C::
 
     P_re = X_re C_re + X_im C_im
     P_im = X_im C_re - X_re C_im
-    Z    = saturate(round(P, 9), -131072, 131071)      (each part)
+    Z    = saturate(round(P, 9), -4096, 4095)          (each part)
 
-Because the transform scales a frame by the bound of its input, the words of a noise-like segment and
-of the spectrum sit about 7 bits below full scale, and the shift of 9 leaves Z near 2^10 with a
-sixfold margin. The saturation therefore acts only on strong narrow-band input, which it clips. Z
-enters the inverse transform, which returns y in natural order with exponent e_I. The segment
-exponent is x = e_F + e_C + e_I - 26, so that y x 2^x approximates the circular correlation
-corr[n] = sum over p of w[p] x c[(p - n) mod 8192] / 64, where c is the replica divided by 65536.
+Z enters the inverse transform with the bounds e = 10 and q = 12, which hold for every frame because
+its 8,192 points sum to at most 2^26 < 31 x 2^22. The words of a noise-like segment's product sit
+near 2^8, 16 times below the saturation, which therefore acts only on very strong or narrow-band
+input and clips it. The inverse transform returns y in natural order with exponent e_I = 10. The
+segment exponent is x = e_F + e_C + e_I - 26, so that y x 2^x approximates the circular
+correlation corr[n] = sum over p of w[p] x c[(p - n) mod 8192] / 64, where c is the replica divided
+by 65536.
 
 Coherent and non-coherent sums
 ------------------------------
