@@ -23,6 +23,7 @@ module az_dma_event_slots
 
   logic   [NUM_SLOTS-1:0] pending_q;
   event_t [NUM_SLOTS-1:0] slot_q;
+  event_t [2**SLOT_W-1:0] read_slots;
   logic   [NUM_SLOTS-1:0] store;
   logic   [NUM_SLOTS-1:0] taken;
   logic   [   SLOT_W-1:0] first_pending;
@@ -43,7 +44,16 @@ module az_dma_event_slots
   // Keep offering one slot until it is taken
   assign selected = locked_q ? locked_index_q : first_pending;
   assign out_valid_o = pending_q != '0;
-  assign out_o = slot_q[selected];
+  assign out_o = read_slots[selected];
+
+  // Read zero past the last slot rather than an undefined event
+  for (genvar k = 0; k < 2 ** SLOT_W; k++) begin : gen_read_slot
+    if (k < NUM_SLOTS) begin : gen_stored
+      assign read_slots[k] = slot_q[k];
+    end else begin : gen_past_end
+      assign read_slots[k] = '0;
+    end
+  end
 
   for (genvar k = 0; k < NUM_SLOTS; k++) begin : gen_slot
     assign taken[k]  = out_valid_o && out_ready_i && selected == SLOT_W'(k);

@@ -74,6 +74,7 @@ module az_dma_ring
   logic [OUTSTANDING_W-1:0] outstanding_q;
 
   logic offered_drop;
+  logic [RING_DROP_W-1:0] queue_count;
   logic [RING_DROP_W-1:0] dropped_d;
   logic [RING_DROP_W-1:0] dropped_q;
   logic disabled_event_q;
@@ -189,7 +190,12 @@ module az_dma_ring
 
   // Count the queue at the disable and every record offered while disabled
   assign offered_drop = in_valid_i && awake_q && !active_q;
-  assign dropped_d = (stopping ? RING_DROP_W'(queue_level) : '0) + RING_DROP_W'(offered_drop);
+  assign dropped_d = (stopping ? queue_count : '0) + RING_DROP_W'(offered_drop);
+
+  always_comb begin
+    queue_count = '0;
+    queue_count[$bits(queue_level)-1:0] = queue_level;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,7 +205,7 @@ module az_dma_ring
     end else begin
       dropped_q <= dropped_d;
       disabled_event_q <= stopping;
-      disabled_dropped_q <= RING_DROP_W'(queue_level);
+      disabled_dropped_q <= queue_count;
     end
   end
 
