@@ -309,13 +309,15 @@ class LoopUpdateAtCoincidence(LoopTest):
         after = [d for d in dumps if d.boundary_count > wrap]
         assert after and all(d.tag == 2 for d in after), f"tags after the wrap {[d.tag for d in after]}"
 
-        # Epochs: before the update, the commanded rate alone, then the new loop's rates
+        # Epochs: before the update, the commanded rate alone until the loop's first write of
+        # the update's tag applies, then the new loop's rates
         records_30 = [m for m in self.rings[regs.RING_MEAS].records if m.channel == 30]
         rates = [m.carrier_rate for m in records_30[:4]]
         self.progress("carrier rates at the epochs from the wrap: %s", [hex(r) for r in rates])
-        assert len(rates) >= 3, f"{len(rates)} measurements"
+        assert len(rates) >= 4, f"{len(rates)} measurements"
         assert rates[0] != changed, "the epoch on the update sample shows the new rate"
         assert rates[1] == changed, "the loop's rate for the update boundary was not discarded"
-        assert rates[2] != changed, "the loop did not run with the new settings"
+        assert rates[2] == changed, "a write of the old tag overwrote the commanded rate"
+        assert rates[3] != changed, "the loop did not run with the new settings"
         status = await self.status(30)
         assert status["tag"] == 2, f"CHAN_STATUS {status}"
