@@ -391,6 +391,18 @@ module az_acq
       .level_o    (unused_fwd_frame_level)
   );
 
+  // Give each frame the bounds of its kind as its first point enters
+  logic [ACQ_EXP_W-1:0] fwd_in_exponent_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      fwd_in_exponent_q <= ACQ_EXP_W'(SEGMENT_EXPONENT);
+    end else if (frame_push) begin
+      fwd_in_exponent_q <= (frame_in.kind == FRAME_SPECTRUM) ? ACQ_EXP_W'(SPECTRUM_EXPONENT) :
+          ACQ_EXP_W'(SEGMENT_EXPONENT);
+    end
+  end
+
   // Forward transform
   logic fwd_valid;
   logic fwd_first;
@@ -405,6 +417,8 @@ module az_acq
       .core_rst_ni    (core_rst_ni),
       .in_valid_i     (fft_in_valid),
       .in_data_i      (fft_in_data),
+      .in_exponent_i  (fwd_in_exponent_q),
+      .in_bound_i     (ACQ_EXP_W'(FORWARD_BOUND)),
       .out_valid_o    (fwd_valid),
       .out_first_o    (fwd_first),
       .out_data_o     (fwd_data),
@@ -472,6 +486,8 @@ module az_acq
       .core_rst_ni    (core_rst_ni),
       .in_valid_i     (inv_in_valid),
       .in_data_i      (inv_in_data),
+      .in_exponent_i  (ACQ_EXP_W'(INVERSE_EXPONENT)),
+      .in_bound_i     (ACQ_EXP_W'(INVERSE_BOUND)),
       .out_valid_o    (inv_valid),
       .out_first_o    (inv_first),
       .out_data_o     (inv_data),

@@ -25,10 +25,18 @@ package az_acq_pkg;
   localparam int unsigned REPLICA_SHIFT = ACQ_WORD_W - 2;
   localparam logic signed [ACQ_WORD_W-1:0] REPLICA_ONE = ACQ_WORD_W'(1) <<< REPLICA_SHIFT;
 
-  // Drop 9 bits from the product. The transforms scale each frame by the bound of its input, so
-  // noise-like data sits about 7 bits below full scale, and this shift leaves the product near
-  // 2^10 with a sixfold margin below saturation.
+  // Drop 9 bits from the product and saturate it to 13-bit parts. A noise-like product then sits
+  // near 2^8, 16 times below saturation, and the inverse transform's part and sum bounds hold for
+  // every frame with an exponent of 10 instead of 15.
   localparam int unsigned PRODUCT_SHIFT = 9;
+  localparam int unsigned PRODUCT_PART_W = 13;
+
+  // Bounds given to the transforms with each frame, exponent and part bound
+  localparam int unsigned SPECTRUM_EXPONENT = 13;
+  localparam int unsigned SEGMENT_EXPONENT = 14;
+  localparam int unsigned FORWARD_BOUND = 17;
+  localparam int unsigned INVERSE_EXPONENT = 10;
+  localparam int unsigned INVERSE_BOUND = PRODUCT_PART_W - 1;
 
   // Exponent of a segment relative to the correlation, less 13 for the unnormalized inverse
   localparam int signed SEGMENT_EXP_OFFSET = int'(PRODUCT_SHIFT) - int'(WIPE_SHIFT) -

@@ -33,8 +33,8 @@ module az_acq_product
   localparam logic [ACQ_POINT_W-1:0] LAST_POINT = ACQ_POINT_W'(ACQ_POINTS - 1);
   localparam int unsigned PRODUCT_W = 2 * ACQ_WORD_W;
   localparam int unsigned SUM_W = PRODUCT_W + 2;
-  localparam logic signed [SUM_W-1:0] WORD_MAX = SUM_W'((1 << (ACQ_WORD_W - 1)) - 1);
-  localparam logic signed [SUM_W-1:0] WORD_MIN = -SUM_W'(1 << (ACQ_WORD_W - 1));
+  localparam logic signed [SUM_W-1:0] PART_MAX = SUM_W'((1 << (PRODUCT_PART_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] PART_MIN = -SUM_W'(1 << (PRODUCT_PART_W - 1));
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
@@ -170,14 +170,14 @@ module az_acq_product
   tag_t m6_q;
   acq_cplx_t m6_data_q;
 
-  // Round off the product shift and saturate to the word
+  // Round off the product shift and saturate to the inverse transform's part bound
   function automatic logic signed [ACQ_WORD_W-1:0] round_word(sum_t value);
     sum_t rounded;
     rounded = (value + (sum_t'(1) <<< (PRODUCT_SHIFT - 1))) >>> PRODUCT_SHIFT;
-    if (rounded > WORD_MAX) begin
-      return ACQ_WORD_W'(WORD_MAX);
-    end else if (rounded < WORD_MIN) begin
-      return ACQ_WORD_W'(WORD_MIN);
+    if (rounded > PART_MAX) begin
+      return ACQ_WORD_W'(PART_MAX);
+    end else if (rounded < PART_MIN) begin
+      return ACQ_WORD_W'(PART_MIN);
     end
     return ACQ_WORD_W'(rounded);
   endfunction
