@@ -37,6 +37,10 @@ STATUS_DONE = 0
 STATUS_REJECTED = 1
 STATUS_FE_RESET = 2
 PRODUCT_SHIFT = 9
+PRODUCT_PART_W = 13
+SPECTRUM_EXPONENT = 13
+SEGMENT_EXPONENT = 14
+INVERSE_EXPONENT = 10
 CANDIDATE_W = 32 + 7 + 13
 
 # Packed struct layouts of az_pkg, most significant field first
@@ -691,8 +695,8 @@ def expected_replica(chips, chips_per_ms, width):
     return [(-one if chips[n * chips_per_ms // POINTS] else one, 0) for n in range(POINTS)]
 
 
-def expected_product(data, spectrum, width):
-    top = (1 << (width - 1)) - 1
+def expected_product(data, spectrum):
+    top = (1 << (PRODUCT_PART_W - 1)) - 1
     out = []
     for (xr, xi), (cr, ci) in zip(data, spectrum):
         out.append((saturate(round_shift(xr * cr + xi * ci, PRODUCT_SHIFT), -top - 1, top),
@@ -781,12 +785,15 @@ class Probe:
                                         candidate & 0x1FFF))
 
 
-async def check_stages(dut, seed, job):
-    """Run one capture job from reset and recompute every stage around the transforms."""
+async def check_stages(dut, seed, job, signal=None):
+    """Run one capture job from reset and recompute every stage around the transforms. signal
+    makes the snapshot from the bench's random source and the code chips (noise when None)."""
     bench = await new_bench(dut, seed)
     width = len(dut.fft_in_data) // 2
     probe = Probe(dut)
     cocotb.start_soon(probe.run())
+    if signal is not None:
+        bench.next_snapshot = signal(bench.rng, job_chips(job))
     bench.submit(job)
     await bench.wait_results(1, capture_cycles(job) + frame_budget(job, True))
     probe.running = False
@@ -810,12 +817,20 @@ async def check_stages(dut, seed, job):
         assert not bad, f"segment {s}: {len(bad)} wiped points differ, first at {bad[0]}"
     dut._log.info("replica and %d wiped segments match", segments)
 
+    # Frame exponents follow the bounds that the search gives each kind of frame
+    exponents = ([probe.forward_out[0][1]], [f[1] for f in probe.forward_out[1:segments + 1]],
+                 [f[1] for f in probe.inverse_out[:segments]])
+    dut._log.info("exponents: spectrum %s, segments %s, inverse %s", *(sorted(set(e))
+                                                                       for e in exponents))
+    assert exponents == ([SPECTRUM_EXPONENT], [SEGMENT_EXPONENT] * segments,
+                         [INVERSE_EXPONENT] * segments), "frame exponents differ from the bounds"
+
     # Conjugate multiply of every segment with the spectrum
     spectrum = [split_word(w, width) for w in probe.forward_out[0][0]]
     spectrum_exponent = probe.forward_out[0][1]
     for s in range(segments):
         data = [split_word(w, width) for w in probe.forward_out[s + 1][0]]
-        want = expected_product(data, spectrum, width)
+        want = expected_product(data, spectrum)
         got = words(probe.inverse_in, s)
         bad = [n for n in range(POINTS) if got[n] != want[n]]
         assert not bad, f"segment {s}: {len(bad)} products differ, first at {bad[0]}"
@@ -854,10 +869,13 @@ async def stage_arithmetic(dut):
 
 @cocotb.test()
 async def stage_arithmetic_256(dut):
-    """At 256 chips per ms the suppression reaches 31 points on both sides, across the wrap too."""
+    """At 256 chips per ms the suppression reaches 31 points on both sides. The code and an
+    opposite copy 31 points later straddle the circular wrap."""
     code = dict(gold_code(0x2C4), length=256, a_short=256, b_short=256)
-    await check_stages(dut, 23, Job(26, code, chips_per_ms=256, bins=2, coh=1, noncoh=1,
-                                    capture=True, first_bin_hz=-750, step_hz=500))
+    job = Job(26, code, chips_per_ms=256, bins=2, coh=1, noncoh=1, capture=True,
+              first_bin_hz=-750, step_hz=500)
+    await check_stages(dut, 23, job,
+                       lambda rng, chips: two_path_snapshot(rng, chips, 256, POINTS - 12, 31))
 
 
 @cocotb.test()
@@ -953,6 +971,13 @@ async def front_end_held_in_reset(dut):
     assert int(dut.busy_o.value) == 0, "busy_o high with the front end in reset"
 
 
+def job_chips(job):
+    """The first millisecond of chips that the testbench's code engine gives a job's code."""
+    fields = unpack(JOB_FIELDS, job.word())
+    return code_chips(pack(CODE_FIELDS, {name: fields[name] for name, _ in CODE_FIELDS}),
+                      job.chips_per_ms)
+
+
 def two_path_snapshot(rng, chips, chips_per_ms, first_point, spacing):
     """One millisecond of a code at first_point and an opposite copy spacing points later, with
     one LSB of noise. The two correlation peaks share a bin, and the cells between them dip."""
@@ -982,9 +1007,7 @@ async def peak_window_at_511(dut):
     bench = await new_bench(dut, 22)
     chips_per_ms = 511
     job = Job(70, gold_code(0x2C4), chips_per_ms=chips_per_ms, capture=True, first_bin_hz=0)
-    cfg = unpack(JOB_FIELDS, job.word())
-    chips = code_chips(pack(CODE_FIELDS, {name: cfg[name] for name, _ in CODE_FIELDS}),
-                       chips_per_ms)
+    chips = job_chips(job)
     bench.next_snapshot = two_path_snapshot(bench.rng, chips, chips_per_ms, 3000, 16)
     bench.submit(job)
     await bench.wait_results(1, capture_cycles(job) + frame_budget(job, True))
@@ -1015,3 +1038,26 @@ async def peak_window_at_511(dut):
     assert [(v, n) for v, n, _ in got[:3]] == wide[:3], "peaks differ from the window rule"
     assert all(min((n - top) % POINTS, (top - n) % POINTS) > 16 for _, n, _ in got[1:]), \
         "a cell within one chip of the peak was recorded"
+
+
+@cocotb.test()
+async def saturated_frames_counted(dut):
+    """With both transforms' saturation flags forced high, the record counts the spectrum frame on
+    a miss and every segment twice, and no zero frame."""
+    from cocotb.handle import Force, Release
+    bench = await new_bench(dut, 24)
+    code = gold_code(0x3A6)
+    miss = Job(80, code, bins=2, coh=1, noncoh=2, capture=True)
+    hit = Job(81, code, bins=3)
+    dut.fwd_saturated.value = Force(1)
+    dut.inv_saturated.value = Force(1)
+    bench.submit(miss, hit)
+    await bench.wait_results(2, capture_cycles(miss) + frame_budget(miss, True) +
+                             frame_budget(hit, False))
+    dut.fwd_saturated.value = Release()
+    dut.inv_saturated.value = Release()
+    await bench.finish()
+    counts = [record["saturated_frames"] for _, record in bench.results]
+    want = [1 + 2 * miss.bins * miss.ms, 2 * hit.bins * hit.ms]
+    dut._log.info("saturated frames %s, expected %s", counts, want)
+    assert counts == want, f"saturated frames {counts}, expected {want}"
