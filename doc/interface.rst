@@ -1549,6 +1549,11 @@ segment exponent is x = e_F + e_C + e_I - 26, so that y x 2^x approximates the c
 correlation corr[n] = sum over p of w[p] x c[(p - n) mod 8192] / 64, where c is the replica divided
 by 65536.
 
+No frame of a search can break its bounds, because the bounds above hold for every snapshot and
+every code. Word 13 of the record (`Acquisition record (ring 2, 64 bytes)`_) therefore reads 0
+after every search, and any other count means a fault. The saturation of Z sets no flag, so a
+clipped product frame is not counted.
+
 Coherent and non-coherent sums
 ------------------------------
 
