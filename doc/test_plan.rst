@@ -158,7 +158,9 @@ Top-level tests
        three dump groups, with the write channel stalled: the records in flight publish, the
        queued and later ones are dropped and counted in ``RING_DROP_COUNT`` and one
        ``RING_DISABLED`` event, and the ring restarts from index 0 at its base with the next group.
-       Every dump is written bit-exact or counted as dropped
+       Every dump is written bit-exact or counted as dropped. The restart is also checked with the
+       read index left as it was. The events ring disabled behind rejected commands drops and
+       counts them without holding the dispatcher and raises no ``RING_DISABLED`` event
    * - ``test_top_refill``
      - ``CODE_REFILL_MAX`` equals the longest refill that the testbench times at the slice ports
        over the same interval, with 104 channels on Weil codes at 10.23 Mcps and a code load

@@ -5,14 +5,16 @@ import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from env import regs
-from env.env import RING_BASES, AzTest
-from azmodel import codes, records
+from env.env import AzTest
+from azmodel import codes, commands, records
 
 RING_DROP_COUNT = 0x0A0
 EV_RING_DISABLED = 0x25
 DUMP_LOG2 = 8
 RECORD_BYTES = regs.RECORD_BYTES[0]
 COPY_OFFSET = 0x8000
+REJECTED = 14
+BAD_OPCODE = 0xEE
 SECOND_BASE = 0x0050_0000
 
 # One channel per slice, all on one 15-chip code at 1/8 chip per sample, so eight dumps close
@@ -63,26 +65,26 @@ class RingTest(AzTest):
 
     # Ring sessions
 
-    def read_session_tail(self):
+    def read_session_tail(self, ring=None, kinds=(records.REC_DUMP,)):
         """Take the records of the closing session that the monitor has not read, from memory."""
-        ring = self.dumps
+        ring = ring or self.dumps
         taken = 0
         while True:
             index = ring.read_index
-            raw = bytes(self.mem.read(ring.slot_address(index), regs.RECORD_BYTES[0]))
+            raw = bytes(self.mem.read(ring.slot_address(index), regs.RECORD_BYTES[ring.ring]))
             header = int.from_bytes(raw[:4], "little")
-            if header & 0xFFFF != index & 0xFFFF or (header >> 16) & 0xFF != records.REC_DUMP:
+            if header & 0xFFFF != index & 0xFFFF or (header >> 16) & 0xFF not in kinds:
                 return taken
             ring._check(index, raw)
             ring.read_index += 1
             taken += 1
 
-    def open_session(self, base):
+    def open_session(self, base, ring=None):
         """Follow the ring from index 0 at base, as it restarts, with its slots cleared before
         it writes them again."""
-        ring = self.dumps
+        ring = ring or self.dumps
         if base == ring.base:
-            self.mem.write(base, bytes(RECORD_BYTES << DUMP_LOG2))
+            self.mem.write(base, bytes(regs.RECORD_BYTES[ring.ring] << ring.size_log2))
         self.saved += ring.records
         ring.records = []
         ring.base = base
@@ -285,3 +287,56 @@ class DisableKeepingReadIndex(RingTest):
 
     case = ("one cycle, read index kept", None, False)
     rewrite_read_index = False
+
+
+@pyuvm.test(timeout_time=300, timeout_unit="us")
+class DisableEventsRing(RingTest):
+    """The events ring disabled while rejected commands wait behind a stalled write channel:
+    its records in flight publish, every other rejection is dropped and counted without a
+    RING_DISABLED event, the dispatcher is not held, and the ring restarts from index 0."""
+
+    async def body(self):
+        await self.bring_up()
+        ring = self.events
+        kinds = set(range(1, 256))
+        await ring.drain(quiet_polls=1)
+        ring.enabled = False
+        self.hold_write_ready()
+        first = ring.read_index
+        for _ in range(REJECTED):
+            await self.axil.push_ok(commands.Command(BAD_OPCODE))
+        await ClockCycles(self.dut.core_clk, 200)
+
+        # Disable for a few hundred cycles, enable, and consume from index 0 again
+        ctrl = ring.size_log2 << 1
+        await self.axil.write_ok(regs.ring_reg(3, regs.RING_CTRL), ctrl)
+        await ClockCycles(self.dut.core_clk, 300)
+        status = await self.axil.wait_dispatcher_idle()
+        await self.axil.write_ok(regs.ring_reg(3, regs.RING_CTRL), ctrl | 1)
+        await self.axil.write_ok(regs.ring_reg(3, regs.RING_READ_INDEX), 0)
+        self.mem.backpressure("quarter")
+        await ClockCycles(self.dut.core_clk, 300)
+        self.read_session_tail(ring, kinds)
+        old = ring.records[first:]
+        self.open_session(ring.base, ring)
+        dropped = await self.axil.read(RING_DROP_COUNT + 4 * regs.RING_EVENT)
+        numbers = [r.fields()["number"] for r in old if r.event_type == records.EV_CMD_REJECTED]
+        self.progress("dispatcher idle with the ring disabled (CMD_STATUS 0x%08x), %d rejections "
+                      "published, RING_DROP_COUNT %d", status, len(numbers), dropped)
+        assert numbers == list(range(len(numbers))) and 0 < len(numbers) < REJECTED, \
+            f"rejections published from the closing session: {numbers}"
+        assert dropped == REJECTED - len(numbers), \
+            f"RING_DROP_COUNT {dropped}, {REJECTED - len(numbers)} rejections not published"
+
+        # The restarted ring takes the next rejections from index 0, and no event names the disable
+        for _ in range(3):
+            await self.axil.push_ok(commands.Command(BAD_OPCODE))
+        await self.axil.wait_dispatcher_idle()
+        await ring.drain(quiet_polls=2)
+        fresh = [(r.ring_seq, r.fields()["number"]) for r in ring.records
+                 if r.event_type == records.EV_CMD_REJECTED]
+        assert fresh == [(k, REJECTED + k) for k in range(3)], f"after the restart: {fresh}"
+        disabled = [r for r in self.saved + ring.records if r.event_type == EV_RING_DISABLED]
+        assert not disabled, f"RING_DISABLED events for the events ring: {disabled}"
+        rejects = await self.axil.read(regs.CMD_REJECT_COUNT)
+        assert rejects == REJECTED + 3, f"CMD_REJECT_COUNT {rejects}"
