@@ -3,7 +3,7 @@
 import cocotb
 import numpy as np
 import pyuvm
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from env import regs
 from azmodel import codes, commands
@@ -82,7 +82,9 @@ class RefillMonitor:
 class RefillMaxUnderLoad(CodesTest):
     """CODE_REFILL_MAX equals the longest refill that the testbench times at the slices' ports
     over the same interval, with 104 channels on Weil codes at 10.23 Mcps starting on one chip
-    and a code load running, and stays below the 1,456-cycle deadline."""
+    and a code load running, and stays below the 1,456-cycle deadline. It does again over an
+    interval in which every channel stops, whose refills in flight are answered with zero
+    chips, and reads 0 after that."""
 
     async def read_max(self, name):
         value = await self.axil.read(regs.CODE_REFILL_MAX)
@@ -131,18 +133,41 @@ class RefillMaxUnderLoad(CodesTest):
 
         # The register equals the testbench's maximum over the same interval
         assert not monitor.errors, "; ".join(monitor.errors[:4])
-        reads = monitor.reads[-2:]
-        inner = monitor.between(reads[0] + READ_MARGIN, reads[1] - READ_MARGIN)
-        outer = monitor.between(reads[0] - READ_MARGIN, reads[1] + READ_MARGIN)
+        inner = self.check_interval(monitor, *monitor.reads[-2:], value, "over the interval")
         worst = max(latency for _, latency in monitor.refills)
         shortest = min(latency for _, latency in monitor.refills)
-        self.progress("%d refills timed from sample %d to %d, %d in the interval, longest %d "
-                      "(%d to %d at its edges), %d to %d cycles over the run",
-                      len(monitor.refills), first, last, len(inner), max(inner), max(inner),
-                      max(outer), shortest, worst)
+        self.progress("%d refills timed from sample %d to %d, %d in the interval, %d to %d "
+                      "cycles over the run", len(monitor.refills), first, last, len(inner),
+                      shortest, worst)
         assert len(inner) > CHANNELS, f"only {len(inner)} refills in the interval"
-        assert max(inner) <= value <= max(outer) and (value == max(inner) or value in outer), \
-            f"CODE_REFILL_MAX {value}, testbench maximum {max(inner)} (up to {max(outer)} with " \
-            f"the refills at the reads)"
+
+        # The refills of stopped runs are answered with zero chips and count as well
+        for channel in range(CHANNELS):
+            self.numbers.append(await self.push_numbered(commands.chan_stop(channel)))
+        await self.expect_taken()
+        await ClockCycles(self.dut.core_clk, 2 * REFILL_DEADLINE_CYCLES)
+        stopped = await self.read_max("after the stops")
+        again = await self.read_max("read again")
+        reads = monitor.reads[-3:]
+        self.check_interval(monitor, reads[0], reads[1], stopped, "up to the stops")
+        late = monitor.between(reads[1] - READ_MARGIN, reads[2] + READ_MARGIN)
+        assert again == 0 and not late, \
+            f"CODE_REFILL_MAX {again} on a read after the stops, refills {late} in between"
+        assert not monitor.errors and not any(monitor.outstanding), \
+            f"{monitor.errors[:4]}, unanswered {[o for o in monitor.outstanding if o]}"
+        worst = max(latency for _, latency in monitor.refills)
         assert worst < REFILL_DEADLINE_CYCLES, \
             f"a refill took {worst} cycles, deadline {REFILL_DEADLINE_CYCLES}"
+
+    def check_interval(self, monitor, first_read, last_read, value, name):
+        """The register read at last_read equals the longest refill since first_read, allowing
+        for refills within a few cycles of either read."""
+        inner = monitor.between(first_read + READ_MARGIN, last_read - READ_MARGIN)
+        outer = monitor.between(first_read - READ_MARGIN, last_read + READ_MARGIN)
+        self.progress("%s: %d refills, longest %d (%d with those at the reads), register %d",
+                      name, len(inner), max(inner, default=0), max(outer, default=0), value)
+        assert inner, f"{name}: no refill timed"
+        assert max(inner) <= value <= max(outer) and (value == max(inner) or value in outer), \
+            f"{name}: CODE_REFILL_MAX {value}, testbench maximum {max(inner)} (up to " \
+            f"{max(outer)} with the refills at the reads)"
+        return inner
