@@ -116,49 +116,70 @@ class AcqTopTest(AzTest):
         return INPUT_PER_MS * ms * regs.FE_RATIO
 
 
-@pyuvm.test(timeout_time=12_000, timeout_unit="us")
-class AcqTwoSearches(AcqTopTest):
-    """Two captures at named sample counts and a search of the held snapshot."""
+GPS_CODE = codes.gps_ca(7)
+MSEQ_CODE = codes.lfsr(9, codes.taps_from_exponents(9, [5]), 0x1FF)
+MSEQ_IF_HZ = 500_000.0
+
+
+class AcqTwoBands(AcqTopTest):
+    """A C/A code on band 0 and an m-sequence at an IF on band 1. Each band's search captures its
+    own millisecond, which the simulator takes about ten minutes over, so each runs as a test."""
+
+    async def bring_up_bands(self):
+        words = self.player_words((codes.code_chips(GPS_CODE), 1.023e6, 1750.0, 250.5, 50.0),
+                                  (codes.code_chips(MSEQ_CODE), 1.022e6, MSEQ_IF_HZ - 2250.0,
+                                   100.0, 50.0))
+        await self.bring_up(samples=words)
+
+
+@pyuvm.test(timeout_time=6_000, timeout_unit="us")
+class AcqBand0Search(AcqTwoBands):
+    """A capture at a named sample count on band 0, without LO."""
 
     async def body(self):
-        gps = codes.gps_ca(7)
-        gps_chips = codes.code_chips(gps)
-        mseq = codes.lfsr(9, codes.taps_from_exponents(9, [5]), 0x1FF)
-        mseq_chips = codes.code_chips(mseq)
-        if_hz = 500_000.0
-        band1 = 1 if self.num_bands > 1 else 0
-        words = self.player_words((gps_chips, 1.023e6, 1750.0, 250.5, 50.0),
-                                  (mseq_chips, 1.022e6, if_hz - 2250.0, 100.0, 50.0))
-        await self.bring_up(samples=words)
+        gps_chips = codes.code_chips(GPS_CODE)
+        await self.bring_up_bands()
 
         # Band 0 search of a C/A code, no LO
         start = await self.sample_count() + CAPTURE_LEAD
-        await self.acq(0, gps, 1023, 1250, 500, 3, job_id=11, capture_count=start)
+        await self.acq(0, GPS_CODE, 1023, 1250, 500, 3, job_id=11, capture_count=start)
         got, _ = await self.wait_acq_record(11, self.capture_cycles(1) + 400_000)
         want = self.model_record(0, start, 1, 0, gps_chips, 1023, 1250, 500, 3, 1, 1, 11, 0)
         self.compare(got, want)
         assert got.peaks[0][2] == 1 and got.snapshot_count == start
+        await self.check_acq_done([want], start + INPUT_PER_MS)
+
+
+@pyuvm.test(timeout_time=6_000, timeout_unit="us")
+class AcqBand1SearchAndHeld(AcqTwoBands):
+    """A capture at a named sample count on band 1 with the LO at the IF, and a search of the
+    held snapshot."""
+
+    async def body(self):
+        mseq_chips = codes.code_chips(MSEQ_CODE)
+        band1 = 1 if self.num_bands > 1 else 0
+        await self.bring_up_bands()
+
+        # Band 1 search of a 511-chip m-sequence at two periods per millisecond, LO at the IF
+        lo_rate = lo_rate_word(MSEQ_IF_HZ)
+        start = await self.sample_count() + CAPTURE_LEAD
+        await self.acq(band1, MSEQ_CODE, 1022, -3000, 250, 5, job_id=12, lo_rate=lo_rate,
+                       capture_count=start)
+        got, _ = await self.wait_acq_record(12, self.capture_cycles(1) + 400_000)
+        want = self.model_record(band1, start, 1, lo_rate, mseq_chips, 1022, -3000, 250, 5, 1, 1,
+                                 12, 0)
+        self.compare(got, want)
+        assert got.snapshot_count == start
         done = [want]
         first_start = start + INPUT_PER_MS
         await self.check_acq_done(done, first_start)
 
-        # Band 1 search of a 511-chip m-sequence at two periods per millisecond, LO at the IF
-        lo_rate = lo_rate_word(if_hz)
-        start = await self.sample_count() + CAPTURE_LEAD
-        await self.acq(band1, mseq, 1022, -3000, 250, 5, job_id=12, lo_rate=lo_rate,
-                       capture_count=start)
-        got, _ = await self.wait_acq_record(12, self.capture_cycles(1) + 400_000)
-        want = self.model_record(band1, start, 1, lo_rate, mseq_chips, 1022, -3000, 250, 5, 1, 1,
-                                 12, 1)
-        self.compare(got, want)
-        done.append(want)
-        await self.check_acq_done(done, first_start)
-
         # The held snapshot again, other bins, no capture
-        await self.acq(band1, mseq, 1022, -2500, 125, 3, job_id=13, capture=False, stage=False)
+        await self.acq(band1, MSEQ_CODE, 1022, -2500, 125, 3, job_id=13, capture=False,
+                       stage=False)
         got, _ = await self.wait_acq_record(13, 200_000)
         want = self.model_record(band1, start, 1, lo_rate, mseq_chips, 1022, -2500, 125, 3, 1, 1,
-                                 13, 2, capture=False)
+                                 13, 1, capture=False)
         self.compare(got, want)
         done.append(want)
         await self.check_acq_done(done, first_start)

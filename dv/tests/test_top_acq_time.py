@@ -40,11 +40,6 @@ class AcqLoadTest(AcqTopTest):
         self.progress("104 channels start at sample %d", start)
         await self.wait_count(start + 100)
 
-    async def start_load(self, code):
-        chips = await self.start_player(code)
-        await self.start_channels()
-        return chips
-
     async def check_load(self):
         compared = await self.check_dumps(margin_samples=1500)
         err = await self.axil.read(regs.ERR_STATUS)
@@ -74,12 +69,15 @@ class AcqCyclesUnderLoad(AcqLoadTest):
     """Held-snapshot searches of 1 and 4 bins differ by three segments of 8,192 cycles."""
 
     async def body(self):
+        # Capture before the channels start, as the 41-bin run does, and time the searches of
+        # the held snapshot under the load
         self.code = codes.gps_ca(19)
-        chips = await self.start_load(self.code)
+        chips = await self.start_player(self.code)
         start = await self.sample_count() + 2000
         await self.acq(0, self.code, 1023, -2250, 500, 1, job_id=1, capture_count=start)
         got, _ = await self.wait_acq_record(1, self.capture_cycles(1) + 200_000)
         self.compare(got, self.model_record(0, start, 1, 0, chips, 1023, -2250, 500, 1, 1, 1, 1, 0))
+        await self.start_channels()
         one = await self.timed_search(chips, 1, 1, 2, 1, start)
         four = await self.timed_search(chips, 4, 1, 3, 2, start)
         per_bin = (four - one) / 3

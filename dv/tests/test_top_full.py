@@ -264,8 +264,8 @@ class FullTest(CodesTest):
 
 @pyuvm.test(timeout_time=12_000, timeout_unit="us")
 class EverythingAtOnce(FullTest):
-    """All units at once under 25% write-ready, a front-end reset and a core reset in mid-traffic,
-    then a full ring and a failed write on each ring while the units run."""
+    """All units at once under 25% write-ready, with a front-end reset and a core reset in
+    mid-traffic."""
 
     async def body(self):
         rng = np.random.default_rng(self.seed)
@@ -281,7 +281,6 @@ class EverythingAtOnce(FullTest):
         self.progress("full run with %d channels, AXI write-ready at 25%%", CHANNELS)
         await self.traffic(channels, rng)
         await self.core_reset_in_flight()
-        await self.rings_under_fault(rng)
 
     async def traffic(self, channels, rng):
         # Load a secondary code, a Legendre table and a memory code
@@ -687,3 +686,25 @@ class EverythingAtOnce(FullTest):
         missing = [n for n in self.rejections if n not in seen]
         assert len(missing) == 1 and missing[0] == self.rejections[2], \
             f"rejections {self.rejections} missing {missing}, only the third may be the failed record"
+
+
+@pyuvm.test(timeout_time=6_000, timeout_unit="us")
+class RingsUnderFault(EverythingAtOnce):
+    """After a core reset, a failed write and a full ring on each ring while the units run. It
+    runs apart from the traffic of the full run, which the simulator takes long over."""
+
+    async def body(self):
+        rng = np.random.default_rng(self.seed)
+        await self.bring_up()
+        self.mem.seed(self.seed)
+        self.mem.backpressure("quarter")
+        await self.axil.write_ok(regs.IRQ_ENABLE, ALL_IRQ)
+
+        # Reset the core with the rings and the player stopped, as the full run leaves them
+        for ring in self.rings:
+            ring.enabled = False
+        self.dut.player_enable.value = 0
+        await self.harness.core_reset(hold_cycles=10)
+        self.axil.forget()
+        await ClockCycles(self.dut.core_clk, 8)
+        await self.rings_under_fault(rng)
