@@ -14,6 +14,8 @@ CHANNEL = 12
 PERIOD = 60
 DUMP = 2 * PERIOD
 CODE_RATE = 1 << 30
+CODE_AIDED = CODE_RATE + 3_000
+CODE_UPDATE_DUMPS = 10
 TAPS4 = codes.taps_from_exponents(4, [1])
 CODE = codes.lfsr(4, TAPS4, 0xF)
 
@@ -44,7 +46,8 @@ class AidingHoldsLock(LoopTest):
     """A channel tracks with its loop closed, and a CHAN_UPDATE steps its carrier rate by
     300 Hz at the boundary where the played Doppler steps. The commanded rate holds from that
     boundary until the first loop write of the update's tag, the loop continues from it and
-    stays locked, and every dump, measurement and LOCK event equals the model's."""
+    stays locked. A later update of the code rate alone holds the same way without moving the
+    carrier, and every dump, measurement and LOCK event equals the model's."""
 
     async def body(self):
         i0, q0 = stepped_signal(np.random.default_rng(self.seed))
@@ -78,18 +81,21 @@ class AidingHoldsLock(LoopTest):
         self.progress("channel %d starts at sample %d, the Doppler steps by %+.0f Hz at %d",
                       CHANNEL, start, STEP_HZ, step)
 
-        # Aid the loop half a period before the step, so the update applies on it
-        await self.wait_count(step - PERIOD // 2)
+        # Aid the loop half a period before the step, so the update applies on it, and later
+        # command the code rate alone
         aided = rate_word((FIRST_HZ + STEP_HZ) / FS)
-        update = commands.chan_update(CHANNEL, carrier_rate=aided)
-        await self.command(update)
-        await self.axil.wait_dispatcher_idle()
-        executed = await self.sample_count()
-        assert executed < step - 4, f"update executed by sample {executed}, step at {step}"
-        model.command(executed - 1, update)
+        code_step = step + CODE_UPDATE_DUMPS * DUMP
+        for at, update in ((step, commands.chan_update(CHANNEL, carrier_rate=aided)),
+                           (code_step, commands.chan_update(CHANNEL, code_rate=CODE_AIDED))):
+            await self.wait_count(at - PERIOD // 2)
+            await self.command(update)
+            await self.axil.wait_dispatcher_idle()
+            executed = await self.sample_count()
+            assert executed < at - 4, f"update executed by sample {executed}, boundary {at}"
+            model.command(executed - 1, update)
 
         # Run well past the step and replay the same samples through the model
-        end = step + 20 * DUMP
+        end = code_step + 8 * DUMP
         await self.wait_count(end + DUMP)
         await self.dumps.drain()
         await self.rings[regs.RING_MEAS].drain()
@@ -108,6 +114,18 @@ class AidingHoldsLock(LoopTest):
         assert held == [aided] * 3, f"rates {held} after the step, commanded 0x{aided:x}"
         offset = abs(loop._signed(later) - loop._signed(aided)) / 2**32 * FS
         assert offset < 20.0, f"the loop moved {offset:.1f} Hz away from the commanded rate"
+
+        # A code rate alone holds likewise, and the carrier goes on from the loop's value
+        codes_at = {step - 3 * PERIOD - 30 + PERIOD * m.epoch_number: m for m in meas}
+        held = [codes_at.get(code_step + 30 + PERIOD * k) for k in range(-1, 3)]
+        assert None not in held, f"no measurement near the code update at {code_step}"
+        self.progress("code rates around the code update: %s, carrier rates %s",
+                      [hex(m.code_rate) for m in held], [hex(m.carrier_rate) for m in held])
+        assert [m.code_rate for m in held[1:]] == [CODE_AIDED] * 3, \
+            f"code rates {[hex(m.code_rate) for m in held]}, commanded 0x{CODE_AIDED:x}"
+        jump = max(abs(loop._signed(b.carrier_rate) - loop._signed(a.carrier_rate))
+                   for a, b in zip(held, held[1:])) / 2**32 * FS
+        assert jump < 20.0, f"the carrier rate jumped {jump:.1f} Hz at a code-rate update"
 
         # Dumps, measurements and LOCK events equal the model's
         want = [records.DumpRecord.from_dump(d).key() for d in model.dumps[CHANNEL]]
