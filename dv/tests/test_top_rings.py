@@ -25,7 +25,6 @@ CODE_RATE = 1 << 29
 CODE = codes.lfsr(4, codes.taps_from_exponents(4, [1]), 0xB)
 
 
-
 class RingTest(AzTest):
     rings_log2 = (DUMP_LOG2, 8, 4, 8)
     rewrite_read_index = True
