@@ -19,7 +19,14 @@ def mseq(stages, exponents):
 
 
 class AcqErrorTest(AcqTopTest):
-    """Checks every record field, words 12 and 13 included, and the record order."""
+    """Checks every record field, words 12 and 13 included, and the record order.
+
+    A record that differs from the model is reported at once and fails the test at its end, so
+    that the error cases behind it still run."""
+
+    async def run_phase(self):
+        self.differences = []
+        await super().run_phase()
 
     def compare(self, got, want):
         diff = [f"{f}: got {getattr(got, f)}, expected {getattr(want, f)}" for f in RECORD_FIELDS
@@ -27,7 +34,12 @@ class AcqErrorTest(AcqTopTest):
         self.progress("job %d: status %d, peak %s, invalid %d, saturated %d, %s", got.job_id,
                       got.status, got.peaks[0], got.invalid_samples, got.saturated_frames,
                       "as the model" if not diff else "DIFFERS from the model")
-        assert not diff, f"job {got.job_id}: " + "; ".join(diff)
+        if diff:
+            self.logger.error("job %d: %s", got.job_id, "; ".join(diff))
+            self.differences.append(f"job {got.job_id}: " + "; ".join(diff))
+
+    def check_differences(self):
+        assert not self.differences, " | ".join(self.differences)
 
     async def acq_status(self):
         return (await self.axil.read(regs.STATUS)) >> 12 & 1
@@ -91,7 +103,7 @@ class AcqFrontEndResetInCapture(AcqErrorTest):
         self.progress("%d invalid samples in the capture, record word 12 holds %d", invalid,
                       got.invalid_samples)
         self.compare(got, want[0])
-        assert invalid > 300 and got.peaks[0][2] == 1, "no gaps or no signal in the first capture"
+        assert invalid > 300 and want[0].peaks[0][2] == 1, "no gaps or no signal in the capture"
 
         # Reset the front end in the second capture and wait there for both records
         await self.wait_count(second + 1000)
@@ -136,6 +148,7 @@ class AcqFrontEndResetInCapture(AcqErrorTest):
         assert (got.status, got.snapshot_count, got.invalid_samples) == (1, start, invalid)
         await self.check_acq_done(want)
         assert await self.acq_status() == 0, "STATUS[12] set after the last record"
+        self.check_differences()
 
 
 @pyuvm.test(timeout_time=4_000, timeout_unit="us")
@@ -185,6 +198,7 @@ class AcqFrontEndHeldInReset(AcqErrorTest):
         want.append(self.model.run(54, 0, 1, 1, 0, 500, 1, chips, 1023, 4))
         self.compare(got, want[-1])
         await self.check_acq_done(want)
+        self.check_differences()
 
 
 @pyuvm.test(timeout_time=3_000, timeout_unit="us")
@@ -219,4 +233,5 @@ class AcqChipRateLimit(AcqErrorTest):
         want.append(self.model.run(72, 0, 1, 1, 0, 500, 1, codes.code_chips(short), 256, 1))
         self.compare(got, want[1])
         await self.check_acq_done(want)
+        self.check_differences()
         self.progress("255 chips per ms refused with BAD_ARGUMENT, 256 and 510 taken")
