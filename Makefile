@@ -5,6 +5,8 @@ include tools/tools.mk
 PYTHON ?= python3
 JOBS ?= 2
 TESTS ?=
+TEST_FLAGS ?=
+CI_TIMES := build/ci_stage_times.txt
 TOP := az_top
 DESIGN := rtl/az_top.f
 MACROS := rtl/az_macros_sim.f
@@ -17,11 +19,21 @@ MACRO_MODELS = $(shell grep -v '^\s*\(#\|//\)' $(MACROS))
 LINT_FLAGS := --top-module $(TOP) lint/verilator.vlt -Wall
 SLANG_FLAGS := --top $(TOP) -f lint/slang.f --error-limit=0 -Wextra -Werror
 
-.PHONY: ci lint test elab synth synth-unit clean $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
+.PHONY: ci lint test test-times elab synth synth-unit clean $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
-# Run every check, even after one fails; the planted faults use at most four jobs
+# Run every check, even after one fails, and report the time of each stage
 ci:
-	$(MAKE) -k lint test elab mutants MUTANT_JOBS=$(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
+	@mkdir -p build
+	@rm -f $(CI_TIMES)
+	@failed=""; \
+	for stage in lint test elab mutants; do \
+	  start=$$(date +%s); \
+	  case $$stage in lint|elab) parallel=-j$(JOBS);; *) parallel=;; esac; \
+	  $(MAKE) --no-print-directory -k $$parallel $$stage MUTANT_JOBS=$(JOBS) || failed="$$failed $$stage"; \
+	  echo "$$stage $$(( $$(date +%s) - start )) s" >> $(CI_TIMES); \
+	done; \
+	echo "stage times:"; cat $(CI_TIMES); \
+	if [ -n "$$failed" ]; then echo "make ci: failed:$$failed"; exit 1; fi
 
 # Lint every shipped build with Verilator and slang
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
@@ -34,9 +46,13 @@ $(addprefix lint-slang-,$(BUILDS)): lint-slang-%: $(DESIGN) $(MACROS)
 	@echo "lint $*: slang"
 	slang $(SLANG_FLAGS) $(addprefix -G ,$(PARAMS_$*)) -f $(MACROS) -f $(DESIGN)
 
-# Run every unit and top-level test through the simulator
+# Run every unit and top-level test through the simulator, the longest jobs first
 test: $(DESIGN) $(MACROS) dv/tb/tb.f
-	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) --jobs $(JOBS) $(TESTS)
+	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) --jobs $(JOBS) $(TEST_FLAGS) $(TESTS)
+
+# Run the tests and write their times into dv/test_times.txt, which orders and splits the jobs
+test-times: $(DESIGN) $(MACROS) dv/tb/tb.f
+	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) --jobs $(JOBS) --record-times $(TEST_FLAGS) $(TESTS)
 
 # Elaborate every shipped build for synthesis
 elab: $(addprefix elab-,$(BUILDS))

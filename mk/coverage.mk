@@ -15,16 +15,18 @@ COVERAGE_ROWS ?= $(shell awk '!/^\#/ && NF == 5 && $$2 != "-" {print $$1}' dv/te
 # Run the rows with coverage, then merge and report
 coverage: $(DESIGN) $(MACROS) dv/tb/tb.f
 	@mkdir -p $(COVERAGE_OUT)
-	rm -f $(COVERAGE_OUT)/*/*/coverage.dat
+	rm -f $(COVERAGE_OUT)/*/*/coverage.dat $(COVERAGE_OUT)/*/*/*/coverage.dat
 	-$(PYTHON) dv/run_tests.py --hook $(COVERAGE_HOOK) --out $(COVERAGE_OUT) --jobs $(COVERAGE_JOBS) \
 	  --timeout $(COVERAGE_TIMEOUT) $(COVERAGE_ROWS) 2>&1 | tee $(COVERAGE_OUT)/tests.log
 	$(MAKE) --no-print-directory coverage-report COVERAGE_LOGS=$(COVERAGE_OUT)/tests.log
 
-# Merge each test's data and report rtl/ against the target; name every runner log of the rows
+# Merge each test's data and report rtl/ against the target; name every runner log of the rows.
+# A module that the timing table splits leaves one file for each of its tests, a folder deeper
 coverage-report:
 	@echo "merging coverage data"
 	rm -f $(COVERAGE_OUT)/merged.dat $(COVERAGE_OUT)/*.info
-	files=$$(ls $(foreach r,$(COVERAGE_ROWS),$(COVERAGE_OUT)/$(r)/*/coverage.dat) 2>/dev/null); \
+	files=$$(ls $(foreach r,$(COVERAGE_ROWS),$(COVERAGE_OUT)/$(r)/*/coverage.dat \
+	  $(COVERAGE_OUT)/$(r)/*/*/coverage.dat) 2>/dev/null); \
 	  test -n "$$files" && verilator_coverage --write $(COVERAGE_OUT)/merged.dat $$files
 	verilator_coverage --filter-type line --write-info $(COVERAGE_OUT)/line.info \
 	  $(COVERAGE_OUT)/merged.dat

@@ -2,10 +2,11 @@
 # Mutant runner
 
 import argparse
-import concurrent.futures
+import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -24,12 +25,14 @@ TESTS = {r["name"]: r for r in run_tests.load_table(os.path.join(ROOT, "dv", "te
 
 
 def catching(row, tests):
-    """Return the test table row's name, module path and test filter named by a row's catching test."""
+    """Return the test table row's name, module path and test named by a row's catching test."""
     words = row["catching test"].split()
     if len(words) != 2 or words[0] not in tests:
         raise ValueError(f"catching test '{row['catching test']}' names no row of dv/tests.txt")
     table_row = tests[words[0]]
     if words[1] == "(testbench)":
+        if table_row["modules"] != "-":
+            raise ValueError(f"row {words[0]} has no SystemVerilog testbench")
         return words[0], "-", None
     module, _, test = words[1].partition("::")
     found = [m for m in run_tests.row_modules(table_row)
@@ -37,6 +40,31 @@ def catching(row, tests):
     if not found:
         raise ValueError(f"row {words[0]} runs no module {module}")
     return words[0], os.path.relpath(found[0], ROOT), test or None
+
+
+def label(test):
+    """The catching test as the test runner names it in its results; a whole module has no
+    single result to take."""
+    name_of_row, module, name = test
+    if module == "-":
+        return f"{name_of_row} {TESTS[name_of_row]['top']}::(testbench)"
+    module = os.path.splitext(os.path.basename(module))[0]
+    return f"{name_of_row} {module}::{name}" if name else f"{name_of_row} {module}"
+
+
+def earlier_results(path, hook):
+    """Passing tests of a test-runner run on this same tree and seed, with their times."""
+    if not path or not os.path.exists(path):
+        return {}
+    with open(path) as listing:
+        earlier = json.load(listing)
+    if earlier.get("sources") != run_tests.source_digest() or earlier.get("seed") != 1 \
+            or os.path.abspath(earlier.get("hook", "")) != hook:
+        print(f"not reusing {os.path.relpath(path, ROOT)}: another tree, seed or simulator",
+              flush=True)
+        return {}
+    return {name: result["seconds"] for name, result in earlier["tests"].items()
+            if result["passed"] is True}
 
 
 def copy_tree(folder):
@@ -61,13 +89,22 @@ def run_test(folder, test, hook, timeout):
     env.pop("COCOTB_TESTCASE", None)
     if name:
         env["COCOTB_TEST_FILTER"] = rf"(^|\.){name}$"
+    else:
+        env.pop("COCOTB_TEST_FILTER", None)
     command = [sys.executable, os.path.join(folder, "dv", "run_tests.py"), "--hook", hook,
                "--table", table, "--known", known, "--out", os.path.join(folder, "build", "test"),
                "--jobs", "1", "--timeout", str(timeout), table_row["name"]]
     start = time.time()
-    done = subprocess.run(command, cwd=folder, env=env, capture_output=True, text=True)
+    with run_tests.PRINTING:
+        process = subprocess.Popen(command, cwd=folder, env=env, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, text=True,
+                                   start_new_session=True)
+        run_tests.RUNNING_GROUPS.add(process.pid)
+    try:
+        output = process.communicate()[0]
+    finally:
+        run_tests.RUNNING_GROUPS.discard(process.pid)
     seconds = time.time() - start
-    output = done.stdout + done.stderr
     with open(os.path.join(folder, "run.log"), "w") as log:
         log.write(output)
     summary = SUMMARY.search(output)
@@ -119,11 +156,15 @@ def main():
     parser = argparse.ArgumentParser(description="Run the planted faults of the table against their tests.")
     parser.add_argument("only", nargs="*", help="units or row ids to run (default every row)")
     parser.add_argument("--hook", required=True, help="simulator hook module")
-    parser.add_argument("--jobs", type=int, default=2, help="parallel rows, at most 4")
+    parser.add_argument("--jobs", type=int, default=2, help="parallel runs")
     parser.add_argument("--timeout", type=int, help="seconds per run (default three times the clean run)")
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
+    parser.add_argument("--reuse", default=os.path.join(ROOT, "build", "test", "results.json"),
+                        help="test-runner results whose passing tests stand as clean runs")
     parser.add_argument("--record", action="store_true", help="write the results into the table")
     args = parser.parse_args()
+    for number in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
+        signal.signal(number, run_tests.stop)
     hook = os.path.abspath(args.hook)
     out = os.path.abspath(args.out)
     started = time.time()
@@ -142,32 +183,61 @@ def main():
             results[row["id"]] = ("error", str(problem), 0.0)
             print(f"{row['id']} {row['unit']}: error: {problem}", flush=True)
 
-    # Check every catching test on an unchanged copy first, then run the faults
+    # Take a catching test's clean run from the test run of this tree, else run it once
+    times = run_tests.load_times(run_tests.TIMES)
+    earlier = earlier_results(args.reuse, hook)
+    pool = run_tests.Pool(max(1, args.jobs))
     clean = {}
-    jobs = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(args.jobs, 4))) as pool:
-        checks = {test: pool.submit(run_clean, test, hook, args.timeout or 1800, out)
-                  for test in sorted(set(wanted.values()), key=str)}
-        for test, future in checks.items():
-            outcome, detail, seconds = future.result()
-            clean[test] = (outcome == "survived", seconds)
-            label = " ".join(test[:2]) + (f"::{test[2]}" if test[2] else "")
-            print(f"clean run of {label}: {'passes' if clean[test][0] else 'FAILS: ' + detail}"
-                  f" in {seconds:.0f} s", flush=True)
-        for row in chosen:
-            test = wanted.get(row["id"])
-            if test is None:
-                continue
-            if not clean[test][0]:
-                results[row["id"]] = ("error", "its catching test fails without the fault", 0.0)
-                continue
-            timeout = args.timeout or max(120, int(3 * clean[test][1]))
-            jobs.append((row, pool.submit(run_row, row, test, hook, timeout, out)))
-        for done, (row, future) in enumerate(jobs, 1):
-            results[row["id"]] = future.result()
-            outcome, detail, seconds = results[row["id"]]
-            print(f"[{done}/{len(jobs)}] {row['id']} {row['unit']} {row['file:line']}: {outcome}"
-                  f" in {seconds:.0f} s ({detail})", flush=True)
+    done = []
+
+    def estimate(test):
+        name = label(test)
+        row_name, job = name.split(" ", 1)
+        module = job.split("::")[0]
+        parts = [s for (r, j), s in times.items() if r == row_name and j.startswith(module + "::")]
+        return times.get((row_name, job)) or times.get((row_name, module)) \
+            or (sum(parts) if "::" not in job and parts else 600)
+
+    def cleaned(test, result):
+        outcome, detail, seconds = result if not isinstance(result, Exception) else \
+            ("error", f"the runner failed: {result}", 0.0)
+        clean[test] = (outcome == "survived", seconds)
+        print(f"clean run of {label(test)}: {'passes' if clean[test][0] else 'FAILS: ' + detail}"
+              f" in {seconds:.0f} s", flush=True)
+
+    for test in sorted(set(wanted.values()), key=str):
+        if label(test) in earlier:
+            clean[test] = (True, earlier[label(test)])
+            print(f"clean run of {label(test)}: passed in the test run in {clean[test][1]:.0f} s",
+                  flush=True)
+        else:
+            pool.add(("clean",) + test,
+                     lambda test=test: run_clean(test, hook, args.timeout or 1800, out),
+                     estimate(test), then=lambda result, test=test: cleaned(test, result))
+
+    # Run each fault once its test's clean run has passed, the longest test first
+    def fault(row, test):
+        if not clean[test][0]:
+            return "error", "its catching test fails without the fault", 0.0
+        timeout = args.timeout or max(120, int(3 * clean[test][1]))
+        return run_row(row, test, hook, timeout, out)
+
+    def finished(row, result):
+        if isinstance(result, Exception):
+            result = ("error", f"the runner failed: {result}", 0.0)
+        results[row["id"]] = result
+        done.append(row["id"])
+        outcome, detail, seconds = result
+        print(f"[{len(done)}/{len(rows_run)}] {row['id']} {row['unit']} {row['file:line']}: "
+              f"{outcome} in {seconds:.0f} s ({detail})", flush=True)
+
+    rows_run = [row for row in chosen if row["id"] in wanted]
+    for row in rows_run:
+        test = wanted[row["id"]]
+        after = [] if test in clean else [("clean",) + test]
+        pool.add(row["id"], lambda row=row, test=test: fault(row, test), estimate(test),
+                 after=after, then=lambda result, row=row: finished(row, result))
+    pool.run()
 
     # Summarize, keeping waived and equivalent survivors
     counts = {}
