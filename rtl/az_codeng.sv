@@ -38,9 +38,7 @@ module az_codeng
     input  logic                               weil_req_ready_i,
     input  logic                               weil_rsp_valid_i,
     input  weil_rsp_t                          weil_rsp_i,
-    output logic                               weil_rsp_ready_o,
-    output logic          [     LATENCY_W-1:0] max_refill_latency_o,
-    input  logic                               max_refill_clear_i
+    output logic                               weil_rsp_ready_o
 );
 
   // Issue slots that refills may take in a row while a command pass waits
@@ -54,10 +52,9 @@ module az_codeng
     CMD_WAIT
   } cmd_state_e;
 
-  // Slot phase and cycle count
+  // Slot phase
   logic                               running_q;
   logic                               issue_slot_q;
-  logic          [       STAMP_W-1:0] cycle_q;
 
   // Generation table
   logic          [NUM_REQUESTERS-1:0] run_live_q;
@@ -112,9 +109,6 @@ module az_codeng
   logic                               issue_valid;
   pass_tag_t                          issue_tag;
   logic          [     ADVANCE_W-1:0] issue_advance;
-  logic                               request_waiting_q;
-  logic          [       STAMP_W-1:0] request_stamp_q;
-  logic          [       STAMP_W-1:0] request_stamp;
 
   // Context read
   logic                               read_valid_q;
@@ -151,12 +145,8 @@ module az_codeng
   logic                               pass_done_q;
   logic                               rsp_valid_q;
   refill_rsp_t                        rsp_q;
-  logic          [       STAMP_W-1:0] rsp_stamp_q;
   logic                               acq_rsp_valid_q;
   logic          [    HALF_CHIPS-1:0] acq_rsp_q;
-  logic                               latency_valid_q;
-  logic          [     LATENCY_W-1:0] latency_q;
-  logic          [     LATENCY_W-1:0] max_latency_q;
 
   // Context RAM port
   logic                               ram_enable;
@@ -213,16 +203,14 @@ module az_codeng
     return current;
   endfunction
 
-  // Toggle the slot phase and count cycles
+  // Toggle the slot phase
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
       running_q    <= 1'b0;
       issue_slot_q <= 1'b0;
-      cycle_q      <= '0;
     end else begin
       running_q    <= 1'b1;
       issue_slot_q <= !issue_slot_q;
-      cycle_q      <= cycle_q + STAMP_W'(1);
     end
   end
 
@@ -259,21 +247,6 @@ module az_codeng
       end
     end
   end
-
-  // Remember when a waiting request was first presented
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      request_waiting_q <= 1'b0;
-      request_stamp_q   <= '0;
-    end else begin
-      request_waiting_q <= refill_req_valid_i && !refill_accept;
-      if (!request_waiting_q) begin
-        request_stamp_q <= cycle_q;
-      end
-    end
-  end
-
-  assign request_stamp = request_waiting_q ? request_stamp_q : cycle_q;
 
   // Build the command's and the acquisition's new runs
   assign setup_context = fresh_context(cmd_q.cfg, cmd_q.first_chip);
@@ -386,14 +359,12 @@ module az_codeng
     issue_tag.code_type = CODE_LFSR;
     issue_tag.restart = 1'b0;
     issue_tag.half = 1'b0;
-    issue_tag.stamp = cycle_q;
     issue_advance = ADVANCE_W'(HALF_CHIPS);
     if (refill_accept) begin
       issue_tag.kind = PASS_REFILL;
       issue_tag.channel = refill_req_i.channel;
       issue_tag.gen = refill_req_i.gen;
       issue_tag.half = refill_req_i.half;
-      issue_tag.stamp = request_stamp;
     end else if (acq_issue) begin
       issue_tag.kind = PASS_ACQ;
       issue_tag.restart = acq_restart_q;
@@ -530,7 +501,6 @@ module az_codeng
     weil_req_o.ticket.gen = jump_in_tag_q.gen;
     weil_req_o.ticket.half = jump_in_tag_q.half;
     weil_req_o.ticket.acq = jump_in_tag_q.kind == PASS_ACQ;
-    weil_req_o.ticket.stamp = jump_in_tag_q.stamp;
     weil_req_o.code_type = jump_in_tag_q.code_type;
     weil_req_o.length = jump_in_code_q.length;
     weil_req_o.first_chip = jump_in_code_q.length - jump_in_state_q.period_left;
@@ -592,14 +562,12 @@ module az_codeng
       rsp_q.gen              <= jump_tag.gen;
       rsp_q.half             <= jump_tag.half;
       rsp_q.chips            <= (jump_current && jump_lfsr) ? jump_chips : '0;
-      rsp_stamp_q            <= jump_tag.stamp;
       acq_rsp_q              <= (jump_current && jump_lfsr) ? jump_chips : '0;
     end else if (weil_take) begin
       rsp_q.channel <= weil_rsp_i.ticket.channel;
       rsp_q.gen     <= weil_rsp_i.ticket.gen;
       rsp_q.half    <= weil_rsp_i.ticket.half;
       rsp_q.chips   <= weil_current ? weil_rsp_i.chips : '0;
-      rsp_stamp_q   <= weil_rsp_i.ticket.stamp;
       acq_rsp_q     <= weil_current ? weil_rsp_i.chips : '0;
     end
   end
@@ -608,37 +576,6 @@ module az_codeng
   assign refill_rsp_o = rsp_q;
   assign acq_code_rsp_valid_o = acq_rsp_valid_q;
   assign acq_code_rsp_o = acq_rsp_q;
-
-  // Measure the refill latency from presentation to response, saturating at the field's maximum
-  logic [STAMP_W-1:0] elapsed;
-
-  assign elapsed = cycle_q - rsp_stamp_q;
-
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      latency_valid_q <= 1'b0;
-      latency_q       <= '0;
-    end else begin
-      latency_valid_q <= rsp_valid_q;
-      if (rsp_valid_q) begin
-        latency_q <= (elapsed[STAMP_W-1:LATENCY_W] != '0) ? '1 : elapsed[LATENCY_W-1:0];
-      end
-    end
-  end
-
-  // Keep the longest since the last clear. A latency that lands with the clear starts the new
-  // maximum, so that no refill goes unreported.
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      max_latency_q <= '0;
-    end else if (max_refill_clear_i) begin
-      max_latency_q <= latency_valid_q ? latency_q : '0;
-    end else if (latency_valid_q && latency_q > max_latency_q) begin
-      max_latency_q <= latency_q;
-    end
-  end
-
-  assign max_refill_latency_o = max_latency_q;
 
   // Answer secondary-code fetches
   az_codeng_secondary u_secondary (
@@ -722,9 +659,6 @@ module az_codeng
   `AZ_ASSERT(
       command_pass_written, core_clk_i, core_rst_ni,
       jump_valid && (jump_tag.kind == PASS_SETUP || jump_tag.kind == PASS_SLEW) |-> jump_write)
-
-  `AZ_ASSERT(maximum_kept_until_clear, core_clk_i, core_rst_ni,
-             !max_refill_clear_i |=> max_latency_q >= $past(max_latency_q))
 
   `AZ_ASSERT(weil_request_taken, core_clk_i, core_rst_ni, weil_req_valid_o |-> weil_req_ready_i)
 

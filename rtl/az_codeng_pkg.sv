@@ -7,15 +7,10 @@ package az_codeng_pkg;
   localparam int unsigned NUM_REQUESTERS = NUM_CHANNELS + 1;
   localparam int unsigned STAGES_W = 5;
   localparam int unsigned ADVANCE_W = $clog2(HALF_CHIPS + 1);
-  localparam int unsigned LATENCY_W = 16;
   localparam int unsigned SEC_WORD_CHIPS = 64;
   localparam int unsigned SEC_WORDS = SEC_CHIPS / SEC_WORD_CHIPS;
   localparam int unsigned SEC_WORD_W = $clog2(SEC_WORDS);
   localparam int unsigned SEC_BIT_W = $clog2(SEC_WORD_CHIPS);
-
-  // Stamp refills four bits wider than the measured latency, so that a refill of up to 2^20 - 1
-  // cycles saturates the measurement instead of wrapping
-  localparam int unsigned STAMP_W = LATENCY_W + 4;
 
   // Code constants that every step reads
   typedef struct packed {
@@ -62,7 +57,6 @@ package az_codeng_pkg;
     logic [GEN_W-1:0]     gen;
     logic                 half;
     code_type_e           code_type;
-    logic [STAMP_W-1:0]   stamp;
   } pass_tag_t;
 
   // Window requests that az_weil holds at most, counted by the code engine
@@ -74,7 +68,6 @@ package az_codeng_pkg;
     logic [GEN_W-1:0]     gen;
     logic                 half;
     logic                 acq;
-    logic [STAMP_W-1:0]   stamp;
   } weil_ticket_t;
 
   // Weil and memory code windows from az_weil

@@ -293,7 +293,6 @@ module az_top
   logic acq_code_req_ready;
   logic acq_code_rsp_valid;
   logic [HALF_CHIPS-1:0] acq_code_rsp;
-  logic [15:0] codeng_service_max;
   logic codeng_cmd_valid;
   codeng_cmd_t codeng_cmd;
   logic codeng_cmd_ready;
@@ -334,15 +333,8 @@ module az_top
       .weil_req_ready_i    (window_req_ready),
       .weil_rsp_valid_i    (window_rsp_valid),
       .weil_rsp_i          (window_rsp),
-      .weil_rsp_ready_o    (window_rsp_ready),
-      .max_refill_latency_o(codeng_service_max),
-      .max_refill_clear_i  (1'b0)
+      .weil_rsp_ready_o    (window_rsp_ready)
   );
-
-  // The code engine's own service time serves its unit tests. CODE_REFILL_MAX is measured in
-  // the slices, from request to window.
-  logic unused_codeng_service_max;
-  assign unused_codeng_service_max = ^codeng_service_max;
 
   // Acquisition engine
   logic code_ram_written;

@@ -10,7 +10,7 @@ import cocotb
 import galois
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 from cocotb.utils import get_sim_time
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
@@ -22,7 +22,6 @@ CLOCK_PS = 1880
 HALF_CHIPS = 32
 NUM_REQUESTERS = 105
 REFILL_DEADLINE = 1456
-LATENCY_MAX = 0xFFFF
 CODE_WEIL = 1
 GEN_MASK = 0xF
 GF2 = galois.GF(2)
@@ -149,6 +148,7 @@ class Bench:
         self.queue = []
         self.latencies = []
         self.port_latencies = []
+        self.port_presented = {}
         self.stale = 0
         self.abandon = False
         self.last_gen = {}
@@ -165,6 +165,7 @@ class Bench:
         cocotb.start_soon(self._count())
         await self.reset()
         cocotb.start_soon(self._monitor())
+        cocotb.start_soon(self._port_timer())
         cocotb.start_soon(self._requester())
 
     async def reset(self, cycles=4):
@@ -185,7 +186,6 @@ class Bench:
         dut.weil_rsp_i.value = 0
         dut.acq_code_req_valid_i.value = 0
         dut.acq_code_req_i.value = 0
-        dut.max_refill_clear_i.value = 0
         await ClockCycles(dut.core_clk_i, cycles)
         await FallingEdge(dut.core_clk_i)
         dut.core_rst_ni.value = 1
@@ -213,6 +213,41 @@ class Bench:
             if int(dut.weil_req_valid_o.value) and not self.weil_allowed:
                 self.errors.append("Weil request raised in a build without az_weil")
 
+    async def _port_timer(self):
+        """Time each refill at the unit's ports, from the first cycle its request is presented.
+
+        The timer reads the pins after the driver's writes, so a cycle's request and the response
+        that the unit holds in that cycle are seen together.
+        """
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.core_clk_i)
+            await ReadOnly()
+            if not int(dut.core_rst_ni.value):
+                self.port_presented.clear()
+                continue
+            now = self.now()
+
+            # Close the answered refill before a new request of the same channel opens
+            if int(dut.refill_rsp_valid_o.value):
+                channel = unpack(REFILL_RSP_FIELDS, int(dut.refill_rsp_o.value))["channel"]
+                presented = self.port_presented.pop(channel, None)
+                if presented is None:
+                    self.errors.append(f"channel {channel}: response with no request at the port")
+                else:
+                    self.port_latencies.append((now, now - presented))
+            if int(dut.refill_req_valid_i.value):
+                channel = unpack(REFILL_REQ_FIELDS, int(dut.refill_req_i.value))["channel"]
+                self.port_presented.setdefault(channel, now)
+
+    async def settle_ports(self):
+        """Wait a cycle, so that the port timer has seen the last response."""
+        await FallingEdge(self.dut.core_clk_i)
+
+    def port_worst(self, since=-1):
+        """Longest refill timed at the ports among those answered after the given cycle."""
+        return max((latency for cycle, latency in self.port_latencies if cycle > since), default=0)
+
     def _check_refill(self, rsp):
         request = self.pending.pop(rsp["channel"], None)
         if request is None:
@@ -221,8 +256,6 @@ class Bench:
         self.latencies.append(self.cycle - request.raised)
         if request.presented is None:
             self.errors.append(f"channel {rsp['channel']}: response before its request")
-        else:
-            self.port_latencies.append((self.now(), self.now() - request.presented))
         if rsp["gen"] != request.gen or rsp["half"] != request.half:
             self.errors.append(f"channel {rsp['channel']}: response {rsp} for another request")
         owner = request.owner
@@ -578,44 +611,38 @@ async def test_full_load(dut):
     assert restart_cycles is not None, "setup starved under saturating refills"
     dut._log.info(f"setup with a 1,000-chip slew took {restart_cycles} cycles under saturation")
 
+    await bench.settle_ports()
     worst = max(bench.latencies)
-    port_worst = int(dut.max_refill_latency_o.value)
-    presented_worst = max(latency for _, latency in bench.port_latencies)
+    port_worst = bench.port_worst()
     dut._log.info(f"{len(bench.latencies)} refills, worst latency {worst} cycles from the request "
-                  f"being raised, {presented_worst} from its presentation, {port_worst} cycles at "
-                  f"the port, deadline {REFILL_DEADLINE}")
+                  f"being raised, {port_worst} cycles at the ports, deadline {REFILL_DEADLINE}")
+    assert len(bench.port_latencies) == len(bench.latencies), "a refill was not timed at the ports"
     assert worst <= REFILL_DEADLINE
-    assert port_worst <= worst
-    assert port_worst == presented_worst, "the port maximum differs from the observed refills"
+    assert port_worst <= REFILL_DEADLINE, f"a refill took {port_worst} cycles at the ports"
+    assert port_worst <= worst, "a refill took longer at the ports than from its request"
 
 
 @cocotb.test()
-async def test_refill_maximum(dut):
-    """The refill maximum follows the longest refill, clears on request and saturates at 0xFFFF."""
+async def test_held_weil_windows(dut):
+    """Weil windows held back by the code RAM side are answered with their own chips, while the
+    LFSR refills behind them go ahead."""
     bench = await start_bench(dut)
 
     async def settle():
         await ClockCycles(dut.core_clk_i, 3)
         await FallingEdge(dut.core_clk_i)
 
-    def longest(since=-1):
-        return max((latency for cycle, latency in bench.port_latencies if cycle > since), default=0)
-
-    async def clear():
-        dut.max_refill_clear_i.value = 1
-        await FallingEdge(dut.core_clk_i)
-        dut.max_refill_clear_i.value = 0
-
-    # The maximum of ordinary refills, from the times the requests were presented
+    # Time ordinary refills at the ports
     for channel in range(4):
         await bench.setup(channel, codes.gps_ca(channel + 1), first_chip=50 * channel)
     await bench.stream(list(range(4)), 6)
     await settle()
-    assert int(dut.max_refill_latency_o.value) == longest(), "maximum of LFSR refills"
-    dut._log.info(f"maximum {longest()} cycles after {len(bench.port_latencies)} refills")
+    assert len(bench.port_latencies) == 24, f"{len(bench.port_latencies)} of 24 refills timed"
+    dut._log.info(f"longest of {len(bench.port_latencies)} LFSR refills: {bench.port_worst()} "
+                  "cycles at the ports")
 
-    # Two Weil windows held back by the code RAM side: one just below the field's limit, one past it
-    holds = {10: 65_400, 11: 66_000}
+    # Two Weil windows held back by the code RAM side for far longer than the deadline
+    holds = {10: 6_000, 11: 9_000}
     patterns = {10: 0x5A5A_0F0F, 11: 0x3C3C_F0F0}
     ticket_w = len(dut.weil_rsp_i) - HALF_CHIPS
     bench.weil_allowed = True
@@ -649,48 +676,37 @@ async def test_refill_maximum(dut):
     responder = cocotb.start_soon(code_ram_side())
     for channel in holds:
         bench.request(channel)
-    while 10 in bench.pending:
-        await ClockCycles(dut.core_clk_i, 500)
-    await settle()
-    below = bench.port_latencies[-1][1]
-    assert below < LATENCY_MAX, f"held refill took {below} cycles, meant to stay below the limit"
-    assert int(dut.max_refill_latency_o.value) == below, "maximum near the field's limit"
-    dut._log.info(f"a Weil window held back gives a maximum of {below} cycles")
-    while 11 in bench.pending:
-        await ClockCycles(dut.core_clk_i, 500)
-    await settle()
-    beyond = bench.port_latencies[-1][1]
-    assert beyond > LATENCY_MAX, f"held refill took only {beyond} cycles"
-    assert int(dut.max_refill_latency_o.value) == LATENCY_MAX, \
-        f"a refill of {beyond} cycles reads {int(dut.max_refill_latency_o.value):#x}"
-    dut._log.info(f"a refill of {beyond} cycles saturates the maximum at {LATENCY_MAX:#x}")
+    await ClockCycles(dut.core_clk_i, 20)
+    timed = len(bench.port_latencies)
+    left = {channel: 8 for channel in range(4)}
+    for _ in range(4000):
+        for channel in range(4):
+            if left[channel] and not bench.outstanding(channel):
+                bench.request(channel)
+                left[channel] -= 1
+        if not any(left.values()) and not any(bench.outstanding(c) for c in range(4)):
+            break
+        await FallingEdge(dut.core_clk_i)
+    await bench.settle_ports()
+    assert 10 in bench.pending and 11 in bench.pending, "a held window was answered early"
+    assert len(bench.port_latencies) == timed + 32, "LFSR refills waited behind held windows"
+    dut._log.info(f"32 LFSR refills went ahead of two held Weil windows, longest "
+                  f"{bench.port_worst(bench.now() - 2000)} cycles")
+    for channel in holds:
+        while channel in bench.pending:
+            await ClockCycles(dut.core_clk_i, 500)
+        await settle()
+        held = bench.port_latencies[-1][1]
+        assert held >= holds[channel], \
+            f"window held {holds[channel]} cycles was timed at {held} at the ports"
+        dut._log.info(f"a Weil window held {holds[channel]} cycles took {held} at the ports")
     responder.cancel()
     dut.weil_rsp_valid_i.value = 0
     bench.weil_allowed = False
 
-    # A clear in the cycle that a latency lands starts the new maximum with that latency
-    bench.request(0)
-    while not int(dut.refill_rsp_valid_o.value):
-        await FallingEdge(dut.core_clk_i)
-    await FallingEdge(dut.core_clk_i)
-    assert int(dut.latency_valid_q.value), "the clear missed the cycle of the measurement"
-    await clear()
-    await settle()
-    landed = bench.port_latencies[-1][1]
-    assert int(dut.max_refill_latency_o.value) == landed, \
-        f"clear with a landing latency of {landed} left {int(dut.max_refill_latency_o.value)}"
-
-    # A clear with nothing landing reads 0, then the maximum grows again from the new refills
-    await bench.drain()
-    await clear()
-    cleared_at = bench.now()
-    await settle()
-    assert int(dut.max_refill_latency_o.value) == 0, "maximum not cleared"
+    # The LFSR channels go on from where they stood
     await bench.stream(list(range(4)), 4)
-    await settle()
-    assert int(dut.max_refill_latency_o.value) == longest(cleared_at), "maximum after a clear"
     bench.check()
-    dut._log.info(f"cleared with a landing latency of {landed}, then {longest(cleared_at)} cycles")
 
 
 @cocotb.test()
@@ -777,14 +793,18 @@ async def test_reset_in_traffic(dut):
         assert not int(dut.sec_req_ready_o.value), "fetch accepted in reset"
         assert not int(dut.refill_rsp_valid_o.value), "response in reset"
     dut.core_rst_ni.value = 1
+    reset_end = bench.now()
 
-    # Every context is gone, so refills from the first cycle on are answered empty
+    # Every context is gone, so refills from the first cycle on are answered empty, and soon
     for channel in range(1, 4):
         bench.request(channel, gen=1)
     await bench.drain()
+    await bench.settle_ports()
     empty = [rsp for cycle, rsp in bench.responses[-4:]]
     assert all(rsp["chips"] == 0 for rsp in empty), "refill after reset delivered chips"
-    assert int(dut.max_refill_latency_o.value) < 20, "latency record survived the reset"
+    after_reset = [latency for cycle, latency in bench.port_latencies if cycle >= reset_end]
+    assert len(after_reset) == 4 and max(after_reset) < 20, \
+        f"refills in the first cycles after the reset took {after_reset} cycles at the ports"
 
     # Start again
     for channel in range(4):

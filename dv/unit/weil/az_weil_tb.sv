@@ -30,8 +30,7 @@ module az_weil_tb
     output logic                           load_ready_o,
     output logic                           weil_done_o,
     output logic                           weil_done_error_o,
-    output logic                           code_ram_written_o,
-    output logic          [ LATENCY_W-1:0] max_refill_latency_o
+    output logic                           code_ram_written_o
 );
 
   logic      weil_req_valid;
@@ -79,9 +78,7 @@ module az_weil_tb
       .weil_req_ready_i    (weil_req_ready),
       .weil_rsp_valid_i    (weil_rsp_valid),
       .weil_rsp_i          (weil_rsp),
-      .weil_rsp_ready_o    (weil_rsp_ready),
-      .max_refill_latency_o(max_refill_latency_o),
-      .max_refill_clear_i  (1'b0)
+      .weil_rsp_ready_o    (weil_rsp_ready)
   );
 
   az_weil u_weil (

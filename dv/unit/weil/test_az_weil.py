@@ -521,11 +521,14 @@ async def test_full_load_with_build_and_load(dut):
     await bench.stream([0, 1], 3 * SLOT_CHIPS // HALF_CHIPS)
     bench.check()
 
+    await bench.settle_ports()
     worst = max(bench.latencies)
-    port_worst = int(dut.max_refill_latency_o.value)
+    port_worst = bench.port_worst()
     dut._log.info(f"{len(bench.latencies)} refills over {bench.cycle - start} cycles, worst "
-                  f"latency {worst} cycles ({port_worst} at the port), deadline {REFILL_DEADLINE}")
+                  f"latency {worst} cycles ({port_worst} at the ports), deadline {REFILL_DEADLINE}")
+    assert len(bench.port_latencies) == len(bench.latencies), "a refill was not timed at the ports"
     assert worst <= REFILL_DEADLINE
+    assert port_worst <= REFILL_DEADLINE, f"a refill took {port_worst} cycles at the ports"
 
 
 @cocotb.test()
