@@ -175,18 +175,18 @@ target with 3 cores, on a machine shared with other jobs.
      - 945 s
    * - ``make pnr UNIT=az_time``
      - 3,345
-     - 5,746 (0)
-     - +105.8, +903.8
-     - +32.0, +15.9
+     - 4,497 (0)
+     - +121.4, +915.8
+     - +26.2, +15.8
      - proved, 6 s
-     - 167 s
+     - 163 s
    * - ``make pnr UNIT=az_fe``
-     - 4,489
-     - 6,786 (0)
-     - +306.8, +644.3 (core clock only)
-     - +37.2, +14.8 (core clock only)
-     - proved, 6 s
-     - 100 s
+     - 4,633
+     - 5,672 (0)
+     - +345.2, +674.3
+     - +27.4, +14.7
+     - proved, 18 s
+     - 227 s
    * - ``make pnr UNIT=az_dispatch``
      - 15,067
      - 24,727 (3)
@@ -213,11 +213,10 @@ Every routed netlist was proved equal to its RTL. The RTL of every unit but ``az
 ``az_acqfft``, ``az_time`` and ``az_fe`` leaves values open, so those proofs let the netlist take
 any value there. The proof of ``az_fe`` has two clocks and leaves out the guard against glitches.
 
-Every unit but ``az_fe`` passes ``make pnr``. ``az_fe`` fails on constraint gaps, because
-``syn/unit.sdc`` clocks only the core clock port. Its front-end side (313 register clock pins on
-``fe_clk_i``) is unclocked, so its paths are not timed, and 316 endpoints are unconstrained. The
-unit needs a front-end clock of 13 core periods in the unit constraints, with the same crossing
-exceptions as ``syn/constraints.sdc``.
+``az_fe`` is timed in both of its clocks. Its front-end side (``fe_clk_i``) is clocked at 13 core
+periods, and the paths between the two clocks are cut only into the synchronizer wrappers and from
+the word of the sample FIFO, as in ``syn/constraints.sdc``. The timer finds no constraint gap, and
+the unit passes ``make pnr``.
 
 Hold at the fast corner
 =======================
