@@ -547,6 +547,32 @@ module az_acq
     end
   end
 
+`ifndef SYNTHESIS
+  // Count the forward steps as the transform does
+  localparam int unsigned FEED_LATENCY = 3;
+
+  logic [ACQ_POINT_W-1:0] fwd_in_point_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      fwd_in_point_q <= '0;
+    end else if (fft_in_valid) begin
+      fwd_in_point_q <= fwd_in_point_q + 1'b1;
+    end
+  end
+
+  `AZ_ASSERT(
+      spectrum_bounds_at_first, core_clk_i, core_rst_ni,
+      frame_push && (frame_in.kind == FRAME_SPECTRUM) |-> ##FEED_LATENCY fft_in_valid && (fwd_in_point_q == '0) && (fwd_in_exponent_q == ACQ_EXP_W'(SPECTRUM_EXPONENT)))
+
+  `AZ_ASSERT(
+      segment_bounds_at_first, core_clk_i, core_rst_ni,
+      frame_push && (frame_in.kind != FRAME_SPECTRUM) |-> ##FEED_LATENCY fft_in_valid && (fwd_in_point_q == '0) && (fwd_in_exponent_q == ACQ_EXP_W'(SEGMENT_EXPONENT)))
+
+  `AZ_ASSERT(first_point_framed, core_clk_i, core_rst_ni,
+             fft_in_valid && (fwd_in_point_q == '0) |-> $past(frame_push, FEED_LATENCY))
+`endif
+
   `AZ_ASSERT(job_held, core_clk_i, core_rst_ni,
              job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
 
