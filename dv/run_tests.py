@@ -670,11 +670,13 @@ def main():
     run.pool.run()
 
     # Keep every test's outcome for the planted-fault runs of the same tree
+    summary = f"{run.passed} passed, {len(run.failures)} failed" \
+        + (f", {run.skipped} skipped" if run.skipped else "")
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, "results.json"), "w") as listing:
         json.dump({"sources": digest, "seed": args.seed, "hook": os.path.abspath(args.hook),
-                   "timeout": args.timeout,
-                   "filter": run.user_filter, "tests": run.results}, listing, indent=1)
+                   "timeout": args.timeout, "filter": run.user_filter, "summary": summary,
+                   "tests": run.results}, listing, indent=1)
     if args.record_times:
         record_times(args.times, run, not args.only and run.user_filter is None)
 
@@ -684,8 +686,7 @@ def main():
         print(f"known failure: {test} ({reason})")
     for test, detail in run.failures:
         print(f"failed: {test} ({detail})")
-    print(f"{run.passed} passed, {len(run.failures)} failed"
-          + (f", {run.skipped} skipped" if run.skipped else ""))
+    print(summary)
     return 1 if run.failures or run.passed + len(run.known_failed) == 0 else 0
 
 
