@@ -195,12 +195,12 @@ target with 3 cores, on a machine shared with other jobs.
      - proved, 10 s
      - 163 s
    * - ``make pnr UNIT=az_dma``
-     - 42,326
-     - 85,186 (0)
-     - +200.1, +469.3
-     - +61.0, +15.6
-     - proved, 27 s
-     - 192 s
+     - 43,898
+     - 64,731 (0)
+     - +306.0, +798.8
+     - +44.0, +19.7
+     - proved, 56 s
+     - 492 s
    * - ``make pnr UNIT=az_regs``
      - 25,434
      - 39,411 (7)
@@ -221,17 +221,16 @@ the unit passes ``make pnr``.
 Hold at the fast corner
 =======================
 
-The 40 ps of clock uncertainty also applies to hold. At the fast corner a register's clock-to-output
-delay is about 40 ps, so most register-to-register paths with little logic between them miss hold
-before repair, and the repair adds buffers to each. In ``az_dma`` 12,882 endpoints start short of
-the repair's aim, and the repair adds 36,735 hold buffers, most of the growth from 42,326 to 85,186
-cells. The flow's own hold repair stops at 20% more instances, too few for ``az_dma``, so
-``pnr/hold.tcl`` repeats the repair with a larger budget after the clock tree. Hold is repaired to
-20 ps (``HOLD_SLACK_MARGIN``) because the hold slack moves by several picoseconds between the
-global-route estimate and the extracted layout. With an aim of 10 ps, ``az_bsync`` ended 0.8 ps
-short on a path into the write data of a macro, whose 50 ps hold time and later clock leave little
-room. The closest path now is of the same kind, in ``az_loop`` (+1.7 ps, into ``wd_in[54]`` of a
-settings macro).
+Hold is checked with 10 ps of clock uncertainty and repaired to a slack of 20 ps
+(``HOLD_SLACK_MARGIN``), because the hold slack moves by several picoseconds between the
+global-route estimate and the extracted layout. At the fast corner a register's clock-to-output
+delay is about 40 ps, so register-to-register paths with little logic between them still start
+short of that aim, and the repair adds buffers to each. In ``az_dma`` 8,992 endpoints start short,
+and the repair adds 14,752 hold buffers, most of the growth from 43,898 to 64,731 cells. Under the
+former constraints, with 40 ps of uncertainty on hold as well as setup, and the former RTL, the
+unit grew from 42,326 to 85,186 cells with 36,735 hold buffers. The flow's own hold repair stops at 20% more instances (10,436
+buffers in ``az_dma``), so ``pnr/hold.tcl`` repeats the repair with a larger budget after the
+clock tree, and the flow repairs again after global routing.
 
 Large units
 ===========
