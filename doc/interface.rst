@@ -409,7 +409,8 @@ Ring r (0 dumps, 1 measurements, 2 acquisition results, 3 events) has eight regi
      - ``RING_READ_INDEX``
      - RW
      - 0
-     - Records consumed by firmware (free running, 32 bits)
+     - Records consumed by firmware (free running, 32 bits). A write that sets ``RING_CTRL[0]``
+       while it is clear also clears this register.
    * - 0x14
      - ``RING_COALESCE``
      - RW
@@ -2067,7 +2068,8 @@ Rings
 
 Each ring is an array of 2^size records at its base address. Record i is written at base + (i mod
 2^size) x record size as one INCR burst (8 beats for 64 bytes, 4 for 32, 2 for 16). A ring is full
-when write index minus read index equals 2^size. ``RING_FAIL_COUNT`` and ``RING_LAST_FAIL`` are
+when write index minus read index, taken modulo 2^16, is 2^size or more, so a read index that firmware
+sets ahead of the write index holds the ring full until it is corrected. ``RING_FAIL_COUNT`` and ``RING_LAST_FAIL`` are
 cleared only by a core reset, not by disabling the ring. Firmware consumes records and then writes the new
 read index.
 
@@ -2120,7 +2122,10 @@ event sequence 0.
 Setting ``RING_CTRL[0]`` starts the ring once every write it issued before the disable (records and
 write-index copies) has been answered and its queue has been emptied, one record per cycle, and at
 the earliest in the second core cycle after the write. Until then the ring stays disabled. When it
-starts, the write index, the sequence number and the coalescing count begin again from 0. A ring
+starts, the write index, the sequence number and the coalescing count begin again from 0. The write
+that sets ``RING_CTRL[0]`` clears ``RING_READ_INDEX``, so the ring starts empty whatever firmware had
+consumed before the disable. A write of ``RING_CTRL`` that leaves the ring enabled, and the write that
+disables it, keep the read index. A ring
 that is enabled in the cycle after the disable is therefore still disabled for at least one cycle
 and drops its queue exactly as a long disable does. The base, size and copy offset are taken as
 they stand when the ring starts.

@@ -397,8 +397,14 @@ module az_regs
               );
               RING_BASE_HI:
               ring_base_hi_q[r] <= apply_strobes(ring_base_hi_q[r], w_data_q, w_strb_q);
-              RING_CTRL:
-              ring_ctrl_q[r] <= apply_strobes(ring_ctrl_q[r], w_data_q, w_strb_q) & RING_CTRL_MASK;
+              RING_CTRL: begin
+                ring_ctrl_q[r] <= apply_strobes(ring_ctrl_q[r], w_data_q, w_strb_q) & RING_CTRL_MASK;
+
+                // Restart the read index with the write index, so a re-enabled ring is empty
+                if (!ring_ctrl_q[r][0] && apply_strobes(ring_ctrl_q[r], w_data_q, w_strb_q)[0]) begin
+                  ring_read_index_q[r] <= '0;
+                end
+              end
               RING_READ_INDEX:
               ring_read_index_q[r] <= apply_strobes(ring_read_index_q[r], w_data_q, w_strb_q);
               RING_COALESCE:

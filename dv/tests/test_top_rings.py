@@ -154,6 +154,9 @@ class RingTest(AzTest):
         # Consume from index 0 again, because the write index restarts there
         if self.rewrite_read_index:
             await self.axil.write_ok(regs.ring_reg(0, regs.RING_READ_INDEX), 0)
+        else:
+            kept = await self.axil.read(regs.ring_reg(0, regs.RING_READ_INDEX))
+            assert kept == 0, f"{name}: RING_READ_INDEX {kept} after the enable"
         reenabled = await self.sample_count()
         writes = [c for c, d in self.lite_writes if d in (self.ctrl(False), self.ctrl(True))]
         disabled, enabled = writes[-2:]
@@ -281,8 +284,8 @@ class DisableManyCycles(RingTest):
 @pyuvm.test(timeout_time=500, timeout_unit="us")
 class DisableKeepingReadIndex(RingTest):
     """As DisableOneCycle, with RING_READ_INDEX left at the count consumed before the disable.
-    The restarted ring is not full, since its write index minus that read index does not
-    equal the ring size, so it must write the next group from index 0."""
+    The enable clears the read index, so the restarted ring is empty and must write the next
+    group from index 0."""
 
     case = ("one cycle, read index kept", None, False)
     rewrite_read_index = False

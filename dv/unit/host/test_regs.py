@@ -650,3 +650,30 @@ async def test_ring_drop_count(dut):
     dut.ring_status_i.value = 0
     assert await env.read(RING_DROP_COUNT + 8) == 0xFFFF_FFFF, "drop count did not saturate"
     dut._log.info("drop count saturates at 0xFFFF_FFFF")
+
+
+@cocotb.test()
+async def test_enable_clears_read_index(dut):
+    """Setting RING_CTRL[0] clears RING_READ_INDEX, and a write that keeps the ring enabled does not."""
+    env = HostEnv(dut)
+    await env.start()
+    for ring in range(4):
+        ctrl = RING_BASE + RING_STRIDE * ring + RING_CTRL
+        read_index = RING_BASE + RING_STRIDE * ring + RING_READ_INDEX
+
+        # Leave a consumed count, then enable
+        assert await env.write(read_index, 24) == 0
+        assert await env.write(ctrl, 8 << 1) == 0
+        assert await env.read(read_index) == 24, "a write with the ring disabled changed the index"
+        assert await env.write(ctrl, (8 << 1) | 1) == 0
+        assert await env.read(read_index) == 0, f"ring {ring}: enable kept the read index"
+
+        # Consume while enabled, then rewrite the control word with the ring still enabled
+        assert await env.write(read_index, 5) == 0
+        assert await env.write(ctrl, (9 << 1) | 1) == 0
+        assert await env.read(read_index) == 5, f"ring {ring}: a write of an enabled ring cleared it"
+
+        # Disable again and leave the index as firmware wrote it
+        assert await env.write(ctrl, 9 << 1) == 0
+        assert await env.read(read_index) == 5, f"ring {ring}: the disable cleared the read index"
+        dut._log.info("ring %d: enable clears the read index, other control writes keep it", ring)
