@@ -171,13 +171,13 @@ module az_loop_filter
     end
 
     az_loop_mul #(
-        .A_W  (MANTISSA_W),
-        .B_W  (ERROR_W),
-        .LOW_W(8)
+        .A_W  (ERROR_W),
+        .B_W  (MANTISSA_W),
+        .LOW_W(12)
     ) u_product (
         .clk_i(clk_i),
-        .a_i  (mantissa_q[t]),
-        .b_i  (error_q[t]),
+        .a_i  (error_q[t]),
+        .b_i  (mantissa_q[t]),
         .p_o  (product[t])
     );
 
