@@ -92,12 +92,12 @@ def _correlation_product(rng, chips, order):
     i, q = frontend.signal(rng, 40_920, chips, doppler_hz=0.0, code_phase_chips=77.0,
                            cn0_dbhz=55.0)
     wiped = acq.wipe_segment(*acq.capture_exact(i, q, 0, 1), 0, 0)
-    data_re, data_im, _, _ = acq.search_transform(*wiped, False)
+    data_re, data_im, _, _ = acq.transform_flagged(*wiped, False, *acq.SEGMENT_BOUNDS)
     code_re, code_im, _ = acq.code_spectrum(chips, 1023)
     re = acq._saturate(acq._round_shift(data_re * code_re + data_im * code_im, acq.PRODUCT_SHIFT),
-                       acq.WORD_BITS)
+                       acq.PRODUCT_BITS)
     im = acq._saturate(acq._round_shift(data_im * code_re - data_re * code_im, acq.PRODUCT_SHIFT),
-                       acq.WORD_BITS)
+                       acq.PRODUCT_BITS)
     return re[order], im[order]
 
 
@@ -177,6 +177,31 @@ def test_transform_bounds_and_flag():
     assert flagged and flagged_again and clipped
     assert acq.transform_traced(impulse, zeros, False, 0, 14)[2:] == (True, True)
     print("exponents and bounds as specified; a frame is flagged exactly when it breaks a bound")
+
+
+def test_search_bounds_hold():
+    # Worst-case wiped point and product frame against the bounds the search gives its frames
+    widest = int(np.max(np.abs(acq.WIPE_COS) + np.abs(acq.WIPE_SIN)))
+    assert widest == 180
+    part = acq.WIPE_GAIN * 8 * widest
+    e, q = acq.SEGMENT_BOUNDS
+    assert part <= (1 << q) - 1 and acq.POINTS * 2 * part < acq.BOUND_SUM << (12 + e)
+    e, q = acq.PRODUCT_BOUNDS
+    limit = 1 << (acq.PRODUCT_BITS - 1)
+    assert limit == 1 << q and acq.POINTS * 2 * limit < acq.BOUND_SUM << (12 + e)
+    replica = acq.replica_points(codes.code_chips(codes.gps_ca(6)), 1023)
+    assert acq.smallest_bounds(replica, np.zeros_like(replica)) == acq.SPECTRUM_BOUNDS
+
+    # A full-scale snapshot at every table phase and a strong narrow-band one flag no frame
+    rng = np.random.default_rng(8)
+    chips = codes.code_chips(codes.gps_ca(6))
+    extreme = np.where(rng.integers(0, 2, 2 * acq.SEGMENT_SAMPLES) > 0, 7, -8)
+    tone = np.round(7.4 * np.cos(2 * np.pi * 0.01 * np.arange(2 * acq.SEGMENT_SAMPLES)))
+    for name, (snap_i, snap_q) in {"full-scale signs": (extreme, -extreme[::-1]),
+                                   "tone": (tone.astype(np.int64), tone.astype(np.int64))}.items():
+        result = acq.search_exact(snap_i, snap_q, chips, 1023, -5000, 2500, 5, 1, 2)
+        assert result.saturated_frames == 0, name
+    print(f"largest |cos| + |sin| {widest}; no search frame breaks its bounds")
 
 
 def test_capture_exact_against_direct_sums():

@@ -279,6 +279,10 @@ DOPPLER_SCALE = 550_293_210
 WIPE_GAIN = 64
 REPLICA_AMPLITUDE = 65_536
 PRODUCT_SHIFT = 9
+PRODUCT_BITS = 13
+SPECTRUM_BOUNDS = (13, 17)
+SEGMENT_BOUNDS = (14, 17)
+PRODUCT_BOUNDS = (10, 12)
 PRODUCT_EXPONENT = 26
 COHERENT_BITS = 22
 RECORD_SHIFT = 24
@@ -332,17 +336,7 @@ def code_spectrum(chips, chips_per_ms):
 
 def code_spectrum_flagged(chips, chips_per_ms):
     points = replica_points(chips, chips_per_ms)
-    return search_transform(points, np.zeros_like(points), False)
-
-
-# The specification names no bounds for the search's frames, so each frame takes the smallest
-# bounds that its own points keep, as the transform's exponent followed its input before.
-def search_bounds(re, im):
-    return smallest_bounds(re, im)
-
-
-def search_transform(re, im, inverse):
-    return transform_flagged(re, im, inverse, *search_bounds(re, im))
+    return transform_flagged(points, np.zeros_like(points), False, *SPECTRUM_BOUNDS)
 
 
 def correlate_segment(snap_i, snap_q, segment, hz, spectrum):
@@ -354,13 +348,13 @@ def correlate_segment(snap_i, snap_q, segment, hz, spectrum):
 def correlate_segment_flagged(snap_i, snap_q, segment, hz, spectrum):
     """correlate_segment() and the number of its two transform frames flagged as saturated."""
     code_re, code_im, code_exp = spectrum[:3]
-    data_re, data_im, data_exp, data_flag = search_transform(
-        *wipe_segment(snap_i, snap_q, segment, hz), False)
+    data_re, data_im, data_exp, data_flag = transform_flagged(
+        *wipe_segment(snap_i, snap_q, segment, hz), False, *SEGMENT_BOUNDS)
     product_re = data_re * code_re + data_im * code_im
     product_im = data_im * code_re - data_re * code_im
-    z_re = _saturate(_round_shift(product_re, PRODUCT_SHIFT), WORD_BITS)
-    z_im = _saturate(_round_shift(product_im, PRODUCT_SHIFT), WORD_BITS)
-    out_re, out_im, out_exp, out_flag = search_transform(z_re, z_im, True)
+    z_re = _saturate(_round_shift(product_re, PRODUCT_SHIFT), PRODUCT_BITS)
+    z_im = _saturate(_round_shift(product_im, PRODUCT_SHIFT), PRODUCT_BITS)
+    out_re, out_im, out_exp, out_flag = transform_flagged(z_re, z_im, True, *PRODUCT_BOUNDS)
     return (out_re, out_im, data_exp + code_exp + out_exp - PRODUCT_EXPONENT,
             int(data_flag) + int(out_flag))
 
