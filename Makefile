@@ -6,6 +6,8 @@ PYTHON ?= python3
 JOBS ?= 2
 TESTS ?=
 TEST_FLAGS ?=
+RANDOM_START_SEED ?= 1
+RANDOM_START := $(if $(RANDOM_START_SEED),--random-start $(RANDOM_START_SEED))
 CI_TIMES := build/ci_stage_times.txt
 TOP := az_top
 DESIGN := rtl/az_top.f
@@ -46,13 +48,15 @@ $(addprefix lint-slang-,$(BUILDS)): lint-slang-%: $(DESIGN) $(MACROS)
 	@echo "lint $*: slang"
 	slang $(SLANG_FLAGS) $(addprefix -G ,$(PARAMS_$*)) -f $(MACROS) -f $(DESIGN)
 
-# Run every unit and top-level test through the simulator, the longest jobs first
+# Run every unit and top-level test through the simulator, the longest jobs first. The unit rows
+# and three top-level modules run again from a random start state, unless RANDOM_START_SEED is empty
 test: $(DESIGN) $(MACROS) dv/tb/tb.f
-	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) --jobs $(JOBS) $(TEST_FLAGS) $(TESTS)
+	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) --jobs $(JOBS) $(RANDOM_START) $(TEST_FLAGS) $(TESTS)
 
 # Run the tests and write their times into dv/test_times.txt, which orders and splits the jobs
 test-times: $(DESIGN) $(MACROS) dv/tb/tb.f
-	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) --jobs $(JOBS) --record-times $(TEST_FLAGS) $(TESTS)
+	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) --jobs $(JOBS) --record-times $(RANDOM_START) \
+	  $(TEST_FLAGS) $(TESTS)
 
 # Elaborate every shipped build for synthesis
 elab: $(addprefix elab-,$(BUILDS))

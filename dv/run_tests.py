@@ -6,6 +6,7 @@ import glob
 import hashlib
 import heapq
 import importlib.util
+import inspect
 import json
 import os
 import queue
@@ -23,6 +24,9 @@ TIMES = os.path.join(ROOT, "dv", "test_times.txt")
 RUNNING = re.compile(r"running (\S+)\.(\w+) \(\d+/\d+\)")
 USES_COCOTB = re.compile(r"^\s*(import|from) (cocotb|pyuvm)\b", re.MULTILINE)
 SOURCE_FOLDERS = ("rtl", "dv", "tools", "formal")
+MODULE = re.compile(r"^\s*module\s+(\w+)", re.MULTILINE)
+INSTANCE = re.compile(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", re.MULTILINE)
+RANDOM_TOP_MODULES = ("test_top_smoke", "test_top_host", "test_top_reset")
 COCOTB = {}
 PRINTING = threading.Lock()
 RUNNING_GROUPS = set()
@@ -155,6 +159,23 @@ def absolute_list(source, out):
         option = word if word in ("-f", "-v", "-y") and not option else None
 
 
+def design_modules(top, sources):
+    """The top if it is a module of rtl/, else the modules of rtl/ that the testbench top holds."""
+    files = [w for w in open(sources).read().split() if not w.startswith(("+", "-"))]
+    texts = {path: open(path, errors="replace").read() for path in files if os.path.isfile(path)}
+    rtl = os.path.join(ROOT, "rtl") + os.sep
+    design = {name for path, text in texts.items() if path.startswith(rtl)
+              for name in MODULE.findall(text)}
+    if top in design:
+        return [top]
+    bench = next((t for t in texts.values() if top in MODULE.findall(t)), "")
+    return sorted({name for name in INSTANCE.findall(bench) if name in design})
+
+
+def hook_options(row):
+    return {"random_start": row["random_start"]} if row.get("random_start") else {}
+
+
 def say(line):
     """Print one whole line from any thread."""
     with PRINTING:
@@ -280,7 +301,8 @@ def run_module(hook, row, sources, module, run_dir, args, test=None, test_filter
         command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
                    f"--junitxml={results}", module]
     else:
-        command = hook.run(row["top"], sources, row["params"], run_dir, args.seed, module != "-")
+        command = hook.run(row["top"], sources, row["params"], run_dir, args.seed, module != "-",
+                           **hook_options(row))
     log_path = os.path.join(run_dir, "log.txt")
     start = time.time()
     CPU_SECONDS.value = 0.0
@@ -338,11 +360,20 @@ def build_row(row, hook, args):
         return None, str(missing)
     with open(sources, "w") as listing:
         listing.write("\n".join(words) + "\n")
+
+    # Find the design under the testbench, whose modules start from random values
+    if row.get("random_start") == "design":
+        modules = design_modules(row["top"], sources)
+        if not modules:
+            return None, f"no module of rtl/ found in {row['top']} to start from random values"
+        row["random_start"] = (modules, args.random_start)
+        say(f"[{row['name']}] starting {', '.join(modules)} from random values, seed "
+            f"{args.random_start}")
     say(" ".join([f"[{row['name']}] building {row['top']}"]
                  + [f"{k}={v}" for k, v in row["params"].items()]))
     log_path = os.path.join(build_dir, "build.log")
-    code = run_logged(hook.build(row["top"], sources, row["params"], build_dir), build_dir,
-                      dict(os.environ), log_path, args.timeout)
+    command = hook.build(row["top"], sources, row["params"], build_dir, **hook_options(row))
+    code = run_logged(command, build_dir, dict(os.environ), log_path, args.timeout)
     if code != 0:
         return None, f"build failed, see {os.path.relpath(log_path, ROOT)}"
     return sources, None
@@ -630,6 +661,10 @@ def main():
                              "does not list whole (auto), for all of them, or for none")
     parser.add_argument("--also", action="append", default=[], metavar="NAME: COMMAND",
                         help="a shell command to run in the same pool, passing on exit 0")
+    parser.add_argument("--random-start", type=int, metavar="SEED",
+                        help="also run the unit rows, and " + ", ".join(RANDOM_TOP_MODULES) +
+                        " of the top-level rows, with the design started from random two-state"
+                        " values drawn from SEED, as rows named ROW:rand")
     args = parser.parse_args()
     started = time.time()
     for number in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
@@ -638,10 +673,20 @@ def main():
     spec = importlib.util.spec_from_file_location("simulator", args.hook)
     hook = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(hook)
+    takes_start = "random_start" in inspect.signature(hook.run).parameters
+    if args.random_start is not None and not takes_start:
+        sys.exit(f"{args.hook} cannot start the design from random values")
     COCOTB.update(python=cocotb_config("--python-bin"), libpython=cocotb_config("--libpython"),
                   entry=cocotb_config("--pygpi-entry-point"))
     digest = source_digest()
     rows = load_table(args.table)
+
+    # Add a random-start copy of each row that has a design top level
+    if args.random_start is not None:
+        for row in list(rows):
+            if row["top"] != "-":
+                rows.append(dict(row, name=row["name"] + ":rand", random_start="design",
+                                 top_level=row["top"] == "az_tb"))
     run = Run(args, hook, load_known(args.known), load_times(args.times))
 
     # Refuse test modules that no row runs
@@ -656,7 +701,12 @@ def main():
     # Build each configuration once, then run its modules or their tests
     for row in rows:
         modules = row_modules(row)
-        if args.only and row["name"] not in args.only:
+        if row.get("top_level"):
+            modules = [m for m in modules if module_name(m) in RANDOM_TOP_MODULES]
+            if not modules:
+                continue
+        base = row["name"].split(":")[0]
+        if args.only and row["name"] not in args.only and base not in args.only:
             modules = [m for m in modules if module_name(m) in args.only]
             if not modules:
                 continue
