@@ -93,6 +93,7 @@ class AzTest(uvm_test):
         """Clocks, both resets, rings, then samples flowing with numbering calibrated."""
         h = self.harness
         h.init_ports()
+        await h.assert_resets()
         h.start_core_clock()
         await h.start_fe_clock(self.phase_ps if phase_ps is None else phase_ps)
         await ClockCycles(self.dut.core_clk, 10)

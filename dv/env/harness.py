@@ -57,13 +57,19 @@ class Harness:
 
     def init_ports(self):
         dut = self.dut
-        dut.core_rst_n.value = 0
-        dut.fe_rst_n.value = 0
+        dut.core_rst_n.value = 1
+        dut.fe_rst_n.value = 1
         dut.player_load.value = 0
         dut.player_enable.value = 0
         dut.player_start.value = 0
         dut.player_length.value = 1
         dut.time_mark.value = 0
+
+    async def assert_resets(self):
+        """Assert both resets before the first clock edge, so that a random start sees an edge."""
+        await Timer(1, unit="ns")
+        self.dut.core_rst_n.value = 0
+        self.dut.fe_rst_n.value = 0
 
     async def core_reset(self, hold_cycles=8):
         await FallingEdge(self.dut.core_clk)
