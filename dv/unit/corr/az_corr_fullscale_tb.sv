@@ -19,7 +19,7 @@ module az_corr_fullscale_tb;
   localparam int signed WIPED_Q = -64;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   int unsigned errors = 0;
 
   always #(CORE_PERIOD / 2) clk = !clk;
@@ -175,7 +175,11 @@ module az_corr_fullscale_tb;
   initial begin
     chan_cmd_valid = 1'b0;
     chan_cmd = '0;
-    #(5 * CORE_PERIOD);
+
+    // Assert the reset before the first clock edge, so that a random start sees an edge
+    #(CORE_PERIOD / 4);
+    rst_n = 1'b0;
+    #(5 * CORE_PERIOD - CORE_PERIOD / 4);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
     chan_cmd.op <= CHAN_OP_START;
