@@ -202,12 +202,12 @@ target with 3 cores, on a machine shared with other jobs.
      - proved, 56 s
      - 492 s
    * - ``make pnr UNIT=az_regs``
-     - 25,434
-     - 39,411 (7)
-     - +284.4, +599.4
-     - +31.0, +13.4
-     - proved, 26 s
-     - 216 s
+     - 26,092
+     - 35,170 (7)
+     - +289.5, +570.1
+     - +59.3, +20.4
+     - proved, 90 s
+     - 471 s
 
 Every routed netlist was proved equal to its RTL. The RTL of every unit but ``az_codeng``,
 ``az_acqfft``, ``az_time`` and ``az_fe`` leaves values open, so those proofs let the netlist take
