@@ -59,9 +59,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - 69,795 (19,541)
    * - ``az_codeng``
      - ``make synth-unit UNIT=az_codeng``
-     - -26 ps
-     - +24 ps
-     - 22,608
+     - -25 ps
+     - +12 ps
+     - 21,711 (3,515)
    * - ``az_weil``
      - ``make synth-unit UNIT=az_weil``
      - -1,037 ps
