@@ -188,12 +188,12 @@ target with 3 cores, on a machine shared with other jobs.
      - proved, 18 s
      - 227 s
    * - ``make pnr UNIT=az_dispatch``
-     - 15,067
-     - 24,727 (3)
-     - +242.8, +588.6
-     - +46.9, +11.8
-     - proved, 10 s
-     - 163 s
+     - 15,082
+     - 20,628 (3)
+     - +294.1, +540.0
+     - +32.7, +17.0
+     - proved, 31 s
+     - 355 s
    * - ``make pnr UNIT=az_dma``
      - 43,898
      - 64,731 (0)
