@@ -298,11 +298,16 @@ freed-half signal, which the assumed ``refill_free_spacing`` then constrains.
 Results
 =======
 
-Each proof was run once on this machine with its ``make formal-*`` target, and the ``corr_2x2``
-unit test passed with every checker bound. The table gives the engine's verdict and the
-wall-clock time, which depends on the load of the machine (a load average of 5 to 11 on 8 cores
-during these runs). An unbounded proof holds in every reachable state. A bounded check holds only
-in the first cycles that it names, counted from the first cycle of reset.
+Each task was run on this machine with the ``sby`` command of its ``make formal-*`` target, two
+tasks at a time, after the slices gained their refill timing outputs, and the ``corr_2x2`` unit
+test passed with every checker bound. The table gives the engine's verdict and the wall-clock
+time, which depends on the load of the machine (a load average of 10 to 18 on 8 cores during
+these runs). An unbounded proof holds in every reachable state. A bounded check holds only in the
+first cycles that it names, counted from the first cycle of reset.
+
+The first run of ``window``, ``timing`` and ``az_corr_refill_taps.sby`` reached the time limit,
+while two simulations shared the machine with the proofs, and the table gives their second run.
+``timing`` ended 18 seconds short of its limit, so on a busier machine it can fail on time alone.
 
 .. list-table::
    :header-rows: 1
@@ -315,36 +320,36 @@ in the first cycles that it names, counted from the first cycle of reset.
    * - ``az_corr_rotation.sby``
      - ABC PDR
      - all 8 rotation properties proved in both slices
-     - 40 s
+     - 125 s
    * - ``az_corr_refill.sby``, ``slot``
      - ABC PDR
      - proved
-     - 29 s
+     - 71 s
    * - ``az_corr_refill.sby``, ``window``
      - ABC PDR
      - proved
-     - 334 s
+     - 756 s
    * - ``az_corr_refill.sby``, ``port``
      - ABC PDR
      - proved
-     - 27 s
+     - 52 s
    * - ``az_corr_refill.sby``, ``timing``
      - k-induction, depth 14
      - proved
-     - 476 s
+     - 882 s
    * - ``az_corr_refill.sby``, ``start``
      - ABC PDR
      - proved
-     - 130 s
+     - 534 s
    * - ``az_corr_refill.sby``, ``age``
      - k-induction, depth 3
      - proved, ``refill_freed_half`` and ``refill_within_bound`` included
-     - 13 s
+     - 27 s
    * - ``az_corr_refill_taps.sby``
      - ABC BMC, depth 30
      - every refill property, ``refill_taps_loaded`` included, holds for 30 cycles with W = 4 and
        L = 8
-     - 271 s
+     - 409 s
 
 No property failed, and no counterexample was found in these runs.
 
@@ -396,3 +401,6 @@ What the proofs leave out
   nothing about them.
 - ``refill_taps_loaded``, which is checked only to depth 30, where no freed half can age to N.
 - The correlator sums, secondary chips, dumps, measurements and events, which no property names.
+- The slices' refill timing behind ``CODE_REFILL_MAX``. The harness leaves the correlator's
+  maximum unconnected, so the timing logic drives no property and is removed from the proof
+  model. The ``corr_2x2`` and ``corr_refill_max`` unit tests check it.
