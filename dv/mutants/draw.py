@@ -497,6 +497,8 @@ def main():
     parser.add_argument("units", nargs="*", help="units whose share to draw")
     parser.add_argument("--replace", metavar="ID", help="replace a row whose line is gone or that does not build")
     parser.add_argument("--list", metavar="UNIT", help="print the unit's candidate lines and exit")
+    parser.add_argument("--relocate", action="store_true",
+                        help="move each row's file:line to where its old text now stands")
     args = parser.parse_args()
     work = os.path.join(ROOT, "build", "mutants")
 
@@ -507,6 +509,19 @@ def main():
 
     rows, removed = read_table()
     used = {r["file:line"] for r in rows}
+
+    # Follow rows whose text moved, and name those whose line is gone
+    if args.relocate:
+        for row in rows:
+            number = locate(row)
+            path, old = row["file:line"].rsplit(":", 1)
+            if number is None:
+                print(f"{row['id']} {row['file:line']}: line gone")
+            elif str(number) != old:
+                row["file:line"] = f"{path}:{number}"
+                print(f"{row['id']} moved from line {old} to {row['file:line']}")
+        write_table(rows, removed)
+        return 0
 
     # Replace one row that left the table
     if args.replace:
