@@ -8,7 +8,7 @@ import sys
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.axi.axi_channels import (AxiARBus, AxiARSink, AxiAWBus, AxiAWSink, AxiBBus,
                                         AxiBSource, AxiRBus, AxiReadBus, AxiRSource, AxiWBus,
@@ -416,8 +416,13 @@ class DmaEnv:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_NS, unit="ns").start())
+
+        # Give the reset a falling edge before the first clock, whatever the start state
+        dut.core_rst_ni.value = 1
+        await Timer(1, unit="ns")
         dut.core_rst_ni.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_NS, unit="ns").start())
         dut.ring_cfg_i.value = 0
         dut.sample_count_i.value = self.sample_count
         dut.rd_cmd_valid_i.value = 0

@@ -9,7 +9,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 from env.fields import pack as pack_fields
@@ -149,8 +149,13 @@ class HostEnv:
 
     async def start(self):
         dut = self.dut
-        dut.core_rst_ni.value = 0
+
+        # Give the reset a falling edge before the first clock, whatever the start state
+        dut.core_rst_ni.value = 1
         self.drive_defaults()
+        await Timer(1, unit="ns")
+        dut.core_rst_ni.value = 0
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_PERIOD_PS, unit="ps").start())
         self.num_bands = int(dut.num_bands_o.value)
         units = int(dut.units_o.value)
