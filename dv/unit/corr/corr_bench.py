@@ -7,7 +7,7 @@ from pathlib import Path
 
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
@@ -135,6 +135,12 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
+
+        # Give the reset a falling edge before the first clock, whatever the start state
+        dut.core_rst_ni.value = 1
+        await Timer(1, unit="ns")
+        dut.core_rst_ni.value = 0
+        await Timer(1, unit="ns")
         Clock(dut.core_clk_i, 1880, unit="ps").start()
         for name in ("token_valid_i", "chan_cmd_valid_i", "rate_write_valid_i", "sec_phase_valid_i",
                      "refill_req_ready_i", "refill_rsp_valid_i", "sec_req_ready_i", "sec_rsp_valid_i",
