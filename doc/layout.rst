@@ -146,12 +146,12 @@ target with 3 cores, on a machine shared with other jobs.
      - proved, 42 s
      - 338 s
    * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=0"``
-     - 85,742
-     - 111,510 (33)
-     - +111.6, +840.7
-     - +58.7, +12.7
-     - proved, 86 s
-     - 380 s
+     - 62,439
+     - 68,420 (29)
+     - +147.1, +803.4
+     - +50.9, +20.4
+     - proved, 350 s
+     - 1,206 s
    * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=1"``
      - 89,430
      - 133,057 (47)
