@@ -5,7 +5,9 @@ The architecture was reviewed before design work by reviewers who had no part in
 only the requirements and the plan. Each row gives a case that failed against the plan, its severity,
 the fix now in the design or the specification, and the test or run that covers it. Rows DR-01 to
 DR-13 come from the first review. Rows SR-1 to SR-6 come from a second reading of the plan, and each
-of them held against the plan as it then stood.
+of them held against the plan as it then stood. Rows CR-1 to CR-10 come from a code review of the
+feature-complete block, and each of them held against the RTL as it then stood, except CR-7, which
+did not.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -149,8 +151,8 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - medium
      - The acquisition record carries the snapshot's first sample count, and the bit-sync event the
        sequence number of the first summed dump.
-     - ``acq_model`` test_seeded_snapshots and ``test_top_acq`` AcqTwoSearches (snapshot count
-       in every record); ``bsync_directed`` first_dump_rule (first summed dump's sequence)
+     - ``acq_model`` test_seeded_snapshots and ``test_top_acq`` AcqBand0Search and
+       AcqBand1SearchAndHeld (snapshot count in every record); ``bsync_directed`` first_dump_rule (first summed dump's sequence)
    * - SR-5
      - A core reset in the middle of a write burst leaves the interconnect expecting beats, so later
        data lands at the wrong address.
@@ -166,3 +168,93 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        interrupt.
      - ``dma`` test_events_ring_error_raises_no_event; ``test_top_host`` EventRingSlverr,
        EventRingDecerr
+   * - CR-1
+     - Every transform stage kept one bit of growth and six fraction bits, so the delay lines held
+       356 kbit forward and 606 kbit inverse, and the frame exponent was applied only at the output.
+     - high
+     - The transform scales inside the pipeline from an exponent and a part bound given with each
+       frame's first point. Every delay line holds 20-bit parts (655,280 bits for both directions),
+       the frame leaves with the exponent of the scaling applied, and a frame that breaks its bounds
+       is flagged. The search gives each frame a bound that its inputs cannot break.
+     - ``acqfft_forward``, ``acqfft_inverse`` (bit-exact with the model, 59.0 to 105.4 dB against
+       NumPy, bounded and bound-breaking frames); ``acq_model``; ``acq_directed``
+       stage_arithmetic, saturated_frames_counted; ``acq_directed_budget``
+   * - CR-2
+     - The bit synchronizer stored up to 512 sums per slot (480 kbit) to replay them after its
+       amplitude estimate.
+     - medium
+     - The amplitude comes from the first min(N, 32) sums. At most 32 sums wait per slot, and every
+       later sum runs through the trellis as it arrives. A sum that finds 32 of its slot's sums
+       waiting aborts the slot, which the specified dump rate never causes.
+     - ``bsync_model`` head_of_32_sums and the 32-trial subset (all 500 trials under ``make
+       bsync-trials``); ``bsync_directed`` buffer_overflow_aborts
+   * - CR-3
+     - A capture that spanned a front-end reset joined the samples from both sides of the gap, and a
+       front end held in reset kept the job, and ``STATUS[12]``, busy for ever.
+     - high
+     - A front-end reset while a capture is requested or running ends the job with status 2 and its
+       ``ACQ_DONE``. No snapshot is held afterwards, and the next job runs.
+     - ``acq_directed`` front_end_reset_in_capture, front_end_held_in_reset; ``fe_capture``
+       test_front_end_reset_mid_capture, test_front_end_held_in_reset; ``test_top_acq_errors``
+   * - CR-4
+     - Samples with front-end valid low inside a capture entered the snapshot as zeros with no
+       trace.
+     - medium
+     - The capture counts its invalid input samples, and record word 12 reports the count.
+     - ``fe_capture`` test_capture_next_sample; ``acq_directed`` front_end_reset_in_capture;
+       ``test_top_acq_errors``
+   * - CR-5
+     - At 511 chips per millisecond one chip is 16.03 points, but the peak suppression reached 15,
+       so a cell one chip from the peak was reported as the second peak.
+     - medium
+     - The suppression reaches 31 points, and ``ACQ`` rejects chip rates below 256 per millisecond
+       with ``BAD_ARGUMENT``.
+     - ``acq_directed`` peak_window_at_511, stage_arithmetic_256; ``host_units`` test_acq;
+       ``test_top_acq_errors``
+   * - CR-6
+     - A ring disabled for fewer cycles than it had queued records wrote the rest after it was
+       enabled again, so the outcome depended on a length that firmware cannot see. A re-enabled
+       ring whose read index firmware left as it was stayed full.
+     - medium
+     - Records already issued are published. Queued records and records offered while the ring is
+       disabled are dropped and counted in ``RING_DROP_COUNT``, and one ``RING_DISABLED`` event
+       names the queued ones. The ring restarts from index 0 once its old writes are answered, and
+       the enabling write clears ``RING_READ_INDEX``.
+     - ``dma`` test_disable_* on every ring; ``host`` test_ring_drop_count,
+       test_enable_clears_read_index; ``test_top_rings`` DisableOneCycle, DisableFewCycles,
+       DisableManyCycles, DisableEventsRing, DisableKeepingReadIndex
+   * - CR-7
+     - The loop coefficient word, with a right shift only, was said to cap the PLL near 30 Hz and
+       the FLL near 20 Hz.
+     - low
+     - Not reproduced: over PLL bandwidths of 1 to 50 Hz, FLL 1 to 30 Hz and DLL 0.05 to 5 Hz with
+       dumps of 1 to 20 ms, the largest gain is 449 times below the word's limit and the smallest
+       keeps a 19-bit mantissa. The conversion from bandwidth to coefficients is now specified.
+     - ``loop_model`` wide_loops_close_and_hold (50 Hz PLL, 30 Hz FLL), pll_jitter_and_bit_exact;
+       ``model`` test_coefficient_range
+   * - CR-8
+     - A ``CHAN_UPDATE`` of the carrier or code rate of a channel with a running loop held for one
+       code period and was then overwritten from the old filter state.
+     - high
+     - The update's rates reach the loop engine with its tag, in order with the dumps. At the first
+       dump of that tag the filter is reseeded from them, and rate writes of older dumps are dropped
+       while the reseed waits.
+     - ``loop_directed`` rate_update_reseeds_the_filter; ``test_top_aiding`` AidingHoldsLock;
+       ``test_top_loop`` LoopUpdateAtCoincidence
+   * - CR-9
+     - ``CODE_REFILL_MAX`` timed a refill only inside the code engine, 12 to 21 cycles at the top
+       level where refills took up to 352 cycles end to end. The code engine's own maximum then
+       stayed behind as logic with no reader.
+     - medium
+     - Each slice times its refills from its request to the window's arrival, and the correlator
+       keeps the maximum over all slices. The code engine's maximum and the request time in its
+       tags are removed.
+     - ``corr_2x2`` test_refill_maximum; ``corr_refill_max``; ``host`` test_code_refill_max;
+       ``test_top_refill`` RefillMaxUnderLoad; ``codeng`` test_full_load, test_held_weil_windows
+   * - CR-10
+     - The dispatcher counted a channel as applying its secondary code from the accepted search,
+       the block model from the apply boundary, so they differed for a second search in between.
+     - medium
+     - The specification keeps the dispatcher's rule, and the model follows it.
+     - ``host_units`` test_second_search_before_apply; ``model`` test_secondary_applies_from_the_accepted_search;
+       ``test_top_secondary`` ApplyCountsFromTheSearch
