@@ -1531,7 +1531,8 @@ The chips come from pseudo-channel 104 as chip 0, 1, 2 and on of the code, acros
 n of the replica is +65536 for chip floor(n x chips per ms / 8192) equal to 0 and -65536 for 1, with
 a zero imaginary part. The replica enters the forward transform with the bounds e = 13 and q = 17,
 which it meets exactly, so its spectrum C has exponent e_C = 13. C is cached in the transform's
-output order.
+output order. Every replica has the same energy, so the square root of the sum of |C|^2 over the
+frame is 8192 x 65536 / 2^13 = 65,536, apart from the transform's rounding.
 
 Conjugate multiply
 ------------------
@@ -1540,20 +1541,34 @@ Point q of a segment's forward output X (exponent e_F) meets point q of C::
 
     P_re = X_re C_re + X_im C_im
     P_im = X_im C_re - X_re C_im
-    Z    = saturate(round(P, 9), -4096, 4095)          (each part)
+    Z    = saturate(round(P, 9), -131072, 131071)      (each part)
 
-Z enters the inverse transform with the bounds e = 10 and q = 12, which hold for every frame because
-its 8,192 points sum to at most 2^26 < 31 x 2^22. The words of a noise-like segment's product sit
-near 2^8, 16 times below the saturation, which therefore acts only on very strong or narrow-band
-input and clips it. The inverse transform returns y in natural order with exponent e_I = 10. The
-segment exponent is x = e_F + e_C + e_I - 26, so that y x 2^x approximates the circular
-correlation corr[n] = sum over p of w[p] x c[(p - n) mod 8192] / 64, where c is the replica divided
-by 65536.
+A part of Z is clipped when round(P, 9) lies outside [-131072, 131071]. The words of a noise-like
+segment's product sit near 2^8, so only a strong or narrow-band input (a full-scale tone, or a
+full-scale code that matches the replica) can clip. Z enters the inverse transform with the bounds
+e = 7 and q = 17. The inverse transform returns y in natural order with exponent e_I = 7. The
+segment exponent is x = e_F + e_C + e_I - 26, so that y x 2^x approximates the circular correlation
+corr[n] = sum over p of w[p] x c[(p - n) mod 8192] / 64, where c is the replica divided by 65536.
 
-No frame of a search can break its bounds, because the bounds above hold for every snapshot and
-every code. Word 13 of the record (`Acquisition record (ring 2, 64 bytes)`_) therefore reads 0
-after every search, and any other count means a fault. The saturation of Z sets no flag, so a
-clipped product frame is not counted.
+The bounds of Z hold for every frame. The part bound holds because Z has 18-bit parts. For the sum
+bound, write N(v) for the square root of the sum of |v|^2 over a frame. The frame's sum of
+abs(Z_re) + abs(Z_im) is then at most sqrt(2) x N(X) x N(C) / 512 + 8,192 by the Cauchy-Schwarz
+inequality, the last term being the rounding of 16,384 parts. By Parseval's theorem N(X) is at most
+8192 x max|w| / 2^14 = 46,190, because |w| is at most 64 x sqrt(128) x 127.6 = 92,379 (127.6 is the
+largest magnitude of a table entry), and N(C) is 65,536. The rounding of the two transforms adds
+less than 200 to each, so the sum stays below 8.5 x 10^6, about half of 31 x 2^19 = 16,252,928.
+
+The forward transform's bounds (`Doppler wipe-off`_, `Replica and spectrum`_) and the inverse
+transform's bounds hold for every snapshot and every code, so neither transform flags a search
+frame. Word 13 of the record (`Acquisition record (ring 2, 64 bytes)`_) counts the job's frames in
+which a value saturated, and in practice it therefore counts the segments with a clipped part of Z.
+A frame counts once, when one of the following holds:
+
+- the spectrum frame of a cache miss is flagged by the forward transform (``out_saturated_o``),
+- a segment is flagged by the forward transform, has a clipped part of Z, or is flagged by the
+  inverse transform.
+
+The zero frames that follow the last segment are not counted, and the count saturates at 0xFFFF.
 
 Coherent and non-coherent sums
 ------------------------------
@@ -2220,10 +2235,8 @@ Acquisition record (ring 2, 64 bytes)
    * - 12
      - invalid input samples in the capture of the snapshot (`Snapshot capture`_)
    * - 13
-     - [15:0] frames of the job flagged as saturated by a transform (`Transform arithmetic`_),
-       saturating at 0xFFFF. The spectrum frame on a cache miss and every segment are counted on
-       leaving the forward transform, and every segment again on leaving the inverse transform.
-       The zero frames that follow the last segment are not counted. [31:16] reserved, 0
+     - [15:0] frames of the job in which a value saturated (`Conjugate multiply`_), saturating at
+       0xFFFF. [31:16] reserved, 0
    * - 14, 15
      - reserved, 0
 

@@ -403,7 +403,7 @@ struct az_acq_record {
     struct az_acq_peak peaks[3];
     int32_t first_bin_hz;
     uint32_t invalid_samples;  /* invalid input samples in the snapshot's capture */
-    uint32_t saturated;        /* [15:0] frames flagged as saturated by a transform */
+    uint32_t saturated;        /* [15:0] frames in which a value saturated */
     uint32_t reserved[2];
 };
 
