@@ -1556,7 +1556,7 @@ abs(Z_re) + abs(Z_im) is then at most sqrt(2) x N(X) x N(C) / 512 + 8,192 by the
 inequality, the last term being the rounding of 16,384 parts. By Parseval's theorem N(X) is at most
 8192 x max|w| / 2^14 = 46,190, because |w| is at most 64 x sqrt(128) x 127.6 = 92,379 (127.6 is the
 largest magnitude of a table entry), and N(C) is 65,536. The rounding of the two transforms adds
-less than 200 to each, so the sum stays below 8.5 x 10^6, about half of 31 x 2^19 = 16,252,928.
+less than 250 to each, so the sum stays below 8.5 x 10^6, about half of 31 x 2^19 = 16,252,928.
 
 The forward transform's bounds (`Doppler wipe-off`_, `Replica and spectrum`_) and the inverse
 transform's bounds hold for every snapshot and every code, so neither transform flags a search
