@@ -226,15 +226,59 @@ the FIFO-empty and lost-sample paths of the slot sequencer in ``az_fe.sv``.
 Differences from the simulator
 ==============================
 
-The simulator starts every variable unknown, and the testbenches drive each reset low from time
-zero. Under Verilator's random initial state that first value is not an edge, so the reset
-synchronizers and the flops behind them keep random values until the first clock edge, and the
-concurrent assertions sample them at that edge. ``test_top_smoke`` reports 178 assertion failures
-at the first core clock edge (0.94 ns) and then passes. The unit rows ``wrap_fifo_ram_flops``,
-``wrap_fifo_ram_macro``, ``fe_phase0``, ``fe_phase_mid``, ``fe_phase_end`` and ``fe_jitter`` fail
-the same way at their first clock edge. No assertion fails after the first edge. A testbench that
-drives each reset high at time zero and low one step later, before the first clock edge, avoids
-this.
+Every testbench releases each reset at time zero, asserts it before the first clock edge and then
+releases it as before. The cocotb testbenches assert it 1 ns after time zero, before they start
+the clock, and the SystemVerilog testbenches a quarter of a core period after it. A design that
+starts from random values therefore sees a real reset edge, and its reset synchronizers are cleared
+before the first clock edge.
+
+``make test`` runs the unit rows, and ``test_top_smoke``, ``test_top_host`` and ``test_top_reset``
+of the top-level rows, a second time as rows named ``<row>:rand``. In these rows the design under
+test starts from random two-state values drawn from seed 1, while the testbench stays in four
+states. The design under test is the row's top level when it is a module of ``rtl/``, and otherwise
+the modules of ``rtl/`` that the testbench holds. Set ``RANDOM_START_SEED`` to another seed, or to
+nothing to leave these rows out. On two jobs they took 63 minutes, measured before the runner
+split a module into one job per test.
+
+.. list-table:: Runs from a random start
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Rows
+     - Start
+     - Result
+   * - the 41 unit rows
+     - simulator, seed 1
+     - 234 passed, 10 failed
+   * - ``test_top_smoke`` of ``full``, ``nb1``, ``noweil`` and ``noloop``, ``test_top_host`` and
+       ``test_top_reset`` of ``full``
+     - simulator, seed 1
+     - 18 passed
+   * - ``wrap_fifo_ram_flops``, ``wrap_fifo_ram_macro``, ``fe_phase0``, ``fe_phase_mid``,
+       ``fe_phase_end``, ``fe_jitter``
+     - Verilator, seed 1
+     - the testbenches' own checks passed, and every row failed on assertion reports
+   * - ``test_top_smoke``, ``test_top_host`` and ``test_top_reset`` of ``full``
+     - Verilator, seed 1
+     - 15 passed, with no assertion report (178 at the first edge before)
+
+Nine tests of ``acq_model`` failed with the same record values when they were run from X, so
+their failures do not depend on the start state. ``peak_window_at_511`` of ``acq_directed``
+failed in the run of its whole module and passed when it was run alone, from X and from a random
+start.
+
+Under Verilator two cases still give assertion reports, although the tests pass. In the four
+``fe_*`` rows, on seed 1 only, the write-side reset synchronizer of the front-end sample FIFO starts
+low. The FIFO's read side, whose synchronizer is reset by the AND of both sides, then sees no edge
+when the port resets fall, and it keeps its random level until the first core clock edge
+(0.94 ns), where ``read_level_in_range`` and ``empty_matches_level`` of ``az_async_fifo.sv`` sample
+it. Seeds 2 to 4 and the zero start give no report. In ``wrap_fifo_ram_flops`` and
+``wrap_fifo_ram_macro`` the assertions of ``az_fifo_ram.sv`` and of its output stage report at
+time zero, before the testbench starts the clock. Driving the clock low at time zero did not remove
+them.
+
+Not run from a random start: the other top-level modules, the reduced top levels in Verilator,
+and the unit rows in Verilator apart from the six listed above.
 
 Verilator 5.052 counts no hit on a ``case`` arm that ends in ``return`` inside a function, although
 it counts the function's body on every call. The arms of ``carrier_cos`` and ``carrier_sin`` in
@@ -276,7 +320,8 @@ ran at the same time shared the machine with other work, so the wall times are o
 The six failures are the first-edge reports described above, and those rows still ran to the end,
 so their data is included. The top level ran from zero, because from a random start each of its
 test modules fails on the first-edge reports. ``test_top_smoke`` was rerun from a random start and
-fails at that edge only. The longest top-level modules were
+fails at that edge only. These figures were taken before the testbenches gave each reset an edge.
+The longest top-level modules were
 ``test_top_acq`` (27 minutes), ``test_top_codes`` (17 minutes) and ``test_top_acq_time`` (13
 minutes).
 
