@@ -153,12 +153,12 @@ target with 3 cores, on a machine shared with other jobs.
      - proved, 350 s
      - 1,206 s
    * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=1"``
-     - 89,430
-     - 133,057 (47)
-     - +83.0, +744.3
-     - +36.2, +8.9
-     - proved, 91 s
-     - 419 s
+     - 65,686
+     - 71,553 (29)
+     - +151.3, +804.4
+     - +60.9, +14.0
+     - proved, 123 s
+     - 502 s
    * - ``make pnr UNIT=az_loop``
      - 69,229
      - 116,804 (23)
