@@ -227,7 +227,7 @@ class CodesTest(AzTest):
 
     def compare_acq(self, got, want):
         fields = ("ring_seq", "job_id", "status", "bins", "coh", "noncoh", "snapshot_count",
-                  "noise_floor", "peaks", "first_bin_hz")
+                  "noise_floor", "peaks", "first_bin_hz", "invalid_samples", "saturated_frames")
         diff = [f"{f}: got {getattr(got, f)}, expected {getattr(want, f)}" for f in fields
                 if getattr(got, f) != getattr(want, f)]
         self.progress("job %d: peak %s, noise floor %d, %s", got.job_id, got.peaks[0],
@@ -428,7 +428,8 @@ class LoadsDuringSearch(CodesTest):
 
         # Compare the first record with code A
         i, q = self.harness.samples(capture, INPUT_PER_MS, 0)
-        self.acq_model.capture(0, capture, i, q, 0, 1)
+        valid = (self.harness.words(capture, INPUT_PER_MS) >> 16) & 1
+        self.acq_model.capture(0, capture, i, q, 0, 1, valid=valid)
         got = await self.wait_acq(1, INPUT_PER_MS * regs.FE_RATIO + 600_000)
         self.compare_acq(got, self.acq_expected(1, 0, 750, 500, 2, code_a, 1023, 0))
 

@@ -350,6 +350,8 @@ class EverythingAtOnce(FullTest):
             access["task"] = cocotb.start_soon(first_access())
 
         frozen = await self.fe_reset_and_recalibrate(hold_cycles=6, during=during)
+        assert capture < frozen < capture + INPUT_PER_MS, \
+            f"front-end reset at sample {frozen}, outside the capture from {capture}"
         await access["task"]
         assert access["value"] == regs.ID_VALUE and access["cycles"] <= 12, \
             f"read after the front-end reset: {access}"
@@ -375,12 +377,10 @@ class EverythingAtOnce(FullTest):
                                               chip=BIG_LOAD_CHIPS - 500, spacing=3)
         await self.expect_taken()
 
-        # Compare the search record, then every record of the run
-        i, q = self.harness.samples(capture, INPUT_PER_MS, 0)
-        self.acq_model.capture(0, capture, i, q, 0, 1)
+        # Compare the record of the job that the front-end reset ended, then every record
         got = await self.wait_acq(1, INPUT_PER_MS * regs.FE_RATIO + 800_000)
-        searched = self.acq_expected(1, 0, *ACQ_BINS, codes.code_chips(ACQ_CODE), 1023, 0)
-        self.compare_acq(got, searched)
+        ended = self.acq_model.front_end_reset(1, ACQ_BINS[2], 1, 1, ACQ_BINS[0], ring_seq=0)
+        self.compare_acq(got, ended)
         now = await self.sample_count()
         await self.wait_count(max(firsts.values()) + 500)
         compared = await self.check_dumps(margin_samples=1500)
@@ -410,7 +410,7 @@ class EverythingAtOnce(FullTest):
         done = {r.fields()["opcode"] for r in self.events_of(records.EV_CMD_DONE)}
         assert done == {commands.OP_SECONDARY_LOAD, commands.OP_LEGENDRE_BUILD,
                         commands.OP_CODE_LOAD}, f"CMD_DONE opcodes {done}"
-        self.check_acq_done([searched])
+        self.check_acq_done([ended])
 
         # Check losses, error bits and the interrupt
         losses = [c for c in range(CHANNELS) if await self.axil.read(regs.chan_loss(c))]
