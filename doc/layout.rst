@@ -208,6 +208,20 @@ target with 3 cores, on a machine shared with other jobs.
      - +59.3, +20.4
      - proved, 90 s
      - 471 s
+   * - ``make pnr UNIT=az_acq_feed``
+     - 5,567
+     - 13,916 (16)
+     - -62.4, +400.2
+     - +56.2, +12.9
+     - proved, 4 s
+     - 160 s
+   * - ``make pnr UNIT=az_acq_accum``
+     - 5,421
+     - 7,175 (12)
+     - +268.5, +532.4
+     - +49.7, +17.0
+     - proved, 6 s
+     - 140 s
 
 Every routed netlist was proved equal to its RTL. The RTL of every unit but ``az_codeng``,
 ``az_acqfft``, ``az_time`` and ``az_fe`` leaves values open, so those proofs let the netlist take
