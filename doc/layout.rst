@@ -222,6 +222,13 @@ target with 3 cores, on a machine shared with other jobs.
      - +49.7, +17.0
      - proved, 6 s
      - 140 s
+   * - ``make pnr UNIT=az_acq_peak``
+     - 13,886
+     - 15,732 (0)
+     - +438.2, +976.8
+     - +36.1, +22.0
+     - proved, 11 s
+     - 206 s
 
 Every routed netlist was proved equal to its RTL. The RTL of every unit but ``az_codeng``,
 ``az_acqfft``, ``az_time`` and ``az_fe`` leaves values open, so those proofs let the netlist take
