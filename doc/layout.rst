@@ -108,10 +108,16 @@ The folder of each unit holds these results, below ``build/pnr/<unit>/``:
      - the proof
 
 You can reproduce each row with the command in it. Every unit was laid out whole, with the
-parameters that it has inside the full design. One correlator slice stands for all eight. Every net
-of every unit is routed, with no router DRC violation. Slacks are the worst over all paths of the
-corner, including the reset's recovery and removal checks. The wall time is that of the whole
-target with 3 cores, on a machine shared with other jobs.
+parameters that it has inside the full design. One correlator slice stands for all eight, and
+``az_acq`` is laid out as its parts (see Large units). Every net of every unit is routed, with no
+router DRC violation. Slacks are the worst over all paths of the corner, including the reset's
+recovery and removal checks. The wall time is that of the whole target with 3 cores, on a machine
+shared with other jobs, so it can differ by a factor of two between runs of the same size.
+
+The rows of ``az_bsync``, ``az_codeng``, ``az_weil``, ``az_corr_slice`` and ``az_loop`` are from an
+earlier RTL and from the former constraints, which clocked only the core clock and put 40 ps of
+uncertainty on hold as well as setup. They were not run again on the current RTL. Every other row is
+from the current RTL and ``syn/unit.sdc``.
 
 .. list-table::
    :header-rows: 1
@@ -124,62 +130,6 @@ target with 3 cores, on a machine shared with other jobs.
      - Hold, slow and fast (ps)
      - Proof
      - Wall time
-   * - ``make pnr UNIT=az_codeng``
-     - 22,721
-     - 31,250 (5)
-     - +75.4, +689.3
-     - +37.8, +15.7
-     - proved, 19 s
-     - 209 s
-   * - ``make pnr UNIT=az_weil``
-     - 28,201
-     - 43,062 (64)
-     - +282.0, +836.9
-     - +75.1, +15.9
-     - proved, 18 s
-     - 221 s
-   * - ``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
-     - 69,795
-     - 106,175 (9)
-     - +167.1, +753.6
-     - +76.2, +16.3
-     - proved, 42 s
-     - 338 s
-   * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=0"``
-     - 62,439
-     - 68,420 (29)
-     - +147.1, +803.4
-     - +50.9, +20.4
-     - proved, 350 s
-     - 1,206 s
-   * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=1"``
-     - 65,686
-     - 71,553 (29)
-     - +151.3, +804.4
-     - +60.9, +14.0
-     - proved, 123 s
-     - 502 s
-   * - ``make pnr UNIT=az_loop``
-     - 69,229
-     - 116,804 (23)
-     - +78.0, +467.3
-     - +33.6, +1.7
-     - proved, 51 s
-     - 414 s
-   * - ``make pnr UNIT=az_bsync``
-     - 137,249
-     - 205,792 (130)
-     - +113.0, +750.1
-     - +59.2, +6.2
-     - proved, 155 s
-     - 945 s
-   * - ``make pnr UNIT=az_time``
-     - 3,345
-     - 4,497 (0)
-     - +121.4, +915.8
-     - +26.2, +15.8
-     - proved, 6 s
-     - 163 s
    * - ``make pnr UNIT=az_fe``
      - 4,633
      - 5,672 (0)
@@ -187,13 +137,13 @@ target with 3 cores, on a machine shared with other jobs.
      - +27.4, +14.7
      - proved, 18 s
      - 227 s
-   * - ``make pnr UNIT=az_dispatch``
-     - 15,082
-     - 20,628 (3)
-     - +294.1, +540.0
-     - +32.7, +17.0
-     - proved, 31 s
-     - 355 s
+   * - ``make pnr UNIT=az_time``
+     - 3,345
+     - 4,497 (0)
+     - +121.4, +915.8
+     - +26.2, +15.8
+     - proved, 6 s
+     - 163 s
    * - ``make pnr UNIT=az_dma``
      - 43,898
      - 64,731 (0)
@@ -208,6 +158,27 @@ target with 3 cores, on a machine shared with other jobs.
      - +59.3, +20.4
      - proved, 90 s
      - 471 s
+   * - ``make pnr UNIT=az_dispatch``
+     - 15,082
+     - 20,628 (3)
+     - +294.1, +540.0
+     - +32.7, +17.0
+     - proved, 31 s
+     - 355 s
+   * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=0"``
+     - 62,439
+     - 68,420 (29)
+     - +147.1, +803.4
+     - +50.9, +20.4
+     - proved, 350 s
+     - 1,206 s
+   * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=1"``
+     - 65,686
+     - 71,553 (29)
+     - +151.3, +804.4
+     - +60.9, +14.0
+     - proved, 123 s
+     - 502 s
    * - ``make pnr UNIT=az_acq_feed``
      - 5,567
      - 13,916 (16)
@@ -229,15 +200,61 @@ target with 3 cores, on a machine shared with other jobs.
      - +36.1, +22.0
      - proved, 11 s
      - 206 s
+   * - ``make pnr UNIT=az_bsync``
+     - 137,249
+     - 205,792 (130)
+     - +113.0, +750.1
+     - +59.2, +6.2
+     - proved, 155 s
+     - 945 s
+   * - ``make pnr UNIT=az_codeng``
+     - 22,721
+     - 31,250 (5)
+     - +75.4, +689.3
+     - +37.8, +15.7
+     - proved, 19 s
+     - 209 s
+   * - ``make pnr UNIT=az_weil``
+     - 28,201
+     - 43,062 (64)
+     - +282.0, +836.9
+     - +75.1, +15.9
+     - proved, 18 s
+     - 221 s
+   * - ``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
+     - 69,795
+     - 106,175 (9)
+     - +167.1, +753.6
+     - +76.2, +16.3
+     - proved, 42 s
+     - 338 s
+   * - ``make pnr UNIT=az_loop``
+     - 69,229
+     - 116,804 (23)
+     - +78.0, +467.3
+     - +33.6, +1.7
+     - proved, 51 s
+     - 414 s
 
-Every routed netlist was proved equal to its RTL. The RTL of every unit but ``az_codeng``,
-``az_acqfft``, ``az_time`` and ``az_fe`` leaves values open, so those proofs let the netlist take
-any value there. The proof of ``az_fe`` has two clocks and leaves out the guard against glitches.
+Every routed netlist was proved equal to its RTL. The RTL of ``az_dma``, ``az_regs`` and
+``az_dispatch``, and that of the earlier rows but ``az_codeng``, leaves values open, so those proofs
+let the netlist take any value there. The proof of ``az_fe`` has two clocks and leaves out the guard
+against glitches.
 
 ``az_fe`` is timed in both of its clocks. Its front-end side (``fe_clk_i``) is clocked at 13 core
 periods, and the paths between the two clocks are cut only into the synchronizer wrappers and from
 the word of the sample FIFO, as in ``syn/constraints.sdc``. The timer finds no constraint gap, and
 the unit passes ``make pnr``.
+
+Every row but ``az_acq_feed`` passes ``make pnr``. The feed misses setup at the slow corner by 62.4
+ps, on a path from the input ``capture_abort_i`` to the capture counter (``capture_count_q[41]``).
+The logic on the path is short (an OR, an AND and an AO32, with a fan-out of 34), and most of its
+delay is hold buffers. The 16 macros of the snapshot RAM give the unit a die of 373 um and a clock
+tree of about 360 ps at the slow corner and 240 ps at the fast corner, while the minimum input delay
+(94 ps) is taken from the clock at the port. The repair then buffers the input paths for hold at the
+fast corner, and those buffers also lie on the paths at the slow corner. The repair adds 6,589 hold
+buffers to the 5,567 cells of synthesis. The constraints were left as they are, because failing
+paths are fixed in the RTL.
 
 Hold at the fast corner
 =======================
@@ -249,22 +266,31 @@ delay is about 40 ps, so register-to-register paths with little logic between th
 short of that aim, and the repair adds buffers to each. In ``az_dma`` 8,992 endpoints start short,
 and the repair adds 14,752 hold buffers, most of the growth from 43,898 to 64,731 cells. Under the
 former constraints, with 40 ps of uncertainty on hold as well as setup, and the former RTL, the
-unit grew from 42,326 to 85,186 cells with 36,735 hold buffers. The flow's own hold repair stops at 20% more instances (10,436
-buffers in ``az_dma``), so ``pnr/hold.tcl`` repeats the repair with a larger budget after the
-clock tree, and the flow repairs again after global routing.
+unit grew from 42,326 to 85,186 cells with 36,735 hold buffers. The flow's own hold repair stops
+at 20% more instances (10,436 buffers in ``az_dma``), so ``pnr/hold.tcl`` repeats the repair with
+a larger budget after the clock tree, and the flow repairs again after global routing.
 
 Large units
 ===========
 
 Units past 40,000 cells were laid out whole, because the flow took them in minutes. A slice can
-also go at a reduced size: with 5 contexts it synthesizes to 37,948 cells and passes (``make pnr
-UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=5 NUM_BANDS=2"``, setup +170.7 ps and +768.7 ps,
-hold +37.2 ps and +12.0 ps).
+also go at a reduced size: with 5 contexts it synthesized to 37,948 cells and passed under the
+former constraints and an earlier RTL (``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7
+CONTEXTS=5 NUM_BANDS=2"``, setup +170.7 ps and +768.7 ps, hold +37.2 ps and +12.0 ps).
 
-These were not laid out:
+``az_acq`` is laid out as its parts. With both transforms inside it synthesizes to 164,750 cells
+(``make synth-unit UNIT=az_acq``), and it was not laid out whole. Its own top level (the job queue,
+the frame FIFOs between the parts and the job control) was not laid out either, because ``make
+pnr`` places only the platform's RAM macros and cannot take a laid-out transform as a black box.
+These parts have rows in the table:
 
-- ``az_acq`` with both transforms inside (209,764 cells). Both transforms pass on their own, and
-  the rest of the unit is small: its sample feed, product, accumulators and peak search
-  synthesize to 5,529, 4,151, 5,421 and 6,999 cells (``make synth-unit UNIT=az_acq_feed`` and so
-  on).
-- ``az_corr`` with its 8 slices and ``az_top`` (1,131,255 cells). They are made of the units above.
+- both transforms (``az_acqfft`` with ``INVERSE=0`` and ``INVERSE=1``),
+- the sample feed with the snapshot RAM (``az_acq_feed``),
+- the accumulators with their RAMs (``az_acq_accum``),
+- the peak search (``az_acq_peak``).
+
+The product with the code-spectrum cache (``az_acq_product``) was not laid out, because its RTL
+was still changing.
+
+``az_corr`` with its 8 slices and ``az_top`` were not laid out. They are made
+of the units above.
