@@ -186,22 +186,110 @@ def test_search_bounds_hold():
     part = acq.WIPE_GAIN * 8 * widest
     e, q = acq.SEGMENT_BOUNDS
     assert part <= (1 << q) - 1 and acq.POINTS * 2 * part < acq.BOUND_SUM << (12 + e)
-    e, q = acq.PRODUCT_BOUNDS
-    limit = 1 << (acq.PRODUCT_BITS - 1)
-    assert limit == 1 << q and acq.POINTS * 2 * limit < acq.BOUND_SUM << (12 + e)
     replica = acq.replica_points(codes.code_chips(codes.gps_ca(6)), 1023)
     assert acq.smallest_bounds(replica, np.zeros_like(replica)) == acq.SPECTRUM_BOUNDS
+
+    # Part bound of Z from its 18-bit parts, sum bound by Cauchy-Schwarz and Parseval
+    e, q = acq.PRODUCT_BOUNDS
+    assert (e, q) == (7, 17) and 1 << (acq.PRODUCT_BITS - 1) == 1 << q
+    largest_w = acq.WIPE_GAIN * np.sqrt(2 * 8**2) * np.max(np.hypot(acq.WIPE_COS, acq.WIPE_SIN))
+    norm_x = acq.POINTS * largest_w / 2**14
+    norms_c = []
+    for prn in (1, 6, 17, 32):
+        c_re, c_im, _ = acq.code_spectrum(codes.code_chips(codes.gps_ca(prn)), 1023)
+        norms_c.append(np.sqrt(np.sum(c_re.astype(float) ** 2 + c_im.astype(float) ** 2)))
+    assert max(abs(n - 65_536) for n in norms_c) < 250
+    sum_bound = np.sqrt(2) * (norm_x + 250) * (65_536 + 250) / 512 + 8192
+    assert sum_bound < 8.5e6 and sum_bound < acq.BOUND_SUM << (12 + e)
 
     # A full-scale snapshot at every table phase and a strong narrow-band one flag no frame
     rng = np.random.default_rng(8)
     chips = codes.code_chips(codes.gps_ca(6))
+    spectrum = acq.code_spectrum_flagged(chips, 1023)
     extreme = np.where(rng.integers(0, 2, 2 * acq.SEGMENT_SAMPLES) > 0, 7, -8)
     tone = np.round(7.4 * np.cos(2 * np.pi * 0.01 * np.arange(2 * acq.SEGMENT_SAMPLES)))
-    for name, (snap_i, snap_q) in {"full-scale signs": (extreme, -extreme[::-1]),
-                                   "tone": (tone.astype(np.int64), tone.astype(np.int64))}.items():
-        result = acq.search_exact(snap_i, snap_q, chips, 1023, -5000, 2500, 5, 1, 2)
-        assert result.saturated_frames == 0, name
-    print(f"largest |cos| + |sin| {widest}; no search frame breaks its bounds")
+    snapshots = {"full-scale signs": (extreme, -extreme[::-1]),
+                 "tone": (tone.astype(np.int64), tone.astype(np.int64)),
+                 "tone on the code's strongest line": _clipping_tone(chips, 2)}
+    for name, (snap_i, snap_q) in snapshots.items():
+        for hz in (-5000, 0, 2500):
+            for segment in (0, 1):
+                frames = _segment_frames(snap_i, snap_q, segment, hz, spectrum)
+                assert not frames["forward"] and not frames["inverse"], (name, hz, segment)
+                assert frames["sum"] < sum_bound, (name, hz, segment)
+    print(f"largest |cos| + |sin| {widest}; Z sums stay below {sum_bound:.0f}; "
+          "no transform flags a search frame")
+
+
+# A full-scale complex tone on the strongest line of the code spectrum, in 4-bit samples
+def _clipping_tone(chips, ms):
+    code_re, code_im, _ = acq.code_spectrum(chips, 1023)
+    order = acq.bit_reverse(np.arange(acq.POINTS))
+    line = int(order[np.argmax(np.hypot(code_re, code_im))])
+    phase = 2 * np.pi * line * np.arange(ms * acq.SEGMENT_SAMPLES) * 1024 / 1023 / acq.POINTS
+    snap_i = np.clip(np.round(7.4 * np.cos(phase)), -8, 7).astype(np.int64)
+    snap_q = np.clip(np.round(7.4 * np.sin(phase)), -8, 7).astype(np.int64)
+    return snap_i, snap_q
+
+
+# Step one segment through the frames by hand and note what saturated in each
+def _segment_frames(snap_i, snap_q, segment, hz, spectrum):
+    code_re, code_im = spectrum[0], spectrum[1]
+    data_re, data_im, _, forward = acq.transform_flagged(
+        *acq.wipe_segment(snap_i, snap_q, segment, hz), False, *acq.SEGMENT_BOUNDS)
+    rounded = [acq._round_shift(data_re * code_re + data_im * code_im, acq.PRODUCT_SHIFT),
+               acq._round_shift(data_im * code_re - data_re * code_im, acq.PRODUCT_SHIFT)]
+    clipped = any(np.any(part > 131071) or np.any(part < -131072) for part in rounded)
+    z_re, z_im = (np.clip(part, -131072, 131071) for part in rounded)
+    _, _, _, inverse = acq.transform_flagged(z_re, z_im, True, *acq.PRODUCT_BOUNDS)
+    return {"forward": bool(forward), "clipped": bool(clipped), "inverse": bool(inverse),
+            "sum": int(np.abs(z_re).sum() + np.abs(z_im).sum())}
+
+
+# Word 13 by the rule: the spectrum frame on a miss when flagged, and each segment once
+def _word_13_by_rule(snap_i, snap_q, chips, first_bin_hz, step_hz, bins, coh, noncoh, miss):
+    spectrum = acq.code_spectrum_flagged(chips, 1023)
+    count = int(bool(spectrum[3])) if miss else 0
+    for b in range(bins):
+        hz = first_bin_hz + b * step_hz
+        for segment in range(coh * noncoh):
+            frames = _segment_frames(snap_i, snap_q, segment, hz, spectrum)
+            count += int(frames["forward"] or frames["clipped"] or frames["inverse"])
+    return min(count, 0xFFFF)
+
+
+def test_word_13_counts_clipped_product_frames():
+    chips = codes.code_chips(codes.gps_ca(6))
+    tone_i, tone_q = _clipping_tone(chips, 3)
+    rng = np.random.default_rng(13)
+    noise_i, noise_q = frontend.noise(rng, 3 * 40_920)
+    noise_i, noise_q = acq.capture_exact(noise_i, noise_q, 0, 3)
+
+    # Tone in segments 0 and 2 only, so one of the three segments of each bin is quiet
+    mixed_i, mixed_q = tone_i.copy(), tone_q.copy()
+    quiet = slice(acq.SEGMENT_SAMPLES, 2 * acq.SEGMENT_SAMPLES)
+    mixed_i[quiet], mixed_q[quiet] = noise_i[quiet], noise_q[quiet]
+
+    # A job on each snapshot, the second job of a snapshot hitting the spectrum cache
+    cases = [("noise", noise_i, noise_q, 0), ("tone", tone_i, tone_q, 2 * 3),
+             ("tone in two of three segments", mixed_i, mixed_q, 2 * 2)]
+    for name, snap_i, snap_q, expected in cases:
+        engine = acq.AcqEngine()
+        engine.snapshot = acq.Snapshot(0, 100, 3, snap_i, snap_q)
+        for job, miss in ((1, True), (2, False)):
+            by_rule = _word_13_by_rule(snap_i, snap_q, chips, 0, 500, 2, 1, 3, miss)
+            record = engine.run(job, 0, 1, 3, 0, 500, 2, chips, 1023)
+            words = np.frombuffer(record.encode(), dtype="<u4")
+            print(f"{name}, job {job}: word 13 reads {words[13]}, {by_rule} by the rule")
+            assert record.status == 0 and by_rule == expected, name
+            assert words[13] == by_rule and record.saturated_frames == by_rule, name
+
+    # The clipped frames are the product's own: neither transform flags them
+    frames = _segment_frames(tone_i, tone_q, 0, 0, acq.code_spectrum_flagged(chips, 1023))
+    assert frames["clipped"] and not frames["forward"] and not frames["inverse"]
+    frames = _segment_frames(noise_i, noise_q, 0, 0, acq.code_spectrum_flagged(chips, 1023))
+    assert not (frames["clipped"] or frames["forward"] or frames["inverse"])
+    print("word 13 counts each segment with a clipped product part once and no quiet segment")
 
 
 def test_capture_exact_against_direct_sums():
@@ -392,9 +480,9 @@ def test_spectrum_cache_and_saturated_frames():
                                           np.zeros(acq.POINTS, dtype=np.int64))
     assert not flag
 
-    # A spectrum frame counts only on a miss; segments count twice at most
+    # Noise saturates no value in any frame
     record = engine.run(1, 0, 1, 1, 0, 500, 2, codes_chips[0], 1023)
-    assert 0 <= record.saturated_frames <= 1 + 2 * 2
+    assert record.saturated_frames == 0
     print(f"spectrum cache refills as specified; {record.saturated_frames} saturated frames")
 
 

@@ -279,10 +279,10 @@ DOPPLER_SCALE = 550_293_210
 WIPE_GAIN = 64
 REPLICA_AMPLITUDE = 65_536
 PRODUCT_SHIFT = 9
-PRODUCT_BITS = 13
+PRODUCT_BITS = 18
 SPECTRUM_BOUNDS = (13, 17)
 SEGMENT_BOUNDS = (14, 17)
-PRODUCT_BOUNDS = (10, 12)
+PRODUCT_BOUNDS = (7, 17)
 PRODUCT_EXPONENT = 26
 COHERENT_BITS = 22
 RECORD_SHIFT = 24
@@ -345,8 +345,15 @@ def correlate_segment(snap_i, snap_q, segment, hz, spectrum):
     return out_re, out_im, exponent
 
 
+def product_clipped(product):
+    """Whether a part of round(P, 9) lies outside the 18-bit range of Z."""
+    top = (1 << (PRODUCT_BITS - 1)) - 1
+    rounded = _round_shift(product, PRODUCT_SHIFT)
+    return bool(np.any(rounded > top) or np.any(rounded < -top - 1))
+
+
 def correlate_segment_flagged(snap_i, snap_q, segment, hz, spectrum):
-    """correlate_segment() and the number of its two transform frames flagged as saturated."""
+    """correlate_segment() and 1 when the segment counts as a saturated frame, else 0."""
     code_re, code_im, code_exp = spectrum[:3]
     data_re, data_im, data_exp, data_flag = transform_flagged(
         *wipe_segment(snap_i, snap_q, segment, hz), False, *SEGMENT_BOUNDS)
@@ -354,9 +361,12 @@ def correlate_segment_flagged(snap_i, snap_q, segment, hz, spectrum):
     product_im = data_im * code_re - data_re * code_im
     z_re = _saturate(_round_shift(product_re, PRODUCT_SHIFT), PRODUCT_BITS)
     z_im = _saturate(_round_shift(product_im, PRODUCT_SHIFT), PRODUCT_BITS)
+    clipped = product_clipped(product_re) or product_clipped(product_im)
     out_re, out_im, out_exp, out_flag = transform_flagged(z_re, z_im, True, *PRODUCT_BOUNDS)
-    return (out_re, out_im, data_exp + code_exp + out_exp - PRODUCT_EXPONENT,
-            int(data_flag) + int(out_flag))
+
+    # Count the segment once, whichever of its values saturated
+    counted = bool(data_flag) or clipped or bool(out_flag)
+    return (out_re, out_im, data_exp + code_exp + out_exp - PRODUCT_EXPONENT, int(counted))
 
 
 def coherent_power(g_re, g_im, exponent, coh):
@@ -377,7 +387,7 @@ def search_bin(snap_i, snap_q, hz, spectrum, coh, noncoh):
 
 
 def search_bin_flagged(snap_i, snap_q, hz, spectrum, coh, noncoh):
-    """search_bin() and the number of the bin's transform frames flagged as saturated."""
+    """search_bin() and the number of the bin's segments counted as saturated."""
     cells = np.zeros(POINTS, dtype=np.int64)
     flagged = 0
     for group in range(noncoh):
