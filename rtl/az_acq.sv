@@ -436,6 +436,8 @@ module az_acq
   inverse_frame_t inv_frame;
   logic inv_frame_pop;
   logic [$clog2(FRAME_FIFO_DEPTH+1)-1:0] unused_inv_frame_level;
+  logic product_done;
+  logic product_saturated;
 
   az_acq_product u_product (
       .core_clk_i         (core_clk_i),
@@ -444,6 +446,7 @@ module az_acq
       .fwd_first_i        (fwd_first),
       .fwd_data_i         (fwd_data),
       .fwd_exponent_i     (fwd_exponent),
+      .fwd_saturated_i    (fwd_saturated),
       .frame_valid_i      (fwd_frame_valid),
       .frame_i            (fwd_frame),
       .frame_pop_o        (fwd_frame_pop),
@@ -454,7 +457,9 @@ module az_acq
       .inv_valid_o        (inv_in_valid),
       .inv_data_o         (inv_in_data),
       .inv_frame_valid_o  (inv_frame_push),
-      .inv_frame_o        (inv_frame_in)
+      .inv_frame_o        (inv_frame_in),
+      .inv_done_o         (product_done),
+      .inv_saturated_o    (product_saturated)
   );
 
   az_fifo #(
@@ -528,13 +533,31 @@ module az_acq
       .busy_o      (peak_busy)
   );
 
-  // Count the job's saturated frames, each segment in both transforms and the spectrum
+  // Hold a frame's product saturation until the inverse transform gives the frame out. The
+  // inverse outputs a frame 33 steps after its last point enters, long before the next one ends.
+  logic held_valid_q;
+  logic held_saturated_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_saturated_q <= 1'b0;
+    end else if (product_done) begin
+      held_valid_q <= 1'b1;
+      held_saturated_q <= product_saturated;
+    end else if (inv_frame_pop) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  // Count the job's saturated frames, the spectrum once and each segment once
   logic count_forward;
   logic count_inverse;
   logic [16:0] saturated_sum;
 
-  assign count_forward = fwd_frame_pop && fwd_saturated && (fwd_frame.kind != FRAME_DRAIN);
-  assign count_inverse = inv_frame_pop && inv_saturated && (inv_frame.frame.kind == FRAME_SEGMENT);
+  assign count_forward = fwd_frame_pop && fwd_saturated && (fwd_frame.kind == FRAME_SPECTRUM);
+  assign count_inverse = inv_frame_pop && (inv_saturated || held_saturated_q) &&
+      (inv_frame.frame.kind == FRAME_SEGMENT);
   assign saturated_sum = 17'(saturated_q) + 17'(count_forward) + 17'(count_inverse);
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
@@ -598,6 +621,10 @@ module az_acq
 
   `AZ_ASSERT(inverse_frames_fit, core_clk_i, core_rst_ni, inv_frame_push |-> inv_frame_ready)
 
+  `AZ_ASSERT(product_held_at_output, core_clk_i, core_rst_ni, inv_frame_pop |-> held_valid_q)
+
+  `AZ_ASSERT(product_taken_before_next, core_clk_i, core_rst_ni, product_done |-> !held_valid_q)
+
   `AZ_ASSERT(
       job_size_in_range, core_clk_i, core_rst_ni,
       (state_q == ACQ_SETUP) |-> (job_ms >= 9'd1) && (job_ms <= 9'(ACQ_MAX_MS)) && (job_q.bin_count != '0) && (job_q.chips_per_ms != '0))
@@ -617,6 +644,9 @@ module az_acq
   `AZ_COVER(capture_aborted, core_clk_i, core_rst_ni, capture_abort_i)
 
   `AZ_COVER(frame_saturated, core_clk_i, core_rst_ni, count_forward || count_inverse)
+
+  `AZ_COVER(product_clip_counted, core_clk_i, core_rst_ni,
+            count_inverse && held_saturated_q && !inv_saturated)
 
   `AZ_COVER(rejected_at_start, core_clk_i, core_rst_ni, (state_q == ACQ_CHECK) && !snapshot_ok)
 

@@ -25,17 +25,16 @@ package az_acq_pkg;
   localparam int unsigned REPLICA_SHIFT = ACQ_WORD_W - 2;
   localparam logic signed [ACQ_WORD_W-1:0] REPLICA_ONE = ACQ_WORD_W'(1) <<< REPLICA_SHIFT;
 
-  // Drop 9 bits from the product and saturate it to 13-bit parts. A noise-like product then sits
-  // near 2^8, 16 times below saturation, and the inverse transform's part and sum bounds hold for
-  // every frame with an exponent of 10 instead of 15.
+  // Drop 9 bits from the product and saturate it to the word. The frame's sum of parts then stays
+  // below 8.5 x 10^6 for any snapshot and code, so the inverse bounds hold with an exponent of 7.
   localparam int unsigned PRODUCT_SHIFT = 9;
-  localparam int unsigned PRODUCT_PART_W = 13;
+  localparam int unsigned PRODUCT_PART_W = ACQ_WORD_W;
 
   // Bounds given to the transforms with each frame, exponent and part bound
   localparam int unsigned SPECTRUM_EXPONENT = 13;
   localparam int unsigned SEGMENT_EXPONENT = 14;
   localparam int unsigned FORWARD_BOUND = 17;
-  localparam int unsigned INVERSE_EXPONENT = 10;
+  localparam int unsigned INVERSE_EXPONENT = 7;
   localparam int unsigned INVERSE_BOUND = PRODUCT_PART_W - 1;
 
   // Exponent of a segment relative to the correlation, less 13 for the unnormalized inverse

@@ -13,6 +13,7 @@ module az_acq_product
     input logic                      fwd_first_i,
     input acq_cplx_t                 fwd_data_i,
     input logic      [ACQ_EXP_W-1:0] fwd_exponent_i,
+    input logic                      fwd_saturated_i,
 
     input  logic   frame_valid_i,
     input  frame_t frame_i,
@@ -27,7 +28,9 @@ module az_acq_product
     output logic           inv_valid_o,
     output acq_cplx_t      inv_data_o,
     output logic           inv_frame_valid_o,
-    output inverse_frame_t inv_frame_o
+    output inverse_frame_t inv_frame_o,
+    output logic           inv_done_o,
+    output logic           inv_saturated_o
 );
 
   localparam logic [ACQ_POINT_W-1:0] LAST_POINT = ACQ_POINT_W'(ACQ_POINTS - 1);
@@ -42,6 +45,7 @@ module az_acq_product
   logic active_q;
   frame_t frame_q;
   logic [ACQ_EXP_W-1:0] exponent_q;
+  logic saturated_q;
   logic [ACQ_POINT_W-1:0] point_q;
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
@@ -49,12 +53,14 @@ module az_acq_product
       active_q <= 1'b0;
       frame_q <= '0;
       exponent_q <= '0;
+      saturated_q <= 1'b0;
       point_q <= '0;
     end else if (fwd_valid_i) begin
       if (fwd_first_i) begin
         active_q <= 1'b1;
         frame_q <= frame_i;
         exponent_q <= fwd_exponent_i;
+        saturated_q <= fwd_saturated_i;
         point_q <= 13'd1;
       end else begin
         point_q <= point_q + 1'b1;
@@ -69,6 +75,7 @@ module az_acq_product
   logic m0_first_q;
   frame_t m0_frame_q;
   logic [ACQ_EXP_W-1:0] m0_exponent_q;
+  logic m0_saturated_q;
   logic [ACQ_POINT_W-1:0] m0_point_q;
   acq_cplx_t m0_data_q;
 
@@ -78,6 +85,7 @@ module az_acq_product
       m0_first_q <= 1'b0;
       m0_frame_q <= '0;
       m0_exponent_q <= '0;
+      m0_saturated_q <= 1'b0;
       m0_point_q <= '0;
       m0_data_q <= '0;
     end else begin
@@ -85,6 +93,7 @@ module az_acq_product
       m0_first_q <= fwd_first_i;
       m0_frame_q <= fwd_first_i ? frame_i : frame_q;
       m0_exponent_q <= fwd_first_i ? fwd_exponent_i : exponent_q;
+      m0_saturated_q <= fwd_first_i ? fwd_saturated_i : saturated_q;
       m0_point_q <= fwd_first_i ? '0 : point_q;
       m0_data_q <= fwd_data_i;
     end
@@ -123,6 +132,8 @@ module az_acq_product
   typedef struct packed {
     logic                 valid;
     logic                 first;
+    logic                 last;
+    logic                 saturated;
     frame_t               frame;
     logic [ACQ_EXP_W-1:0] exponent;
   } tag_t;
@@ -169,11 +180,15 @@ module az_acq_product
   sum_t m5_im_q;
   tag_t m6_q;
   acq_cplx_t m6_data_q;
+  logic m6_clipped_q;
 
-  // Round off the product shift and saturate to the inverse transform's part bound
-  function automatic logic signed [ACQ_WORD_W-1:0] round_word(sum_t value);
-    sum_t rounded;
-    rounded = (value + (sum_t'(1) <<< (PRODUCT_SHIFT - 1))) >>> PRODUCT_SHIFT;
+  // Round off the product shift
+  function automatic sum_t round_product(sum_t value);
+    return (value + (sum_t'(1) <<< (PRODUCT_SHIFT - 1))) >>> PRODUCT_SHIFT;
+  endfunction
+
+  // Saturate to the inverse transform's part bound
+  function automatic logic signed [ACQ_WORD_W-1:0] saturate_word(sum_t rounded);
     if (rounded > PART_MAX) begin
       return ACQ_WORD_W'(PART_MAX);
     end else if (rounded < PART_MIN) begin
@@ -181,6 +196,17 @@ module az_acq_product
     end
     return ACQ_WORD_W'(rounded);
   endfunction
+
+  // Flag a part beyond the bound
+  function automatic logic clips(sum_t rounded);
+    return (rounded > PART_MAX) || (rounded < PART_MIN);
+  endfunction
+
+  sum_t m5_re_rounded;
+  sum_t m5_im_rounded;
+
+  assign m5_re_rounded = round_product(m5_re_q);
+  assign m5_im_rounded = round_product(m5_im_q);
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
@@ -202,10 +228,13 @@ module az_acq_product
       m5_im_q <= '0;
       m6_q <= '0;
       m6_data_q <= '0;
+      m6_clipped_q <= 1'b0;
     end else begin
       m1_q <= '{
           valid: m0_valid_q && (m0_frame_q.kind != FRAME_SPECTRUM),
           first: m0_first_q,
+          last: m0_point_q == LAST_POINT,
+          saturated: m0_saturated_q,
           frame: m0_frame_q,
           exponent: m0_exponent_q
       };
@@ -233,13 +262,40 @@ module az_acq_product
 
       m6_q <= m5_q;
       if (m5_q.frame.kind == FRAME_SEGMENT) begin
-        m6_data_q.re <= round_word(m5_re_q);
-        m6_data_q.im <= round_word(m5_im_q);
+        m6_data_q.re <= saturate_word(m5_re_rounded);
+        m6_data_q.im <= saturate_word(m5_im_rounded);
+        m6_clipped_q <= m5_q.valid && (clips(m5_re_rounded) || clips(m5_im_rounded));
       end else begin
         m6_data_q <= '0;
+        m6_clipped_q <= 1'b0;
       end
     end
   end
+
+  // Collect the frame's saturation, the forward flag or a clipped part, by its last point
+  logic clip_seen_q;
+  logic clip_seen;
+  logic done_q;
+  logic done_saturated_q;
+
+  assign clip_seen = (clip_seen_q && !m6_q.first) || m6_clipped_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      clip_seen_q <= 1'b0;
+      done_q <= 1'b0;
+      done_saturated_q <= 1'b0;
+    end else begin
+      if (m6_q.valid) begin
+        clip_seen_q <= clip_seen;
+      end
+      done_q <= m6_q.valid && m6_q.last;
+      done_saturated_q <= m6_q.saturated || clip_seen;
+    end
+  end
+
+  assign inv_done_o = done_q;
+  assign inv_saturated_o = done_saturated_q;
 
   // Feed the inverse transform and describe its frames
   assign inv_valid_o = m6_q.valid;
@@ -258,6 +314,11 @@ module az_acq_product
   `AZ_ASSERT(first_on_frame_start, core_clk_i, core_rst_ni,
              fwd_valid_i && fwd_first_i && active_q |-> (point_q == '0))
 
+  `AZ_ASSERT(clips_only_segments, core_clk_i, core_rst_ni,
+             m6_clipped_q |-> m6_q.valid && (m6_q.frame.kind == FRAME_SEGMENT))
+
   `AZ_COVER(spectrum_written, core_clk_i, core_rst_ni, spectrum_done_o)
+
+  `AZ_COVER(product_clipped, core_clk_i, core_rst_ni, inv_done_o && inv_saturated_o)
 
 endmodule
