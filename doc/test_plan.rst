@@ -67,7 +67,8 @@ Unit tests
    * - ``acq_directed``, ``acq_directed_budget``
      - Queue level and ``QUEUE_FULL``, rejection at start, segments and bins exactly 8,192 cycles
        apart, back-to-back jobs, cache hit and invalidation, reset in mid-job, each stage's arithmetic,
-       and the 41-bin, coh 1, noncoh 10 search time in an SV harness
+       a full-scale input whose product clips and the record's count of saturated frames, and the
+       41-bin, coh 1, noncoh 10 search time in an SV harness
    * - ``weil``
      - Legendre tables against galois at the lowest and highest slots (10,223 and 16,381 among
        them), Weil windows of prime 10,223 across the insertion, both Legendre wraps and the code

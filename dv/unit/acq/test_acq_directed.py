@@ -37,10 +37,13 @@ STATUS_DONE = 0
 STATUS_REJECTED = 1
 STATUS_FE_RESET = 2
 PRODUCT_SHIFT = 9
-PRODUCT_PART_W = 13
+PRODUCT_PART_W = 18
 SPECTRUM_EXPONENT = 13
 SEGMENT_EXPONENT = 14
-INVERSE_EXPONENT = 10
+INVERSE_EXPONENT = 7
+FORWARD_BOUND = 17
+INVERSE_BOUND = 17
+BOUND_SUM = 31
 CANDIDATE_W = 32 + 7 + 13
 
 # Packed struct layouts of az_pkg, most significant field first
@@ -696,12 +699,25 @@ def expected_replica(chips, chips_per_ms, width):
 
 
 def expected_product(data, spectrum):
+    """Product points of a segment and the number of its parts that were clipped."""
     top = (1 << (PRODUCT_PART_W - 1)) - 1
     out = []
+    clipped = 0
     for (xr, xi), (cr, ci) in zip(data, spectrum):
-        out.append((saturate(round_shift(xr * cr + xi * ci, PRODUCT_SHIFT), -top - 1, top),
-                    saturate(round_shift(xi * cr - xr * ci, PRODUCT_SHIFT), -top - 1, top)))
-    return out
+        re = round_shift(xr * cr + xi * ci, PRODUCT_SHIFT)
+        im = round_shift(xi * cr - xr * ci, PRODUCT_SHIFT)
+        clipped += (re != saturate(re, -top - 1, top)) + (im != saturate(im, -top - 1, top))
+        out.append((saturate(re, -top - 1, top), saturate(im, -top - 1, top)))
+    return out, clipped
+
+
+def breaks_bounds(points, exponent, bound):
+    """A transform flags a frame whose parts or sum break the bounds given with it."""
+    total = sum(abs(re) + abs(im) for re, im in points)
+    low = min(min(re, im) for re, im in points)
+    high = max(max(re, im) for re, im in points)
+    return total >= BOUND_SUM << (12 + exponent) or low < -(1 << bound) or \
+        high > (1 << bound) - 1
 
 
 def expected_cells(segments, coh, noncoh, width):
@@ -828,13 +844,26 @@ async def check_stages(dut, seed, job, signal=None):
     # Conjugate multiply of every segment with the spectrum
     spectrum = [split_word(w, width) for w in probe.forward_out[0][0]]
     spectrum_exponent = probe.forward_out[0][1]
+    clipped = []
     for s in range(segments):
         data = [split_word(w, width) for w in probe.forward_out[s + 1][0]]
-        want = expected_product(data, spectrum)
+        want, parts = expected_product(data, spectrum)
         got = words(probe.inverse_in, s)
         bad = [n for n in range(POINTS) if got[n] != want[n]]
         assert not bad, f"segment {s}: {len(bad)} products differ, first at {bad[0]}"
-    dut._log.info("products of %d segments match", segments)
+        clipped.append(parts)
+    dut._log.info("products of %d segments match, clipped parts per segment %s", segments,
+                  clipped)
+
+    # Frames in which a value saturated: a transform's bounds broken or a clipped product
+    saturated = int(breaks_bounds(words(probe.forward_in, 0), SPECTRUM_EXPONENT, FORWARD_BOUND))
+    for s in range(segments):
+        forward = breaks_bounds(words(probe.forward_in, s + 1), SEGMENT_EXPONENT, FORWARD_BOUND)
+        inverse = breaks_bounds(words(probe.inverse_in, s), INVERSE_EXPONENT, INVERSE_BOUND)
+        saturated += int(forward or clipped[s] > 0 or inverse)
+    dut._log.info("record word 13: %d saturated frames, expected %d", record["saturated_frames"],
+                  saturated)
+    assert record["saturated_frames"] == saturated, "saturated frames differ from the rule"
 
     # Accumulation, peaks and noise floor
     offset = PRODUCT_SHIFT - (width - 12) - (width - 2) - 13
@@ -858,6 +887,7 @@ async def check_stages(dut, seed, job, signal=None):
                   peaks, noise)
     assert got == peaks and record["noise_floor"] == noise
     await bench.finish()
+    return clipped
 
 
 @cocotb.test()
@@ -876,6 +906,33 @@ async def stage_arithmetic_256(dut):
               first_bin_hz=-750, step_hz=500)
     await check_stages(dut, 23, job,
                        lambda rng, chips: two_path_snapshot(rng, chips, 256, POINTS - 12, 31))
+
+
+def full_scale_snapshot(chips, chips_per_ms, ms):
+    """The code at full scale on I and Q, with no noise, repeated every millisecond."""
+    snapshot = []
+    for m in range(SEGMENT_SAMPLES):
+        n = -(-m * 1024 // 1023)
+        level = 7 - 14 * chips[n * chips_per_ms // POINTS]
+        snapshot.append((level & 0xF) | (level & 0xF) << 4)
+    return snapshot * ms
+
+
+@cocotb.test()
+async def stage_arithmetic_clipped(dut):
+    """A full-scale alternating code and its own replica put the spectrum into a few lines, where
+    the product clips. The bin at 0 Hz clips and the bin at 4 kHz, which moves the lines off the
+    replica's, does not. Record word 13 counts the segments with a clipped part."""
+    code = dict(gold_code(0x3F1), length=256, a_short=256, b_short=256)
+    job = Job(27, code, chips_per_ms=256, bins=2, coh=1, noncoh=2, capture=True, first_bin_hz=0,
+              step_hz=4000)
+    fields = unpack(JOB_FIELDS, job.word())
+    cfg = pack(CODE_FIELDS, {name: fields[name] for name, _ in CODE_FIELDS})
+    CHIP_LISTS[cfg] = [k & 1 for k in range(4096)]
+    clipped = await check_stages(dut, 25, job,
+                                 lambda rng, chips: full_scale_snapshot(chips, 256, job.ms))
+    assert clipped[0] > 0, "the full-scale segment at 0 Hz did not clip"
+    assert 0 in clipped, "every segment clipped, so the count of one per frame is not shown"
 
 
 @cocotb.test()
@@ -1043,7 +1100,7 @@ async def peak_window_at_511(dut):
 @cocotb.test()
 async def saturated_frames_counted(dut):
     """With both transforms' saturation flags forced high, the record counts the spectrum frame on
-    a miss and every segment twice, and no zero frame."""
+    a miss and every segment once, and no zero frame."""
     from cocotb.handle import Force, Release
     bench = await new_bench(dut, 24)
     code = gold_code(0x3A6)
@@ -1058,6 +1115,6 @@ async def saturated_frames_counted(dut):
     dut.inv_saturated.value = Release()
     await bench.finish()
     counts = [record["saturated_frames"] for _, record in bench.results]
-    want = [1 + 2 * miss.bins * miss.ms, 2 * hit.bins * hit.ms]
+    want = [1 + miss.bins * miss.ms, hit.bins * hit.ms]
     dut._log.info("saturated frames %s, expected %s", counts, want)
     assert counts == want, f"saturated frames {counts}, expected {want}"
