@@ -81,14 +81,15 @@ class AcqTopTest(AzTest):
                      noncoh, job_id, ring_seq, capture=True):
         if capture:
             i, q = self.harness.samples(start, INPUT_PER_MS * ms, band)
+            valid = (self.harness.words(start, INPUT_PER_MS * ms) >> 16) & 1
             self.model = getattr(self, "model", None) or acq.AcqEngine()
-            self.model.capture(band, start, i, q, lo_rate, ms)
+            self.model.capture(band, start, i, q, lo_rate, ms, valid=valid)
         return self.model.run(job_id, band, coh, noncoh, first, step, bins, chips, chips_per_ms,
                               ring_seq)
 
     def compare(self, got, want):
         fields = ("ring_seq", "job_id", "status", "bins", "coh", "noncoh", "snapshot_count",
-                  "noise_floor", "peaks", "first_bin_hz")
+                  "noise_floor", "peaks", "first_bin_hz", "invalid_samples", "saturated_frames")
         diff = [f"{f}: got {getattr(got, f)}, expected {getattr(want, f)}" for f in fields
                 if getattr(got, f) != getattr(want, f)]
         self.progress("job %d: peak %s, noise floor %d, %s", got.job_id, got.peaks[0],
