@@ -175,10 +175,13 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - The transform scales inside the pipeline from an exponent and a part bound given with each
        frame's first point. Every delay line holds 20-bit parts (655,280 bits for both directions),
        the frame leaves with the exponent of the scaling applied, and a frame that breaks its bounds
-       is flagged. The search gives each frame a bound that its inputs cannot break.
+       is flagged. The search gives each frame a bound that its inputs cannot break, with the
+       product kept at 18-bit parts, and record word 13 counts every frame in which a value
+       saturated, a clipped product part included.
      - ``acqfft_forward``, ``acqfft_inverse`` (bit-exact with the model, 59.0 to 105.4 dB against
        NumPy, bounded and bound-breaking frames); ``acq_model``; ``acq_directed``
-       stage_arithmetic, saturated_frames_counted; ``acq_directed_budget``
+       stage_arithmetic, stage_arithmetic_clipped, saturated_frames_counted;
+       ``acq_directed_budget``
    * - CR-2
      - The bit synchronizer stored up to 512 sums per slot (480 kbit) to replay them after its
        amplitude estimate.
