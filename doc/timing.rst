@@ -79,14 +79,24 @@ macros, and counters that synthesis merged across pipeline stages.
      - 65,686 (11,498)
    * - ``az_acq`` with both transforms
      - ``make synth-unit UNIT=az_acq``
-     - -268 ps
-     - +38 ps
-     - 209,764 (42,656)
+     - -261 ps
+     - +2 ps
+     - 164,750 (33,769)
+   * - ``az_acq_product``
+     - ``make synth-unit UNIT=az_acq_product``
+     - -80 ps
+     - +9.5 ps
+     - 4,154 (774)
+   * - ``az_acq_peak``
+     - ``make synth-unit UNIT=az_acq_peak``
+     - +34.6 ps
+     - +15 ps
+     - 13,886 (3,458)
    * - ``az_loop``
      - ``make synth-unit UNIT=az_loop``
-     - -100 ps
-     - +11 ps
-     - 69,229 (21,333)
+     - -86 ps
+     - +41 ps
+     - 70,678 (22,042)
    * - ``az_bsync``
      - ``make synth-unit UNIT=az_bsync``
      - -936 ps
@@ -94,7 +104,7 @@ macros, and counters that synthesis merged across pipeline stages.
      - 135,130 (30,745)
 
 The dispatcher and the front end meet the clock in the netlist before repair, by 66 ps (``make
-synth-unit UNIT=az_dispatch``) and 65 ps (``make synth-unit UNIT=az_fe``).
+synth-unit UNIT=az_dispatch``) and 107 ps (``make synth-unit UNIT=az_fe``, 4,633 cells).
 
 Synthesis spends spare time on area, so the slack of a unit that meets the clock ends close to zero.
 The figures show that every path fits the period, not how much margin the logic leaves. In the slice
@@ -111,8 +121,8 @@ of 64 points or fewer are registers. The bit synchronizer's macros hold 230 kbit
 the trellis (129 kbit), the secondary search with its code copy (69 kbit) and the 32 waiting sums of
 each slot (32 kbit).
 
-These figures come from synthesis alone. Place and route, hold timing and the fast corner were not
-run for these units.
+These figures come from synthesis alone. The layouts, with hold timing and the fast corner, are in
+``doc/layout.rst``.
 
 Full design
 ===========
