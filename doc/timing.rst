@@ -103,6 +103,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - +22 ps
      - 135,130 (30,745)
 
+The ``az_acq`` row was measured while the product still had 13-bit parts. Its product stage alone
+was measured again with the 18-bit parts (the ``az_acq_product`` row).
+
 The dispatcher and the front end meet the clock in the netlist before repair, by 66 ps (``make
 synth-unit UNIT=az_dispatch``) and 107 ps (``make synth-unit UNIT=az_fe``, 4,633 cells).
 
