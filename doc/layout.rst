@@ -193,6 +193,13 @@ current RTL and ``syn/unit.sdc``.
      - +49.7, +17.0
      - proved, 6 s
      - 140 s
+   * - ``make pnr UNIT=az_acq_product``
+     - 4,154
+     - 5,432 (8)
+     - +179.5, +530.1
+     - +53.4, +19.4
+     - proved, 37 s
+     - 303 s
    * - ``make pnr UNIT=az_acq_peak``
      - 13,886
      - 15,732 (0)
@@ -278,7 +285,7 @@ also go at a reduced size: with 5 contexts it synthesized to 37,948 cells and pa
 former constraints and an earlier RTL (``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7
 CONTEXTS=5 NUM_BANDS=2"``, setup +170.7 ps and +768.7 ps, hold +37.2 ps and +12.0 ps).
 
-``az_acq`` is laid out as its parts. With both transforms inside it synthesizes to 164,750 cells
+``az_acq`` is laid out as its parts. With both transforms inside it synthesizes to 162,525 cells
 (``make synth-unit UNIT=az_acq``), and it was not laid out whole. Its own top level (the job queue,
 the frame FIFOs between the parts and the job control) was not laid out either, because ``make
 pnr`` places only the platform's RAM macros and cannot take a laid-out transform as a black box.
@@ -286,11 +293,8 @@ These parts have rows in the table:
 
 - both transforms (``az_acqfft`` with ``INVERSE=0`` and ``INVERSE=1``),
 - the sample feed with the snapshot RAM (``az_acq_feed``),
+- the product with the code-spectrum cache (``az_acq_product``),
 - the accumulators with their RAMs (``az_acq_accum``),
 - the peak search (``az_acq_peak``).
 
-The product with the code-spectrum cache (``az_acq_product``) was not laid out, because its RTL
-was still changing.
-
-``az_corr`` with its 8 slices and ``az_top`` were not laid out. They are made
-of the units above.
+``az_corr`` with its 8 slices and ``az_top`` were not laid out. They are made of the units above.
