@@ -114,10 +114,10 @@ router DRC violation. Slacks are the worst over all paths of the corner, includi
 recovery and removal checks. The wall time is that of the whole target with 3 cores, on a machine
 shared with other jobs, so it can differ by a factor of two between runs of the same size.
 
-The rows of ``az_codeng``, ``az_weil``, ``az_corr_slice`` and ``az_loop`` are from an earlier RTL
-and from the former constraints, which clocked only the core clock and put 40 ps of uncertainty on
-hold as well as setup. They were not run again on the current RTL. Every other row is from the
-current RTL and ``syn/unit.sdc``.
+The rows of ``az_weil``, ``az_corr_slice`` and ``az_loop`` are from an earlier RTL and from the
+former constraints, which clocked only the core clock and put 40 ps of uncertainty on hold as well
+as setup. They were not run again on the current RTL. Every other row is from the current RTL and
+``syn/unit.sdc``.
 
 .. list-table::
    :header-rows: 1
@@ -130,6 +130,13 @@ current RTL and ``syn/unit.sdc``.
      - Hold, slow and fast (ps)
      - Proof
      - Wall time
+   * - ``make pnr UNIT=az_codeng``
+     - 21,711
+     - 25,987 (5)
+     - +163.9, +729.9
+     - +64.6, +19.4
+     - proved, 66 s
+     - 489 s
    * - ``make pnr UNIT=az_fe``
      - 4,633
      - 5,672 (0)
@@ -214,13 +221,6 @@ current RTL and ``syn/unit.sdc``.
      - +39.1, +15.3
      - proved, 120 s
      - 1,031 s
-   * - ``make pnr UNIT=az_codeng``
-     - 22,721
-     - 31,250 (5)
-     - +75.4, +689.3
-     - +37.8, +15.7
-     - proved, 19 s
-     - 209 s
    * - ``make pnr UNIT=az_weil``
      - 28,201
      - 43,062 (64)
@@ -244,9 +244,9 @@ current RTL and ``syn/unit.sdc``.
      - 414 s
 
 Every routed netlist was proved equal to its RTL. The RTL of ``az_dma``, ``az_regs`` and
-``az_dispatch`` and ``az_bsync``, and that of the earlier rows but ``az_codeng``, leaves values
-open, so those proofs let the netlist take any value there. The proof of ``az_fe`` has two clocks
-and leaves out the guard against glitches.
+``az_dispatch`` and ``az_bsync``, and that of the earlier rows, leaves values open, so those proofs
+let the netlist take any value there. The proof of ``az_fe`` has two clocks and leaves out the guard
+against glitches.
 
 ``az_fe`` is timed in both of its clocks. Its front-end side (``fe_clk_i``) is clocked at 13 core
 periods, and the paths between the two clocks are cut only into the synchronizer wrappers and from
