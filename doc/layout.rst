@@ -243,7 +243,7 @@ as setup. They were not run again on the current RTL. Every other row is from th
      - proved, 51 s
      - 414 s
 
-Every routed netlist was proved equal to its RTL. The RTL of ``az_dma``, ``az_regs`` and
+Every routed netlist was proved equal to its RTL. The RTL of ``az_dma``, ``az_regs``,
 ``az_dispatch`` and ``az_bsync``, and that of the earlier rows, leaves values open, so those proofs
 let the netlist take any value there. The proof of ``az_fe`` has two clocks and leaves out the guard
 against glitches.
