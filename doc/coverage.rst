@@ -233,7 +233,10 @@ starts from random values therefore sees a real reset edge, and its reset synchr
 before the first clock edge.
 
 ``make test`` runs the unit rows, and ``test_top_smoke``, ``test_top_host`` and ``test_top_reset``
-of the top-level rows, a second time as rows named ``<row>:rand``. In these rows the design under
+of the top-level rows, a second time as rows named ``<row>:rand``. It leaves out ``loop_model``,
+``bsync_model``, ``acq_model`` and ``corr_full``, the long rows that measure arithmetic and
+statistics, because each shares its design and reset sequence with a directed row of its unit that
+does run from a random start, and together they would add about an hour of processor time to CI. In these rows the design under
 test starts from random two-state values drawn from seed 1, while the testbench stays in four
 states. The design under test is the row's top level when it is a module of ``rtl/``, and otherwise
 the modules of ``rtl/`` that the testbench holds. Set ``RANDOM_START_SEED`` to another seed, or to

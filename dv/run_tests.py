@@ -27,6 +27,10 @@ SOURCE_FOLDERS = ("rtl", "dv", "tools", "formal")
 MODULE = re.compile(r"^\s*module\s+(\w+)", re.MULTILINE)
 INSTANCE = re.compile(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", re.MULTILINE)
 RANDOM_TOP_MODULES = ("test_top_smoke", "test_top_host", "test_top_reset")
+
+# Leave out of the random start the long rows that measure arithmetic and statistics, because each
+# shares its design and reset sequence with a directed row of the same unit that does run from it
+RANDOM_SKIPPED_ROWS = ("loop_model", "bsync_model", "acq_model", "corr_full")
 COCOTB = {}
 PRINTING = threading.Lock()
 RUNNING_GROUPS = set()
@@ -662,7 +666,8 @@ def main():
     parser.add_argument("--also", action="append", default=[], metavar="NAME: COMMAND",
                         help="a shell command to run in the same pool, passing on exit 0")
     parser.add_argument("--random-start", type=int, metavar="SEED",
-                        help="also run the unit rows, and " + ", ".join(RANDOM_TOP_MODULES) +
+                        help="also run the unit rows but " + ", ".join(RANDOM_SKIPPED_ROWS) +
+                        ", and " + ", ".join(RANDOM_TOP_MODULES) +
                         " of the top-level rows, with the design started from random two-state"
                         " values drawn from SEED, as rows named ROW:rand")
     args = parser.parse_args()
@@ -684,7 +689,7 @@ def main():
     # Add a random-start copy of each row that has a design top level
     if args.random_start is not None:
         for row in list(rows):
-            if row["top"] != "-":
+            if row["top"] != "-" and row["name"] not in RANDOM_SKIPPED_ROWS:
                 rows.append(dict(row, name=row["name"] + ":rand", random_start="design",
                                  top_level=row["top"] == "az_tb"))
     run = Run(args, hook, load_known(args.known), load_times(args.times))
