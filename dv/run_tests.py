@@ -499,25 +499,24 @@ class Run:
     def add_module(self, row, module, sources, build):
         name = module_name(module)
         run_dir = os.path.join(os.path.abspath(self.args.out), row["name"], name)
-        if module == "-" or row["top"] == "-" or not self.split(row["name"], name):
+
+        def add_whole():
             self.jobs_total += 1
             self.pool.add(f"{row['name']} {name}",
                           lambda: self.run_job(row, sources, module, run_dir, None,
                                                self.user_filter),
                           self.module_estimate(row["name"], name), after=[build],
                           then=lambda result: self.report(row, name, None, result))
+
+        if module == "-" or row["top"] == "-" or not self.split(row["name"], name):
+            add_whole()
             return
 
         # List the module's tests without the simulator and give each its own job
         def listed(tests):
             if isinstance(tests, Exception) or tests is None:
                 say(f"[{row['name']}] note: cannot list the tests of {name}, running it whole")
-                self.jobs_total += 1
-                self.pool.add(f"{row['name']} {name}",
-                              lambda: self.run_job(row, sources, module, run_dir, None,
-                                                   self.user_filter),
-                              self.module_estimate(row["name"], name), after=[build],
-                              then=lambda result: self.report(row, name, None, result))
+                add_whole()
                 return
             for full_name, test, skip in tests:
                 if self.user_filter is not None:
