@@ -26,11 +26,8 @@ USES_COCOTB = re.compile(r"^\s*(import|from) (cocotb|pyuvm)\b", re.MULTILINE)
 SOURCE_FOLDERS = ("rtl", "dv", "tools", "formal")
 MODULE = re.compile(r"^\s*module\s+(\w+)", re.MULTILINE)
 INSTANCE = re.compile(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", re.MULTILINE)
-RANDOM_TOP_MODULES = ("test_top_smoke", "test_top_host", "test_top_reset")
-
-# Leave out of the random start the long rows that measure arithmetic and statistics, because each
-# shares its design and reset sequence with a directed row of the same unit that does run from it
-RANDOM_SKIPPED_ROWS = ("loop_model", "bsync_model", "acq_model", "corr_full")
+RANDOM_TOP_ROW = "full"
+RANDOM_TOP_MODULES = ("test_top_smoke", "test_top_reset")
 COCOTB = {}
 PRINTING = threading.Lock()
 RUNNING_GROUPS = set()
@@ -508,7 +505,8 @@ class Run:
                           self.module_estimate(row["name"], name), after=[build],
                           then=lambda result: self.report(row, name, None, result))
 
-        if module == "-" or row["top"] == "-" or not self.split(row["name"], name):
+        if module == "-" or row["top"] == "-" or row.get("random_job") == name \
+                or not self.split(row["name"], name):
             add_whole()
             return
 
@@ -519,6 +517,8 @@ class Run:
                 add_whole()
                 return
             for full_name, test, skip in tests:
+                if row.get("random_job") and row["random_job"] != f"{name}::{test}":
+                    continue
                 if self.user_filter is not None:
                     if not re.search(self.user_filter, full_name):
                         continue
@@ -646,6 +646,27 @@ def record_times(path, run, every_row):
     print(f"recorded {len(run.measured)} job times in {os.path.relpath(path, ROOT)}")
 
 
+def random_rows(rows, times):
+    """Random-start copies of the rows: for every unit top level, the row and job that the timing
+    table gives as its shortest, since a random start shows itself in the reset and the first
+    cycles after it; of the top-level rows, the full build's smoke and reset modules."""
+    shortest = {}
+    for row in rows:
+        if row["top"] == "-":
+            continue
+        if row["top"] == "az_tb":
+            if row["name"] == RANDOM_TOP_ROW:
+                shortest[row["top"]] = (0.0, row, None)
+            continue
+        jobs = [(seconds, job) for (name, job), seconds in times.items() if name == row["name"]]
+        seconds, job = min(jobs) if jobs else (float(UNKNOWN_JOB_SECONDS), None)
+        if row["top"] not in shortest or seconds < shortest[row["top"]][0]:
+            shortest[row["top"]] = (seconds, row, job)
+    return [dict(row, name=row["name"] + ":rand", random_start="design",
+                 top_level=row["top"] == "az_tb", random_job=job)
+            for _, row, job in shortest.values()]
+
+
 def main():
     parser = argparse.ArgumentParser(description="Build and run the registered tests.")
     parser.add_argument("only", nargs="*", help="table rows or test modules to run (default all)")
@@ -665,10 +686,10 @@ def main():
     parser.add_argument("--also", action="append", default=[], metavar="NAME: COMMAND",
                         help="a shell command to run in the same pool, passing on exit 0")
     parser.add_argument("--random-start", type=int, metavar="SEED",
-                        help="also run the unit rows but " + ", ".join(RANDOM_SKIPPED_ROWS) +
-                        ", and " + ", ".join(RANDOM_TOP_MODULES) +
-                        " of the top-level rows, with the design started from random two-state"
-                        " values drawn from SEED, as rows named ROW:rand")
+                        help="also run each unit's shortest job by the timing table, and "
+                        + " and ".join(RANDOM_TOP_MODULES) + " of the " + RANDOM_TOP_ROW +
+                        " row, with the design started from random two-state values drawn from"
+                        " SEED, as rows named ROW:rand")
     args = parser.parse_args()
     started = time.time()
     for number in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
@@ -685,13 +706,11 @@ def main():
     digest = source_digest()
     rows = load_table(args.table)
 
-    # Add a random-start copy of each row that has a design top level
+    # Add the random-start rows: each unit's shortest job, and the full build's smoke and reset
+    times = load_times(args.times)
     if args.random_start is not None:
-        for row in list(rows):
-            if row["top"] != "-" and row["name"] not in RANDOM_SKIPPED_ROWS:
-                rows.append(dict(row, name=row["name"] + ":rand", random_start="design",
-                                 top_level=row["top"] == "az_tb"))
-    run = Run(args, hook, load_known(args.known), load_times(args.times))
+        rows += random_rows(rows, times)
+    run = Run(args, hook, load_known(args.known), times)
 
     # Refuse test modules that no row runs
     registered = {m for row in rows for m in row_modules(row)}
@@ -709,6 +728,9 @@ def main():
             modules = [m for m in modules if module_name(m) in RANDOM_TOP_MODULES]
             if not modules:
                 continue
+        elif row.get("random_job"):
+            modules = [m for m in modules
+                       if module_name(m) == row["random_job"].split("::")[0]] or modules[:1]
         base = row["name"].split(":")[0]
         if args.only and row["name"] not in args.only and base not in args.only:
             modules = [m for m in modules if module_name(m) in args.only]
