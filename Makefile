@@ -23,17 +23,23 @@ SLANG_FLAGS := --top $(TOP) -f lint/slang.f --error-limit=0 -Wextra -Werror
 
 .PHONY: ci lint test test-times elab synth synth-unit clean $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
-# Run every check, even after one fails, and report the time of each stage
+# Run every check, even after one fails, and report the wall time and the processor time of each
+# stage; the shell's children times include every process that the stage waited for
+CPU_SECONDS = awk 'END { split($$0, t, /[ ms]+/); printf "%.0f", 60 * t[1] + t[2] + 60 * t[3] + t[4] }' \
+  build/ci_times.txt
+
 ci:
 	@mkdir -p build
 	@rm -f $(CI_TIMES)
-	@failed=""; \
+	@failed=""; total=0; \
 	for stage in lint test elab mutants; do \
-	  start=$$(date +%s); \
+	  start=$$(date +%s); times > build/ci_times.txt; before=$$($(CPU_SECONDS)); \
 	  case $$stage in lint|elab) parallel=-j$(JOBS);; *) parallel=;; esac; \
 	  $(MAKE) --no-print-directory -k $$parallel $$stage MUTANT_JOBS=$(JOBS) || failed="$$failed $$stage"; \
-	  echo "$$stage $$(( $$(date +%s) - start )) s" >> $(CI_TIMES); \
+	  times > build/ci_times.txt; cpu=$$(( $$($(CPU_SECONDS)) - before )); total=$$(( total + cpu )); \
+	  echo "$$stage $$(( $$(date +%s) - start )) s, CPU $$cpu s" >> $(CI_TIMES); \
 	done; \
+	echo "CPU of all stages $$total s" >> $(CI_TIMES); \
 	echo "stage times:"; cat $(CI_TIMES); \
 	if [ -n "$$failed" ]; then echo "make ci: failed:$$failed"; exit 1; fi
 
