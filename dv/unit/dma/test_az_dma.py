@@ -576,6 +576,22 @@ async def test_read_path(dut):
     env.bus.check()
 
 
+async def drain_events(env):
+    """Read the events ring as it fills, freeing each record, until every source is idle."""
+    records = []
+    quiet = 0
+    for _ in range(40000):
+        await RisingEdge(env.dut.core_clk_i)
+        index = env.status(EVENTS)["write_index"]
+        quiet = 0 if len(records) < index else quiet + 1
+        while len(records) < index:
+            records.append(env.read_record(EVENTS, len(records)))
+        env.configure(EVENTS, read_index=len(records))
+        if env.events.idle() and quiet > 300:
+            break
+    return records
+
+
 @cocotb.test()
 async def test_events_lost_and_waiting_sources(dut):
     """With the events ring full, pulse sources lose events and count them, waiting sources hold."""
@@ -599,17 +615,7 @@ async def test_events_lost_and_waiting_sources(dut):
     dut._log.info("%d events lost and counted while the ring was full", lost)
 
     # Drain the ring and check every accepted event arrives once, each source in order
-    records = []
-    quiet = 0
-    for _ in range(40000):
-        await RisingEdge(dut.core_clk_i)
-        index = env.status(EVENTS)["write_index"]
-        quiet = 0 if len(records) < index else quiet + 1
-        while len(records) < index:
-            records.append(env.read_record(EVENTS, len(records)))
-        env.configure(EVENTS, read_index=len(records))
-        if env.events.idle() and quiet > 300:
-            break
+    records = await drain_events(env)
     assert [w[0] & 0xFFFF for w in records] == list(range(len(records))), "sequence numbers skip"
     owner = {}
     for source, items in enumerate(env.events.accepted):
@@ -631,6 +637,59 @@ async def test_events_lost_and_waiting_sources(dut):
     assert full_events >= 1
     dut._log.info("%d events delivered in order per source, %d RING_FULL events", len(records),
                   full_events)
+    env.bus.check()
+
+
+@cocotb.test()
+async def test_own_events_lost_at_full_events_ring(dut):
+    """Ring errors raised while the events ring stays full are counted as lost when their slot
+    still holds an earlier one, and those that found room arrive in order when the ring drains."""
+    env = DmaEnv(dut, memory="error")
+    await env.start()
+    await env.enable(EVENTS, size_log2=2)
+    await env.enable(DUMP, size_log2=4)
+    rng = random.Random(25)
+
+    # Fill the events ring and everything ahead of it with rejections, which wait
+    waiting = [random_event(rng, EV_CMD_REJECTED) for _ in range(24)]
+    for item in waiting:
+        env.events.send(SOURCE_DISPATCH, item)
+    await env.wait_index(EVENTS, 4)
+    await env.settle(100)
+    assert env.status(EVENTS)["full"] == 1 and not env.events.idle(), "events side not blocked"
+
+    # Fail every dump record while the events side stays blocked
+    failing = 8
+    for index in range(failing):
+        env.memory.write_errors[env.cfg[DUMP]["base"] + index * RECORD_BYTES[DUMP]] = SLVERR
+    for _ in range(failing):
+        env.send(DUMP, random_dump(rng))
+    await env.wait_index(DUMP, failing)
+    await env.settle(100)
+    status = env.status(DUMP)
+    assert status["fail_count"] == failing and env.errors[DUMP] == failing, status
+    lost = env.events.lost_pulses
+    assert lost > 0, "no ring error was lost with the events ring full"
+    assert env.status(EVENTS)["write_index"] == 4
+    dut._log.info("%d dump records failed, %d of their events lost", failing, lost)
+
+    # Drain: every rejection arrives, and each ring error that was kept arrives once, in order
+    records = await drain_events(env)
+    assert [w[0] & 0xFFFF for w in records] == list(range(len(records))), "sequence numbers skip"
+    kinds = [(w[0] >> 16) & 0xFF for w in records]
+    rejected = [w[1:] for w, kind in zip(records, kinds) if kind == EV_CMD_REJECTED]
+    assert rejected == [expected_words(EVENTS, item, 0)[1:] for item in waiting]
+    errors = [w for w, kind in zip(records, kinds) if kind == EV_RING_ERROR]
+    assert all(w[1] == DUMP and w[3] == 0 for w in errors), errors
+    indexes = [w[2] for w in errors]
+    assert indexes == sorted(set(indexes)) and set(indexes) <= set(range(failing)), indexes
+    assert len(errors) + env.events.lost_pulses == failing, \
+        f"{len(errors)} ring errors delivered and {env.events.lost_pulses} lost of {failing}"
+    others = sorted({hex(kind) for kind in kinds} - {hex(EV_CMD_REJECTED), hex(EV_RING_ERROR),
+                                                     hex(EV_RING_FULL)})
+    assert not others, f"unexpected event types {others}"
+    dut._log.info("%d ring errors delivered for records %s, %d lost and counted", len(errors),
+                  indexes, env.events.lost_pulses)
     env.bus.check()
 
 
