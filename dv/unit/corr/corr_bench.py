@@ -204,7 +204,8 @@ class Bench:
         self.at(count - 1, lambda: self.after(delay, issue))
 
     def update(self, channel, count, tag, carrier_rate=None, code_rate=None, spacing=None,
-               dump_periods=None, sec_index=None):
+               dump_periods=None, sec_index=None, delay=0):
+        """Update before sample count; a delay issues the command that many cycles into the slot."""
         run = self.runs[channel][-1]
         run.events.append(("update", count, dict(carrier_rate=carrier_rate, code_rate=code_rate,
                                                  spacing=spacing, dump_periods=dump_periods,
@@ -215,7 +216,7 @@ class Bench:
                         set_sec=sec_index is not None, carrier_rate=carrier_rate or 0,
                         code_rate=code_rate or 0, spacing=spacing or 0,
                         dump_periods=dump_periods or 0, sec_index=sec_index or 0)
-        self.at(count - 1, lambda: self.cmd_queue.append(word))
+        self.at(count - 1, lambda: self.after(delay, lambda: self.cmd_queue.append(word)))
 
     def rate_write(self, channel, count, carrier_rate, code_rate, gen=None):
         run = self.runs[channel][-1]

@@ -2,12 +2,17 @@
 
 import cocotb
 import numpy as np
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from corr_bench import (CMD, EV_DUMP_LOST, OP_STOP, EV_LATE_START, LOSS_DUMP, LOSS_MEAS,
                         Bench, RefillTimer, slice_shape)
 from azmodel import codes
 
 RATE = 0x5E35_3F7D
+
+# Issue an update this many cycles into the slot of a boundary, plus one cycle per context, so
+# that it reaches the pending set in the cycle in which the context applies it
+APPLY_CYCLE = 2
 
 
 def m_sequence(stages, exponents, length=None):
@@ -393,3 +398,52 @@ async def test_refill_maximum(dut):
     for c in channel_list(bench):
         bench.check_channel(c)
 
+
+class ApplyMeetings:
+    """Count the cycles in which an update is written to a context while a boundary applies its
+    pending set, the case that the test below must reach."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.met = []
+
+    async def run(self):
+        controls = [slice_.u_slice.u_control for slice_ in self.dut.u_corr.gen_slice]
+        while True:
+            await FallingEdge(self.dut.core_clk_i)
+            await ReadOnly()
+            for s, control in enumerate(controls):
+                if (int(control.update_write.value) and int(control.p2_write.value)
+                        and int(control.p2_update_apply.value)
+                        and int(control.update_context.value) == int(control.p2_context_i.value)):
+                    self.met.append((s, int(control.p2_context_i.value)))
+
+
+@cocotb.test()
+async def test_update_meets_apply(dut):
+    """An update written in the cycle in which a boundary applies the pending one stays pending
+    for the next boundary, and the apply takes the set as it stood before"""
+    bench = make_bench(dut, 20, 1400)
+    await bench.reset()
+    slices, contexts = slice_shape(dut)
+    meetings = ApplyMeetings(dut)
+    cocotb.start_soon(meetings.run())
+    chips = gold31(0x0B)
+    for c in channel_list(bench):
+        random_start(bench, c, chips, 70 + 2 * c, dump_periods=4, spacing=6)
+
+    # Write the second update in the cycle of the slot in which the context's boundary applies
+    for c in channel_list(bench):
+        n = bench.quiet(c, 400 + 10 * c)
+        bench.update(c, n, tag=1, carrier_rate=0x0123_4567 + 0x1000 * c)
+        edge = bench.boundaries(c, n + 1, n + 400)[0]
+        bench.update(c, edge + 1, tag=2, spacing=2, delay=APPLY_CYCLE + c % contexts)
+    await bench.run()
+    assert sorted(meetings.met) == [(s, k) for s in range(slices) for k in range(contexts)], \
+        f"updates met the apply in slices and contexts {meetings.met}"
+    bench.check_branches()
+    for c in channel_list(bench):
+        got, _ = bench.check_channel(c)
+        assert [d["tag"] for d in got if d["seq"] > 0][-1] == 2
+        assert bench.status(c)["tag"] == 2
+    assert not bench.events
