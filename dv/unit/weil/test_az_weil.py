@@ -319,6 +319,34 @@ async def test_weil_windows(dut):
 
 
 @cocotb.test()
+async def test_windows_of_five_words(dut):
+    """Weil windows that read five code RAM words: both terms cross a word and one of them ends
+    at the Legendre wrap inside the short last word of primes 67, 131 and 4,099."""
+    bench = await start_weil_bench(dut)
+    rng = random.Random(17)
+    cases = []
+    for slot, p in ((50, 67), (51, 131), (52, 4099)):
+        await bench.build(slot, p)
+
+        # Place one term 4 to 31 chips before the wrap and the other at chip 34 of a word. With
+        # the insertion at chip 0, the first term of a window from chip n starts at n - 7
+        for tail in (4, 11, 18, 25, 31):
+            for start_a, start_b in ((p - tail, 34), (34, p - tail)):
+                shift = (start_b - start_a) % p
+                code = codes.weil(p, shift, 0, insert=rng.randrange(128), table_slot=slot)
+                cases.append((code, start_a + 7))
+
+    # Stream four windows from each start
+    for start in range(0, len(cases), 15):
+        group = cases[start:start + 15]
+        for channel, (code, first) in enumerate(group):
+            await bench.start_code(channel, code, first_chip=first)
+        await bench.stream(list(range(len(group))), 4)
+        bench.check()
+    dut._log.info(f"{len(cases)} Weil starts at the wrap of primes 67, 131 and 4,099 match")
+
+
+@cocotb.test()
 async def test_memory_codes(dut):
     """Memory codes loaded with stalls on the load port, then read as windows."""
     bench = await start_weil_bench(dut)
