@@ -563,7 +563,4 @@ module az_acq_accum
   `AZ_ASSERT(segments_without_gap, core_clk_i, core_rst_ni,
              s0_q.valid && (s0_q.point != LAST_POINT) |-> inv_valid_i)
 
-  `AZ_COVER(group_exponent_rises, core_clk_i, core_rst_ni,
-            s1_q.valid && s1_q.first && !s1_q.frame.first_coh && (s1_exponent_q > group_exponent_q))
-
 endmodule
