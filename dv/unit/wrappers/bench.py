@@ -5,6 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, Timer
 
 CLOCK_PERIOD_PS = 1880
@@ -48,8 +49,13 @@ class StreamBench:
     async def start(self):
         dut = self.dut
 
+        # Hold the clock low and the reset high from before the first evaluation. A written
+        # value would only land after it, and from a random start a module's own copy of the clock
+        # port could then see a rising edge at time zero.
+        dut.clk_i.value = Immediate(0)
+        dut.rst_ni.value = Immediate(1)
+
         # Pulse the reset before the clock starts, so the random start state is cleared
-        dut.rst_ni.value = 1
         await Timer(1, unit="ns")
         dut.rst_ni.value = 0
         dut.in_valid_i.value = 0
