@@ -197,25 +197,50 @@ The test plan names seven cover points. Every one was hit:
      - ``pps_edge`` in ``az_time.sv``
      - 39
 
-The RTL carries 82 cover points, and 77 were hit. The report fails on the five that no test
-reaches:
+The RTL carried 82 cover points in that run, and 77 were hit. Unit tests added since then reach
+four of the other five, and the fifth was removed because no job can reach it, so the RTL now
+carries 81. The counts below come from ``make coverage COVERAGE_ROWS="dma corr_2x2 weil"
+COVERAGE_JOBS=1``, in which no other test hit these points. Its totals cover those three rows
+only and are not the figures above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 24 32 32 12
 
    * - Cover point
      - Case
-   * - ``group_exponent_rises`` in ``az_acq_accum.sv``
-     - a later segment of a coherent group whose block exponent is above the group's
+     - Test
+     - Hits
    * - ``update_meets_apply`` in ``az_corr_control.sv``
      - an update written to a context in the cycle in which a boundary applies its pending set
+     - ``test_update_meets_apply`` in ``corr_2x2``
+     - 4
    * - ``internal_event_lost`` in ``az_dma.sv``
      - one of the block's own events raised while its one-deep slot is still full
+     - ``test_own_events_lost_at_full_events_ring`` in ``dma``
+     - 6
    * - ``slot_lost`` in ``az_dma_event_slots.sv``
      - the same case, seen in the slots
+     - ``test_own_events_lost_at_full_events_ring`` in ``dma``
+     - 6
    * - ``five_reads`` in ``az_weil_window.sv``
      - a Weil window that reads five code RAM words
+     - ``test_windows_of_five_words`` in ``weil``
+     - 33
+
+The correlator test issues its update at a fixed cycle of the slot and checks, by watching the
+slice's control logic, that the update met the apply. It fails otherwise, because the outcome would
+then belong to another case. A Weil window reads five words only when one term runs into the
+Legendre wrap from the word before the table's last word and the other term crosses a word
+boundary. The first needs a prime that leaves at most 30 chips in the last word (67, 131 and 4,099
+leave 3). Prime 10,223 leaves 47, so its windows read at most four words.
+
+``group_exponent_rises`` in ``az_acq_accum.sv`` watched for a later segment of a coherent group
+whose exponent x is above the group's exponent E. No job can reach it. Every segment enters the
+forward transform with e = 14, every replica with e = 13 and every product with e = 7, and a
+transform leaves each frame with the exponent that it was given (Azurite-GNSS interface
+specification, sections Replica and spectrum, Conjugate multiply, and Exponent and output words).
+Every segment therefore has x = 14 + 13 + 7 - 26 = 8, and t = max(E, x) always equals E.
 
 The uncovered lines and branches are listed in ``build/coverage/uncovered.txt``. Most are
 saturation arms (``az_fe.sv``, ``az_acq_accum.sv``, ``az_acq_product.sv``, ``az_loop_monitor.sv``),
@@ -257,10 +282,21 @@ split a module into one job per test.
        ``test_top_reset`` of ``full``
      - simulator, seed 1
      - 18 passed
-   * - ``wrap_fifo_ram_flops``, ``wrap_fifo_ram_macro``, ``fe_phase0``, ``fe_phase_mid``,
-       ``fe_phase_end``, ``fe_jitter``
+   * - ``dma``, ``corr_2x2`` and ``weil`` with the new tests, and the nine wrapper and front-end
+       rows of the Verilator runs below, with ``make test TESTS="..."``
+     - simulator, seed 1
+     - 61 passed, and the same 61 from X
+   * - ``wrap_fifo_depth5``, ``wrap_fifo_depth4``, ``wrap_fifo_ram_flops``,
+       ``wrap_fifo_ram_macro``, ``wrap_skid``
      - Verilator, seed 1
-     - the testbenches' own checks passed, and every row failed on assertion reports
+     - 5 passed, with no assertion report
+   * - ``fe_phase0``, ``fe_phase_mid``, ``fe_phase_end``, ``fe_jitter``
+     - Verilator, seed 1
+     - the testbench's own checks passed, and every row failed on two assertion reports at the
+       first core clock edge
+   * - ``dma``, ``corr_2x2``, ``weil``
+     - Verilator, seed 1
+     - 52 passed, with no assertion report
    * - ``test_top_smoke``, ``test_top_host`` and ``test_top_reset`` of ``full``
      - Verilator, seed 1
      - 15 passed, with no assertion report (178 at the first edge before)
@@ -270,18 +306,28 @@ their failures do not depend on the start state. ``peak_window_at_511`` of ``acq
 failed in the run of its whole module and passed when it was run alone, from X and from a random
 start.
 
-Under Verilator two cases still give assertion reports, although the tests pass. In the four
-``fe_*`` rows, on seed 1 only, the write-side reset synchronizer of the front-end sample FIFO starts
-low. The FIFO's read side, whose synchronizer is reset by the AND of both sides, then sees no edge
-when the port resets fall, and it keeps its random level until the first core clock edge
+The Verilator rows ran with ``make coverage COVERAGE_ROWS="..." COVERAGE_JOBS=1``, whose initial
+state is random by default. The wrapper benches write the clock low and the reset high as immediate
+values, before the model's first evaluation. Verilator keeps a copy of each port in every module,
+each with its own random start value, and a value written the usual way lands only after that
+evaluation, so a copy of the clock that started low saw a rising edge at time zero. The assertions
+of ``az_fifo_ram.sv`` and of its output stage reported at that edge until the benches wrote the
+values this way.
+
+In the four ``fe_*`` rows, on seed 1 only, Verilator still gives assertion reports, although the
+testbench's checks pass. The cause is in the RTL, and the testbench cannot remove it. The front
+end's reset synchronizer (``u_fe_reset_sync`` in ``az_fe.sv``) starts low, and its output is the
+write-side reset of the sample FIFO. The FIFO resets both of its own synchronizers from the AND of
+its two side resets, which is therefore low from time zero and never falls when the port resets
+do. The read-side synchronizer keeps its random high output until the first core clock edge
 (0.94 ns), where ``read_level_in_range`` and ``empty_matches_level`` of ``az_async_fifo.sv`` sample
-it. Seeds 2 to 4 and the zero start give no report. In ``wrap_fifo_ram_flops`` and
-``wrap_fifo_ram_macro`` the assertions of ``az_fifo_ram.sv`` and of its output stage report at
-time zero, before the testbench starts the clock. Driving the clock low at time zero did not remove
-them.
+the random read side. The write-side synchronizer is left the same way until the first front-end
+clock edge. The testbench could make that reset fall only by clocking the front end out of reset
+before asserting it, which would run the front end from its random state. Seeds 2 to 4 and the
+zero start give no report.
 
 Not run from a random start: the other top-level modules, the reduced top levels in Verilator,
-and the unit rows in Verilator apart from the six listed above.
+and the unit rows in Verilator apart from the twelve listed above.
 
 Verilator 5.052 counts no hit on a ``case`` arm that ends in ``return`` inside a function, although
 it counts the function's body on every call. The arms of ``carrier_cos`` and ``carrier_sin`` in
@@ -332,3 +378,8 @@ Not run: ``AcqTime41Bins``, which ``make acq-time`` runs and ``make test`` skips
 trials of ``make bsync-trials`` (the 32-trial subset in ``bsync_model`` ran), and the ``model`` row,
 which has no RTL. The full and reduced top levels were not run from a random start, apart from
 ``test_top_smoke``.
+
+Since that run, ``make coverage`` has run only the rows named in the cover-point and random-start
+tables above: ``dma``, ``corr_2x2`` and ``weil`` with the new tests (52 passed), the five wrapper
+rows that share the changed reset sequence, and the four front-end rows. The full run was not
+repeated, so the figures per unit predate the new tests and the removed cover point.

@@ -33,10 +33,11 @@ Unit tests
        in traffic
    * - ``corr_2x2``, ``corr_full``, ``corr_fullscale``
      - Correlator dumps and measurements bit-exact against the channel model: every spacing, BOC,
-       secondary codes, multi-period dumps, updates inside a dump, loop rate writes, secondary
-       phase writes, stop and restart with a refill in flight, a stop just after a boundary, epochs,
-       late start, full dump FIFOs, a smoke test at 8 slices of 13 contexts, and one 20 ms dump of
-       full-scale input whose sums must be exact
+       secondary codes, multi-period dumps, updates inside a dump, an update written in the cycle
+       of its boundary's apply, loop rate writes, secondary phase writes, stop and restart with a
+       refill in flight, a stop just after a boundary, epochs, late start, full dump FIFOs, a smoke
+       test at 8 slices of 13 contexts, and one 20 ms dump of full-scale input whose sums must be
+       exact
    * - ``host``, ``host_nb1``
      - Register reset values and access types, strobes, latching reads, counters with a clearing
        read in the same cycle, W1C against a new set, interrupts, the command FIFO, and every
@@ -44,8 +45,9 @@ Unit tests
    * - ``dma``
      - Every record layout, ring wrap, full and recovery, dropped dump copies, SLVERR and DECERR in
        mid-record, the events ring failing without an event, publication order under backpressure,
-       8 writes outstanding, 4 KB boundaries, coalescing, the read path, lost events, throughput at
-       25% write-ready, reset in mid-burst, disabled rings
+       8 writes outstanding, 4 KB boundaries, coalescing, the read path, lost events, the block's
+       own ring errors lost at a full events ring, throughput at 25% write-ready, reset in
+       mid-burst, disabled rings
    * - ``model``
      - The model against galois, Golomb's properties, Gold correlation, Legendre symbols, Weil
        windows at the insertion and the Legendre wrap, the bit-sync worked sequence, the all-ones
@@ -72,7 +74,8 @@ Unit tests
    * - ``weil``
      - Legendre tables against galois at the lowest and highest slots (10,223 and 16,381 among
        them), Weil windows of prime 10,223 across the insertion, both Legendre wraps and the code
-       wrap, memory codes under load backpressure, read errors, the acquisition code port for LFSR,
+       wrap, windows that read five code RAM words at the Legendre wrap of primes 67, 131 and 4,099,
+       memory codes under load backpressure, read errors, the acquisition code port for LFSR,
        Weil and memory codes, a restart with a Weil refill in flight, 104 Weil channels at 10.23 Mcps
        during a build and a load with the worst refill latency, and a reset in mid-build
    * - ``loop_directed``
