@@ -1267,10 +1267,10 @@ with integer parts.
      - the point, real part in the upper half, two's complement
    * - ``in_exponent_i``
      - 5
-     - exponent e of the frame, read with its position 0, unsigned (15 where the port is left open)
+     - exponent e of the frame, read with its position 0, unsigned
    * - ``in_bound_i``
      - 5
-     - part bound q of the frame, read with its position 0, unsigned (17 where the port is left open)
+     - part bound q of the frame, read with its position 0, unsigned
    * - ``out_valid_o``
      - 1
      - an output point is present, in the cycle after each step once the pipeline is filled
@@ -1315,7 +1315,8 @@ You choose the two bounds of a frame from what you know of its input before it s
 
 A q above 17 acts as 17, which every 18-bit point meets. The smallest e and q that hold give the most
 precise result, and every bit by which either is larger costs about 6 dB of precision. Larger values
-are always safe, and the values of ports left open (e = 15, q = 17) hold for every frame.
+are always safe, and e = 15 and q = 17 hold for every frame. Neither port has a default value, and
+lint reports an instance that leaves either one open.
 
 The unit scales a frame from its bounds alone. With L = e + 17 - q, the parts enter stage 1 as
 a = x x 2^(19-q). After stage s they have been shifted right by J_s = min(s + 1, L) bits in all, so
