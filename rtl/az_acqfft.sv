@@ -101,31 +101,40 @@ module az_acqfft
   logic [BOUND_W-1:0] raise;
   logic signed [RAISED_W-1:0] raised_re;
   logic signed [RAISED_W-1:0] raised_im;
-  logic fits_re;
-  logic fits_im;
+  logic signed [DATA_W-1:0] scaled_re;
+  logic signed [DATA_W-1:0] scaled_im;
+  logic over_re;
+  logic over_im;
   logic signed [DATA_W-1:0] scaled_re_q;
   logic signed [DATA_W-1:0] scaled_im_q;
   logic part_over_q;
 
-  function automatic logic fits(logic [RAISED_W-DATA_W:0] high);
-    return high == '0 || high == '1;
-  endfunction
-
-  function automatic logic signed [DATA_W-1:0] clip(logic signed [RAISED_W-1:0] value);
-    if (fits(value[RAISED_W-1:DATA_W-1])) return value[DATA_W-1:0];
-    return value[RAISED_W-1] ? {1'b1, {(DATA_W - 1) {1'b0}}} : {1'b0, {(DATA_W - 1) {1'b1}}};
-  endfunction
-
   assign raise = BOUND_W'(DATA_W - 1) - input_bound_q;
   assign raised_re = RAISED_W'(input_q.re) <<< raise;
   assign raised_im = RAISED_W'(input_q.im) <<< raise;
-  assign fits_re = fits(raised_re[RAISED_W-1:DATA_W-1]);
-  assign fits_im = fits(raised_im[RAISED_W-1:DATA_W-1]);
+
+  az_saturate #(
+      .IN_W (RAISED_W),
+      .OUT_W(DATA_W)
+  ) u_scaled_re (
+      .value_i    (raised_re),
+      .value_o    (scaled_re),
+      .saturated_o(over_re)
+  );
+
+  az_saturate #(
+      .IN_W (RAISED_W),
+      .OUT_W(DATA_W)
+  ) u_scaled_im (
+      .value_i    (raised_im),
+      .value_o    (scaled_im),
+      .saturated_o(over_im)
+  );
 
   always_ff @(posedge core_clk_i) begin
     if (step) begin
-      scaled_re_q <= clip(raised_re);
-      scaled_im_q <= clip(raised_im);
+      scaled_re_q <= scaled_re;
+      scaled_im_q <= scaled_im;
     end
   end
 
@@ -144,7 +153,7 @@ module az_acqfft
         frame_shifts_q <= (run > RUN_W'(LOG_POINTS + 1)) ? SHIFTS_W'(LOG_POINTS + 1)
                         : SHIFTS_W'(run);
       end
-      part_over_q <= !fits_re || !fits_im;
+      part_over_q <= over_re || over_im;
     end
   end
 
@@ -298,21 +307,40 @@ module az_acqfft
   end
 
   // Shift to one bit above the rounding point, then round and saturate
-  localparam logic signed [DATA_W-1:0] WORD_MAX = DATA_W'(2 ** (WORD_W - 1) - 1);
-  localparam logic signed [DATA_W-1:0] WORD_MIN = -DATA_W'(2 ** (WORD_W - 1));
-
   logic signed [DATA_W-1:0] shifted_re;
   logic signed [DATA_W-1:0] shifted_im;
   logic signed [DATA_W-1:0] rounded_re;
   logic signed [DATA_W-1:0] rounded_im;
+  logic signed [WORD_W-1:0] word_re;
+  logic signed [WORD_W-1:0] word_im;
+  logic word_over_re;
+  logic word_over_im;
   logic output_saturates;
 
   assign shifted_re = chain_re[LOG_POINTS] >>> (frame_round_q - 1'b1);
   assign shifted_im = chain_im[LOG_POINTS] >>> (frame_round_q - 1'b1);
   assign rounded_re = (shifted_re + DATA_W'(1)) >>> 1;
   assign rounded_im = (shifted_im + DATA_W'(1)) >>> 1;
-  assign output_saturates = rounded_re > WORD_MAX || rounded_re < WORD_MIN
-      || rounded_im > WORD_MAX || rounded_im < WORD_MIN;
+
+  az_saturate #(
+      .IN_W (DATA_W),
+      .OUT_W(WORD_W)
+  ) u_word_re (
+      .value_i    (rounded_re),
+      .value_o    (word_re),
+      .saturated_o(word_over_re)
+  );
+
+  az_saturate #(
+      .IN_W (DATA_W),
+      .OUT_W(WORD_W)
+  ) u_word_im (
+      .value_i    (rounded_im),
+      .value_o    (word_im),
+      .saturated_o(word_over_im)
+  );
+
+  assign output_saturates = word_over_re || word_over_im;
 
   // Present the output
   logic [FILL_W-1:0] fill_q;
@@ -344,10 +372,8 @@ module az_acqfft
 
   always_ff @(posedge core_clk_i) begin
     if (step) begin
-      out_data_q.re <= rounded_re > WORD_MAX ? WORD_W'(WORD_MAX)
-                     : rounded_re < WORD_MIN ? WORD_W'(WORD_MIN) : WORD_W'(rounded_re);
-      out_data_q.im <= rounded_im > WORD_MAX ? WORD_W'(WORD_MAX)
-                     : rounded_im < WORD_MIN ? WORD_W'(WORD_MIN) : WORD_W'(rounded_im);
+      out_data_q.re <= word_re;
+      out_data_q.im <= word_im;
     end
   end
 

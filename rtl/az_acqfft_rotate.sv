@@ -157,29 +157,38 @@ module az_acqfft_rotate
   logic signed [SUM_W-1:0] sum_re;
   logic signed [SUM_W-1:0] sum_im;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [WIDTH-1:0] limited_re;
+  logic signed [WIDTH-1:0] limited_im;
+  logic saturated_re;
+  logic saturated_im;
   logic signed [WIDTH-1:0] out_re_q;
   logic signed [WIDTH-1:0] out_im_q;
 
-  function automatic logic fits(logic [SUM_W-SHIFT-WIDTH:0] high);
-    return high == '0 || high == '1;
-  endfunction
+  assign sum_re = SUM_W'(product_q[0]) - SUM_W'(product_q[1]) + SUM_W'(2 ** (SHIFT - 1));
+  assign sum_im = SUM_W'(product_q[2]) + SUM_W'(product_q[3]) + SUM_W'(2 ** (SHIFT - 1));
 
-  function automatic logic signed [WIDTH-1:0] clip(logic signed [SUM_W-1:0] sum);
-    if (fits(sum[SUM_W-1:SHIFT+WIDTH-1])) return sum[SHIFT+:WIDTH];
-    return sum[SUM_W-1] ? {1'b1, {(WIDTH - 1) {1'b0}}} : {1'b0, {(WIDTH - 1) {1'b1}}};
-  endfunction
+  az_saturate #(
+      .IN_W (SUM_W - SHIFT),
+      .OUT_W(WIDTH)
+  ) u_limit_re (
+      .value_i    (sum_re[SUM_W-1:SHIFT]),
+      .value_o    (limited_re),
+      .saturated_o(saturated_re)
+  );
 
-  logic sums_fit;
-
-  assign sum_re   = SUM_W'(product_q[0]) - SUM_W'(product_q[1]) + SUM_W'(2 ** (SHIFT - 1));
-  assign sum_im   = SUM_W'(product_q[2]) + SUM_W'(product_q[3]) + SUM_W'(2 ** (SHIFT - 1));
-
-  assign sums_fit = fits(sum_re[SUM_W-1:SHIFT+WIDTH-1]) && fits(sum_im[SUM_W-1:SHIFT+WIDTH-1]);
+  az_saturate #(
+      .IN_W (SUM_W - SHIFT),
+      .OUT_W(WIDTH)
+  ) u_limit_im (
+      .value_i    (sum_im[SUM_W-1:SHIFT]),
+      .value_o    (limited_im),
+      .saturated_o(saturated_im)
+  );
 
   always_ff @(posedge core_clk_i) begin
     if (step_i) begin
-      out_re_q <= clip(sum_re);
-      out_im_q <= clip(sum_im);
+      out_re_q <= limited_re;
+      out_im_q <= limited_im;
     end
   end
 
@@ -189,6 +198,6 @@ module az_acqfft_rotate
   `AZ_ASSERT(lead_known, core_clk_i, core_rst_ni, !$isunknown(lead_q))
   `AZ_ASSERT(twiddle_in_range, core_clk_i, core_rst_ni,
              step_i |-> (index_q <= 11'd1024 && exponent_q < 13'd6144))
-  `AZ_COVER(rotation_saturated, core_clk_i, core_rst_ni, step_i && !sums_fit)
+  `AZ_COVER(rotation_saturated, core_clk_i, core_rst_ni, step_i && (saturated_re || saturated_im))
 
 endmodule

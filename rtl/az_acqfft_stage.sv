@@ -29,6 +29,10 @@ module az_acqfft_stage
   localparam int INDEX_W = (BIT > 0) ? BIT : 1;
   localparam int unsigned SUM_W = WIDTH + 2;
   localparam logic [ACQ_POINT_W-1:0] START = ACQ_POINT_W'((ACQ_POINTS - OFFSET % ACQ_POINTS) % ACQ_POINTS);
+  localparam int unsigned RESULT_SUM_RE = 0;
+  localparam int unsigned RESULT_SUM_IM = 1;
+  localparam int unsigned RESULT_DIFFERENCE_RE = 2;
+  localparam int unsigned RESULT_DIFFERENCE_IM = 3;
 
   logic [ACQ_POINT_W-1:0] position_q;
   logic lower;
@@ -113,29 +117,31 @@ module az_acqfft_stage
   assign difference_re = (subtract_re ? top_re + operand_re : top_re - operand_re) + half;
   assign difference_im = (subtract_im ? top_im + operand_im : top_im - operand_im) + half;
 
-  function automatic logic fits(logic [SUM_W-WIDTH:0] high);
-    return high == '0 || high == '1;
-  endfunction
+  // Saturate the shifted sum and difference to the data word
+  logic signed [SUM_W-1:0] shifted[4];
+  logic signed [WIDTH-1:0] limited[4];
+  logic [3:0] saturated;
 
-  function automatic logic signed [WIDTH-1:0] clip(logic signed [SUM_W-1:0] value);
-    if (fits(value[SUM_W-1:WIDTH-1])) return value[WIDTH-1:0];
-    return value[SUM_W-1] ? {1'b1, {(WIDTH - 1) {1'b0}}} : {1'b0, {(WIDTH - 1) {1'b1}}};
-  endfunction
+  assign shifted[RESULT_SUM_RE] = sum_re >>> shift_q;
+  assign shifted[RESULT_SUM_IM] = sum_im >>> shift_q;
+  assign shifted[RESULT_DIFFERENCE_RE] = difference_re >>> shift_q;
+  assign shifted[RESULT_DIFFERENCE_IM] = difference_im >>> shift_q;
 
-  logic signed [SUM_W-1:0] sum_shifted_re;
-  logic signed [SUM_W-1:0] sum_shifted_im;
-  logic signed [SUM_W-1:0] difference_shifted_re;
-  logic signed [SUM_W-1:0] difference_shifted_im;
-
-  assign sum_shifted_re = sum_re >>> shift_q;
-  assign sum_shifted_im = sum_im >>> shift_q;
-  assign difference_shifted_re = difference_re >>> shift_q;
-  assign difference_shifted_im = difference_im >>> shift_q;
+  for (genvar i = 0; i < 4; i++) begin : gen_saturate
+    az_saturate #(
+        .IN_W (SUM_W),
+        .OUT_W(WIDTH)
+    ) u_saturate (
+        .value_i    (shifted[i]),
+        .value_o    (limited[i]),
+        .saturated_o(saturated[i])
+    );
+  end
 
   // Store the upper point, or the difference for the second half
-  assign stored_re = lower ? clip(difference_shifted_re) : in_re_i;
-  assign stored_im = lower ? clip(difference_shifted_im) : in_im_i;
-  assign delay_in = {stored_im, stored_re};
+  assign stored_re = lower ? limited[RESULT_DIFFERENCE_RE] : in_re_i;
+  assign stored_im = lower ? limited[RESULT_DIFFERENCE_IM] : in_im_i;
+  assign delay_in  = {stored_im, stored_re};
 
   az_acqfft_delay #(
       .WIDTH(2 * WIDTH),
@@ -153,22 +159,17 @@ module az_acqfft_stage
   // Send the sum now and the stored difference a half block later
   always_ff @(posedge core_clk_i) begin
     if (step_i) begin
-      out_re_q <= lower ? clip(sum_shifted_re) : delay_out[WIDTH-1:0];
-      out_im_q <= lower ? clip(sum_shifted_im) : delay_out[2*WIDTH-1:WIDTH];
+      out_re_q <= lower ? limited[RESULT_SUM_RE] : delay_out[WIDTH-1:0];
+      out_im_q <= lower ? limited[RESULT_SUM_IM] : delay_out[2*WIDTH-1:WIDTH];
     end
   end
 
   assign out_re_o = out_re_q;
   assign out_im_o = out_im_q;
 
-  logic [3:0] results_fit;
   logic saturates;
 
-  assign results_fit[0] = fits(sum_shifted_re[SUM_W-1:WIDTH-1]);
-  assign results_fit[1] = fits(sum_shifted_im[SUM_W-1:WIDTH-1]);
-  assign results_fit[2] = fits(difference_shifted_re[SUM_W-1:WIDTH-1]);
-  assign results_fit[3] = fits(difference_shifted_im[SUM_W-1:WIDTH-1]);
-  assign saturates = lower && results_fit != '1;
+  assign saturates = lower && saturated != '0;
 
   `AZ_ASSERT(selects_in_step, core_clk_i, core_rst_ni,
              lower_q == position_q[BIT] && rotate_q == rotates(position_q))
