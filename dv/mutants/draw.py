@@ -22,7 +22,7 @@ UNITS = {
     "az_fe": (["rtl/az_fe.sv"], 1, 0, "fe_phase_mid (testbench)"),
     "az_time": (["rtl/az_time.sv"], 1, 1, "fe_phase0 (testbench)"),
     "az_weil": (["rtl/az_weil*.sv"], 2, 1, "weil test_az_weil"),
-    "az_acqfft": (["rtl/az_acqfft*.sv"], 3, 1, "acqfft_forward test_az_acqfft"),
+    "az_acqfft": (["rtl/az_acqfft*.sv", "rtl/az_saturate.sv"], 3, 1, "acqfft_forward test_az_acqfft"),
     "az_acq": (["rtl/az_acq.sv", "rtl/az_acq_*.sv"], 3, 2, "acq_directed test_acq_directed"),
     "az_loop": (["rtl/az_loop*.sv", "rtl/az_cordic.sv"], 3, 1, "loop_model test_loop_model"),
     "az_bsync": (["rtl/az_bsync*.sv"], 3, 2, "bsync_directed test_bsync_directed"),
