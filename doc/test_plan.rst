@@ -58,6 +58,10 @@ Unit tests
        frame after reset, idle cycles between points, random bounds on the steps that must ignore
        them, and a reset in mid-frame. Every frame's exponent and saturation flag are checked, and
        the quantization SNR of every frame that keeps its bounds is printed and must reach 55 dB
+   * - ``saturate``
+     - The transforms' saturation at each pair of widths that they use (37, 22 and 23 bits to 20,
+       and 20 to 18): the largest value that fits, one above, the most negative, one below, the
+       input's own ends and random values, against Python arithmetic
    * - ``acq_model``
      - 20 captured snapshots searched bit-exact against the model in every record field, a 1,023-chip
        code at 8 samples per chip, coh 2 at -9,500 Hz, coh x noncoh = 16, a peak at the circular
