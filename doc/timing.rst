@@ -69,14 +69,14 @@ macros, and counters that synthesis merged across pipeline stages.
      - 28,196
    * - ``az_acqfft``, forward
      - ``make synth-unit UNIT=az_acqfft PARAMS="INVERSE=0"``
-     - -278 ps
-     - +5 ps
-     - 62,439 (11,477)
+     - -130 ps
+     - +37 ps
+     - 62,778 (11,477)
    * - ``az_acqfft``, inverse
      - ``make synth-unit UNIT=az_acqfft PARAMS="INVERSE=1"``
-     - -206 ps
-     - +23 ps
-     - 65,686 (11,498)
+     - -219 ps
+     - +26 ps
+     - 65,741 (11,498)
    * - ``az_acq`` with both transforms
      - ``make synth-unit UNIT=az_acq``
      - -261 ps
