@@ -7,7 +7,8 @@ the fix now in the design or the specification, and the test or run that covers 
 DR-13 come from the first review. Rows SR-1 to SR-6 come from a second reading of the plan, and each
 of them held against the plan as it then stood. Rows CR-1 to CR-10 come from a code review of the
 feature-complete block, and each of them held against the RTL as it then stood, except CR-7, which
-did not.
+did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled transforms, and both
+held.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -261,3 +262,26 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - The specification keeps the dispatcher's rule, and the model follows it.
      - ``host_units`` test_second_search_before_apply; ``model`` test_secondary_applies_from_the_accepted_search;
        ``test_top_secondary`` ApplyCountsFromTheSearch
+   * - CR-11
+     - The transform's ``in_exponent_i`` and ``in_bound_i`` had default values (15 and 17). An
+       instance that left either port open elaborated with the default, slang passed it, and
+       Verilator named no missing pin.
+     - low
+     - Neither port has a default, and both instances in az_acq connect them by name. Lint now
+       fails an instance that leaves either port open, in Verilator and in slang.
+     - ``make lint`` on the four builds (a copy of az_acq with ``in_bound_i`` left open, or
+       connected to nothing, failed in both linters); ``acqfft_forward``, ``acqfft_inverse``
+       (both ports driven on every frame)
+   * - CR-12
+     - The transform, its butterfly stage and its twiddle rotation each had saturation functions
+       of their own at their own widths, and the output words were saturated by comparisons of
+       their own. Four copies of one rule could drift apart, and none was tested at its limits.
+     - low
+     - One parameterized module, az_saturate, does every saturation of the transform: the raised
+       input (37 to 20 bits), the butterfly results (22 to 20), the twiddle sums (23 to 20) and the
+       output words (20 to 18). Its flag drives the frame and cover flags that the old functions
+       fed. No result changes.
+     - ``saturate`` (every pair of widths at its edge values, against Python arithmetic);
+       ``acqfft_forward``, ``acqfft_inverse``, ``acq_model``, ``acq_directed`` (bit-exact as
+       before); the equivalence checker proved the synthesized transform equal to the RTL from
+       before and after the change, in both directions
