@@ -7,7 +7,8 @@ the fix now in the design or the specification, and the test or run that covers 
 DR-13 come from the first review. Rows SR-1 to SR-6 come from a second reading of the plan, and each
 of them held against the plan as it then stood. Rows CR-1 to CR-10 come from a code review of the
 feature-complete block, and each of them held against the RTL as it then stood, except CR-7, which
-did not.
+did not. Row KI-1 comes from the known issues of the finished block, and it held against the RTL
+as it then stood.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -261,3 +262,14 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - The specification keeps the dispatcher's rule, and the model follows it.
      - ``host_units`` test_second_search_before_apply; ``model`` test_secondary_applies_from_the_accepted_search;
        ``test_top_secondary`` ApplyCountsFromTheSearch
+   * - KI-1
+     - A capture that met a sample discontinuity (the front-end FIFO empty at a slot or full at a
+       push) joined the samples from both sides of the gap into one snapshot, and the job searched
+       it as if it were whole.
+     - high
+     - A discontinuity of the FIFO while a capture is requested or running ends the job with the
+       new status 3 and its ``ACQ_DONE``, as a front-end reset does with status 2. No snapshot is
+       held afterwards, and the next job runs. A discontinuity outside a capture changes nothing.
+     - ``acq_directed`` discontinuity_in_capture (records against the model); ``fe_capture``
+       test_discontinuity_mid_capture, test_discontinuity_fifo_full,
+       test_discontinuity_outside_capture; ``model`` test_sample_discontinuity_in_capture

@@ -182,7 +182,8 @@ alignment until the next reset, and every sample after an alignment has the same
 
 If the FIFO is empty at a slot start or full at a push, a sample is lost. The sequencer then raises
 ``SAMPLE_DISCONTINUITY``, counts it in ``DISCONTINUITY_COUNT``, empties the FIFO and realigns. This
-cannot happen with locked clocks and is reported, never hidden.
+cannot happen with locked clocks and is reported, never hidden. It also ends an acquisition job
+whose capture it meets, with status 3 (`Snapshot capture`_).
 
 Sample numbering
 ================
@@ -1186,6 +1187,9 @@ A job's record status is one of these:
    * - 2
      - Front-end reset during the capture (`Snapshot capture`_). Nothing was searched and no
        snapshot is held afterwards.
+   * - 3
+     - Sample discontinuity during the capture (`Snapshot capture`_). Nothing was searched and no
+       snapshot is held afterwards.
 
 Snapshot capture
 ================
@@ -1211,16 +1215,27 @@ An invalid input sample (``fe_valid_i`` low) enters the capture as 0 after DC re
 other, and is counted. The held snapshot keeps that count, and every record that reports the
 snapshot's first sample count gives it in word 12. It cannot exceed 654,720 (16 x 40,920).
 
-The capture depends on the front end. A job whose capture has been requested is ended by a front-end
-reset (``fe_rst_ni`` low, as seen in the core clock) at any time until its last input sample has
-been taken, whether it is waiting for its start count or already capturing. This includes a front
-end that is already held in reset when the job leaves the queue, which ends the job as soon as it
-requests its capture. The job is not searched. Its record has status 2, and its peaks, noise floor,
-first sample count and words 12 and 13 are 0. It raises ``ACQ_DONE`` with status 2 like any other
-record, and the next queued job then starts as usual. No snapshot is held after it, because a
-capture drops the held snapshot when it starts, so a later job without the capture bit is rejected
-at start (status 1) until a capture completes. A reset after the last input sample of a capture has
-been taken does not affect the job.
+The capture depends on the front end, and two events end it. Each ends a job whose capture has been
+requested at any time until its last input sample has been taken, whether the job is waiting for its
+start count or already capturing:
+
+- a front-end reset (``fe_rst_ni`` low, as seen in the core clock), which gives status 2. This
+  includes a front end that is already held in reset when the job leaves the queue, which ends the
+  job as soon as it requests its capture.
+- a sample discontinuity of the FIFO (`Slot sequencer`_), empty at a slot start or full at a push,
+  which gives status 3. The job ends if the ``SAMPLE_DISCONTINUITY`` event with word 1 bit 1 or 2
+  set is raised in a cycle in which the capture request has been taken and its last input sample
+  has not. The samples on both sides of the gap never enter one snapshot.
+
+The job is not searched. Its record has status 2 or 3, and its peaks, noise floor, first sample
+count and words 12 and 13 are 0. It raises ``ACQ_DONE`` with that status like any other record, and
+the next queued job then starts as usual. No snapshot is held after it, because a capture drops the
+held snapshot when it starts, so a later job without the capture bit is rejected at start (status 1)
+until a capture completes. A reset or a discontinuity after the last input sample of a capture has
+been taken does not affect the job, and neither does one while no capture is requested. The
+discontinuity that is raised when the front end leaves reset (word 1 bit 0) ends no capture. Every
+capture that was requested while the reset was seen has already ended with status 2, and no sample
+reaches a capture before that event.
 
 Search
 ======
@@ -2218,8 +2233,8 @@ Acquisition record (ring 2, 64 bytes)
    * - 0
      - [15:0] ring sequence, [23:16] type 0x03, [31:24] job identifier
    * - 1
-     - [7:0] status (0 done, 1 rejected at start, 2 front-end reset during the capture), [15:8]
-       bins, [19:16] ``coh`` - 1, [27:20] noncoh
+     - [7:0] status (0 done, 1 rejected at start, 2 front-end reset during the capture, 3 sample
+       discontinuity during the capture), [15:8] bins, [19:16] ``coh`` - 1, [27:20] noncoh
    * - 2, 3
      - sample count of the snapshot's first sample
    * - 4
@@ -2265,7 +2280,7 @@ hold the sample count of the slot in which the event was raised, unless the type
        ``LEGENDRE_BUILD`` only)
    * - 0x13
      - ``ACQ_DONE``
-     - [7:0] job identifier, [15:8] status of the record (0, 1 or 2, `Acquisition`_), [31:16] ring
+     - [7:0] job identifier, [15:8] status of the record (0 to 3, `Acquisition`_), [31:16] ring
        sequence of the job's acquisition record. Raised once per record, when the record enters the
        acquisition ring's queue, so it can arrive before the record is written to memory. A record
        offered to a disabled ring is discarded and its event carries sequence 0. The channel field
@@ -2354,6 +2369,11 @@ Requests that meet
    * - A front-end reset and an acquisition capture
      - The job ends with status 2 if the reset is seen in the core clock before the capture has
        taken its last input sample, and is not affected otherwise.
+   * - A sample discontinuity and an acquisition capture
+     - The job ends with status 3 if the event is raised before the capture has taken its last
+       input sample, and is not affected otherwise.
+   * - A front-end reset and a sample discontinuity in one capture
+     - The first to end the capture sets the status. In the same cycle the reset wins (status 2).
    * - Two channels' dumps on the collector
      - Round robin between slices, so the order between channels is free. One channel's dumps stay
        in order.

@@ -66,9 +66,10 @@ Unit tests
        code RAM write
    * - ``acq_directed``, ``acq_directed_budget``
      - Queue level and ``QUEUE_FULL``, rejection at start, segments and bins exactly 8,192 cycles
-       apart, back-to-back jobs, cache hit and invalidation, reset in mid-job, each stage's arithmetic,
-       a full-scale input whose product clips and the record's count of saturated frames, and the
-       41-bin, coh 1, noncoh 10 search time in an SV harness
+       apart, back-to-back jobs, cache hit and invalidation, reset in mid-job, captures ended by a
+       front-end reset or a sample discontinuity with jobs queued behind them, each stage's
+       arithmetic, a full-scale input whose product clips and the record's count of saturated
+       frames, and the 41-bin, coh 1, noncoh 10 search time in an SV harness
    * - ``weil``
      - Legendre tables against galois at the lowest and highest slots (10,223 and 16,381 among
        them), Weil windows of prime 10,223 across the insertion, both Legendre wraps and the code
@@ -95,7 +96,9 @@ Unit tests
        mid-command
    * - ``fe_capture``
      - The snapshot capture bit-exact against the model from the next sample, a future start, a past
-       start, two requests back to back and a reset in mid-capture
+       start, two requests back to back, a reset in mid-capture, front-end resets and sample
+       discontinuities (FIFO empty and FIFO full) in mid-capture and while a request waits, and
+       discontinuities outside a capture
 
 Top-level tests
 ===============

@@ -19,6 +19,7 @@ module az_acq
     output snap_capture_t               capture_o,
     input  logic                        capture_ready_i,
     input  logic                        capture_abort_i,
+    input  logic                        capture_discontinuity_i,
     input  logic          [       31:0] snap_invalid_i,
     input  logic                        snap_valid_i,
     input  sample_t                     snap_sample_i,
@@ -116,6 +117,7 @@ module az_acq
   /* verilator lint_on UNUSEDSIGNAL */
   held_t held_q;
   logic aborted_q;
+  logic cut_q;
   logic [15:0] saturated_q;
   cache_tag_t [CACHE_ENTRIES-1:0] cache_q;
   logic [CACHE_INDEX_W-1:0] entry_q;
@@ -187,6 +189,7 @@ module az_acq
       job_q <= '0;
       held_q <= '0;
       aborted_q <= 1'b0;
+      cut_q <= 1'b0;
       entry_q <= '0;
       recent_q <= '0;
       coh_shift_q <= '0;
@@ -215,6 +218,7 @@ module az_acq
         ACQ_CAPTURE: begin
           if (capture_abort_i) begin
             aborted_q <= 1'b1;
+            cut_q     <= capture_discontinuity_i;
             state_q   <= ACQ_RECORD;
           end else if (capture_done) begin
             held_q <= '{
@@ -248,7 +252,7 @@ module az_acq
           result_valid_q  <= 1'b1;
           result_q.job_id <= job_q.job_id;
           if (aborted_q) begin
-            result_q.status <= STATUS_FE_RESET;
+            result_q.status <= cut_q ? STATUS_DISCONTINUITY : STATUS_FE_RESET;
           end else begin
             result_q.status <= snapshot_ok ? STATUS_DONE : STATUS_REJECTED;
           end
@@ -632,6 +636,9 @@ module az_acq
   `AZ_ASSERT(abort_only_in_capture, core_clk_i, core_rst_ni,
              capture_abort_i |-> (state_q == ACQ_CAPTURE))
 
+  `AZ_ASSERT(discontinuity_only_with_abort, core_clk_i, core_rst_ni,
+             capture_discontinuity_i |-> capture_abort_i)
+
   `AZ_ASSERT(no_snapshot_after_abort, core_clk_i, core_rst_ni,
              (state_q == ACQ_RECORD) && aborted_q |-> !held_q.valid)
 
@@ -642,6 +649,8 @@ module az_acq
   `AZ_COVER(cache_hit, core_clk_i, core_rst_ni, search_start && !search_cfg.spectrum)
 
   `AZ_COVER(capture_aborted, core_clk_i, core_rst_ni, capture_abort_i)
+
+  `AZ_COVER(capture_cut, core_clk_i, core_rst_ni, capture_abort_i && capture_discontinuity_i)
 
   `AZ_COVER(frame_saturated, core_clk_i, core_rst_ni, count_forward || count_inverse)
 

@@ -52,6 +52,7 @@ package az_acq_pkg;
   localparam logic [7:0] STATUS_DONE = 8'd0;
   localparam logic [7:0] STATUS_REJECTED = 8'd1;
   localparam logic [7:0] STATUS_FE_RESET = 8'd2;
+  localparam logic [7:0] STATUS_DISCONTINUITY = 8'd3;
 
   typedef enum logic [1:0] {
     FRAME_DRAIN    = 2'd0,

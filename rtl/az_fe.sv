@@ -33,6 +33,7 @@ module az_fe
     input  snap_capture_t                           capture_i,
     output logic                                    capture_ready_o,
     output logic                                    capture_abort_o,
+    output logic                                    capture_discontinuity_o,
     output logic          [             31:0]       snap_invalid_o,
     output logic                                    snap_valid_o,
     output sample_t                                 snap_sample_o,
@@ -420,11 +421,21 @@ module az_fe
 
   assign capture_ready_o = capture_open_q && capture_state_q == CAPTURE_IDLE;
 
-  // End a requested capture on a front-end reset, unless its last input has been taken
+  // End a requested capture on a front-end reset or a lost sample, unless its last input has
+  // been taken. The discontinuity raised as the front end leaves reset is left out, because every
+  // capture pending during the reset has already ended.
+  logic capture_pending;
+  logic reset_abort;
+  logic discontinuity_abort;
   logic capture_abort;
   logic capture_abort_q;
+  logic discontinuity_abort_q;
 
-  assign capture_abort = fe_in_reset_o && (capture_state_q != CAPTURE_IDLE);
+  assign capture_pending = (capture_state_q != CAPTURE_IDLE);
+  assign reset_abort = fe_in_reset_o && capture_pending;
+  assign discontinuity_abort = discontinuity_q && (discontinuity_cause_q[2:1] != '0) &&
+      capture_pending;
+  assign capture_abort = reset_abort || discontinuity_abort;
 
   // Take the slot's sample once the time base has counted it
   logic seen_q;
@@ -511,9 +522,11 @@ module az_fe
       s3_index_q <= '0;
       invalid_q <= '0;
       capture_abort_q <= 1'b0;
+      discontinuity_abort_q <= 1'b0;
     end else begin
       capture_open_q <= 1'b1;
       capture_abort_q <= capture_abort;
+      discontinuity_abort_q <= discontinuity_abort && !reset_abort;
       s3_valid_q <= take;
       if (capture_valid_i && capture_ready_o) begin
         capture_state_q <= CAPTURE_ARMED;
@@ -553,7 +566,8 @@ module az_fe
   end
 
   assign capture_abort_o = capture_abort_q;
-  assign snap_invalid_o  = 32'(invalid_q);
+  assign capture_discontinuity_o = discontinuity_abort_q;
+  assign snap_invalid_o = 32'(invalid_q);
 
   // Add the LO rate over two stages, low half with its carry first; samples are 13 cycles apart,
   // so the sum is ready long before the next sample needs it
@@ -693,11 +707,20 @@ module az_fe
   `AZ_ASSERT(capture_starts_on_group, core_clk_i, core_rst_ni,
              take && (capture_state_q == CAPTURE_ARMED) |-> (group_q == '0) && !s3_valid_q)
 
+  `AZ_ASSERT(discontinuity_abort_is_abort, core_clk_i, core_rst_ni,
+             capture_discontinuity_o |-> capture_abort_o)
+
   `AZ_COVER(capture_aborted_while_armed, core_clk_i, core_rst_ni,
             capture_abort && capture_state_q == CAPTURE_ARMED)
 
   `AZ_COVER(capture_aborted_while_running, core_clk_i, core_rst_ni,
             capture_abort && capture_state_q == CAPTURE_RUN)
+
+  `AZ_COVER(capture_cut_while_armed, core_clk_i, core_rst_ni,
+            discontinuity_abort && capture_state_q == CAPTURE_ARMED)
+
+  `AZ_COVER(capture_cut_while_running, core_clk_i, core_rst_ni,
+            discontinuity_abort && capture_state_q == CAPTURE_RUN)
 
   `AZ_COVER(capture_waits_for_start, core_clk_i, core_rst_ni,
             s2_valid_q && capture_state_q == CAPTURE_ARMED && !s2_started)

@@ -412,6 +412,7 @@ struct az_acq_record {
 #define AZ_ACQ_STATUS_DONE          0u
 #define AZ_ACQ_STATUS_REJECTED      1u
 #define AZ_ACQ_STATUS_FE_RESET      2u
+#define AZ_ACQ_STATUS_DISCONTINUITY 3u
 #define AZ_ACQ_SATURATED_MASK       0xFFFFu
 #define AZ_ACQ_PEAK_POINT_MASK      0x1FFFu
 #define AZ_ACQ_PEAK_BIN_SHIFT       16u

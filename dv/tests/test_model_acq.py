@@ -455,6 +455,29 @@ def test_invalid_samples_and_front_end_reset():
     print("invalid samples counted in word 12; a front-end reset gives status 2 and no snapshot")
 
 
+def test_sample_discontinuity_in_capture():
+    engine = acq.AcqEngine()
+    chips = codes.code_chips(codes.gps_ca(3))
+    rng = np.random.default_rng(5)
+    i, q = frontend.noise(rng, 40_920)
+
+    # A discontinuity ends the capturing job with status 3 and zero fields, like a reset
+    engine.capture(1, 7000, i, q, 0x1000_0000, 1)
+    assert engine.run(1, 1, 1, 1, 0, 500, 1, chips, 1023).status == 0
+    cut = engine.sample_discontinuity(2, 4, 1, 2, 1500, ring_seq=9)
+    assert (cut.status, cut.snapshot_count, cut.noise_floor, cut.invalid_samples,
+            cut.saturated_frames, cut.peaks) == (3, 0, 0, 0, 0, [(0, 0, 0)] * 3)
+    assert (cut.ring_seq, cut.bins, cut.coh, cut.noncoh, cut.first_bin_hz) == (9, 4, 1, 2, 1500)
+
+    # No snapshot is held after it, so a search without a capture is rejected at start
+    after = engine.run(3, 1, 1, 1, 0, 500, 1, chips, 1023)
+    assert (after.status, after.snapshot_count, after.invalid_samples) == (1, 0, 0)
+    words = np.frombuffer(cut.encode(), dtype="<u4")
+    assert words[1] & 0xFF == 3 and not words[2:11].any() and not words[12:].any()
+    assert cut.done_event().fields()["status"] == 3
+    print("a sample discontinuity gives status 3 and no snapshot")
+
+
 def test_spectrum_cache_and_saturated_frames():
     rng = np.random.default_rng(6)
     engine = acq.AcqEngine()

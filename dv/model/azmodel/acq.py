@@ -291,6 +291,7 @@ MIN_CHIPS_PER_MS = 256
 STATUS_DONE = 0
 STATUS_REJECTED = 1
 STATUS_FE_RESET = 2
+STATUS_DISCONTINUITY = 3
 SATURATED_MAX = 0xFFFF
 
 
@@ -506,9 +507,18 @@ class AcqEngine:
 
     def front_end_reset(self, job_id, bins, coh, noncoh, first_bin_hz, ring_seq=0):
         """Record of a capturing job ended by a front-end reset. The held snapshot is gone."""
+        return self._capture_ended(STATUS_FE_RESET, job_id, bins, coh, noncoh, first_bin_hz,
+                                   ring_seq)
+
+    def sample_discontinuity(self, job_id, bins, coh, noncoh, first_bin_hz, ring_seq=0):
+        """Record of a capturing job ended by a sample discontinuity (the front-end FIFO empty at
+        a slot or full at a push). The held snapshot is gone."""
+        return self._capture_ended(STATUS_DISCONTINUITY, job_id, bins, coh, noncoh, first_bin_hz,
+                                   ring_seq)
+
+    def _capture_ended(self, status, job_id, bins, coh, noncoh, first_bin_hz, ring_seq):
         self.snapshot = None
-        return job_record(job_id, STATUS_FE_RESET, bins, coh, noncoh, 0, first_bin_hz, None,
-                          ring_seq)
+        return job_record(job_id, status, bins, coh, noncoh, 0, first_bin_hz, None, ring_seq)
 
     def code_ram_written(self):
         """A code RAM write drops the cached spectra of Weil and memory codes."""

@@ -5,7 +5,7 @@ from env.fields import unpack
 EV_ACQ_DONE = 0x13
 SEQ_MASK = 0xFFFF
 SLOT_CYCLES = 13
-RECORD_STATUSES = (0, 1, 2)
+RECORD_STATUSES = (0, 1, 2, 3)
 EVENT_FIELDS = (("event_type", 8), ("channel", 7), ("word1", 32), ("words23", 64))
 
 

@@ -36,6 +36,7 @@ MS_INPUTS = 40_920
 STATUS_DONE = 0
 STATUS_REJECTED = 1
 STATUS_FE_RESET = 2
+STATUS_DISCONTINUITY = 3
 PRODUCT_SHIFT = 9
 PRODUCT_PART_W = 18
 SPECTRUM_EXPONENT = 13
@@ -134,6 +135,7 @@ class Bench:
         self.next_snapshot = None
         self.abort_plan = deque()
         self.abort_delay = 0
+        self.abort_discontinuity = False
         self.aborts = []
         self.released = 0
         self.wake = Event()
@@ -181,9 +183,9 @@ class Bench:
     def idle(self):
         dut = self.dut
         for name in ("job_valid_i", "job_i", "capture_ready_i", "capture_abort_i",
-                     "snap_invalid_i", "snap_valid_i", "snap_sample_i", "snap_first_i",
-                     "snap_count_i", "code_req_ready_i", "code_rsp_valid_i", "code_rsp_i",
-                     "code_ram_written_i", "result_ready_i"):
+                     "capture_discontinuity_i", "snap_invalid_i", "snap_valid_i", "snap_sample_i",
+                     "snap_first_i", "snap_count_i", "code_req_ready_i", "code_rsp_valid_i",
+                     "code_rsp_i", "code_ram_written_i", "result_ready_i"):
             getattr(dut, name).value = 0
         self.done.idle()
 
@@ -272,12 +274,15 @@ class Bench:
             self.capture_wait -= 1
         dut.capture_ready_i.value = int(self.capture_wait is not None and self.capture_wait <= 0)
 
-        # The front end holds its invalid-sample count and ends a capture on its reset
+        # The front end holds its invalid-sample count and ends a capture on its reset or on a
+        # sample discontinuity
         dut.snap_invalid_i.value = self.invalid_value
         dut.capture_abort_i.value = 0
+        dut.capture_discontinuity_i.value = 0
         if self.abort_wait is not None and not self.snap_queue:
             if self.abort_wait <= 0:
                 dut.capture_abort_i.value = 1
+                dut.capture_discontinuity_i.value = int(self.abort_discontinuity)
                 self.aborts.append(self.cycle)
                 self.abort_wait = None
             else:
@@ -336,7 +341,8 @@ class Bench:
 
 
     def start_capture(self, fields):
-        """Deliver the snapshot samples of a capture, or end it as a front-end reset does."""
+        """Deliver the snapshot samples of a capture, or end it as the front end does on its reset
+        or a sample discontinuity."""
         count = self.rng.getrandbits(48)
         samples = SEGMENT_SAMPLES * fields["ms"]
         if self.next_snapshot is not None:
@@ -1026,6 +1032,103 @@ async def front_end_held_in_reset(dut):
     assert not bench.requests and not bench.frames, "a job ended by the reset searched"
     await ReadOnly()
     assert int(dut.busy_o.value) == 0, "busy_o high with the front end in reset"
+
+
+def snapshot_parts(snapshot):
+    """I and Q of the bench's snapshot bytes, I in the low nibble."""
+    snap = np.array(snapshot)
+    return (snap & 0xF) - ((snap & 0x8) << 1), (snap >> 4) - ((snap & 0x80) >> 3)
+
+
+def model_run(model, job):
+    """The model's record of a job that searches the snapshot that the model holds."""
+    fields = unpack(JOB_FIELDS, job.word())
+    tag = pack(CODE_FIELDS, {name: fields[name] for name, _ in CODE_FIELDS})
+    return model.run(job.job_id, job.band, job.coh, job.noncoh, job.first_bin_hz, job.step_hz,
+                     job.bins, job_chips(job), job.chips_per_ms, code_tag=tag)
+
+
+def model_hold(model, bench, job):
+    """Give the model the snapshot that the bench delivered for a capture that completed."""
+    snap_i, snap_q = snapshot_parts(bench.snapshot)
+    model.snapshot = acq.Snapshot(job.band, bench.capture_counts[-1], job.ms, snap_i, snap_q,
+                                  bench.invalid_counts[-1])
+
+
+def record_differences(got, want):
+    """Fields of a record from the unit that differ from the model's record."""
+    expected = dict(job_id=want.job_id, status=want.status, bin_count=want.bins,
+                    coh=want.coh - 1, noncoh=want.noncoh, snapshot_count=want.snapshot_count,
+                    noise_floor=want.noise_floor, first_bin_hz=want.first_bin_hz & M32,
+                    invalid_samples=want.invalid_samples, saturated_frames=want.saturated_frames)
+    for k, (value, point, bin_index) in enumerate(want.peaks):
+        expected.update({f"peak{k}_value": value, f"peak{k}_code_point": point,
+                         f"peak{k}_bin": bin_index})
+    return {name: (got[name], value) for name, value in expected.items() if got[name] != value}
+
+
+@cocotb.test()
+async def discontinuity_in_capture(dut):
+    """A sample discontinuity in mid-capture, and another while a capture waits for its start,
+    each end their job with status 3 and its ACQ_DONE and leave no snapshot held. The search of
+    the held snapshot queued behind the first is rejected at start, and the capture after them
+    and a search of it give the model's records."""
+    bench = await new_bench(dut, 27)
+    bench.done.ready_rate = 0.7
+    model = acq.AcqEngine()
+    code = gold_code(0x3A6)
+
+    # Hold a snapshot first, so that the discontinuity has one to drop
+    held = Job(90, code, bins=2, capture=True)
+    bench.submit(held)
+    await bench.wait_results(1, capture_cycles(held) + frame_budget(held, True))
+    await bench.finish()
+    model_hold(model, bench, held)
+    want = [model_run(model, held)]
+
+    # Cut one capture 2,500 samples in and the next before its first sample
+    bench.abort_plan.extend([2500, 0])
+    bench.abort_delay = 5
+    bench.abort_discontinuity = True
+    cut = Job(91, code, bins=2, coh=1, noncoh=2, capture=True, first_bin_hz=1500)
+    behind = Job(92, code)
+    waiting = Job(93, code, bins=3, coh=2, noncoh=1, capture=True)
+    again = Job(94, code, bins=1, capture=True, first_bin_hz=-500)
+    search = Job(95, code, bins=2, first_bin_hz=250, step_hz=250)
+    bench.submit(cut, behind, waiting, again, search)
+    budget = capture_cycles(cut) + capture_cycles(waiting) + capture_cycles(again) + \
+        frame_budget(again, False) + frame_budget(search, False)
+    await bench.wait_results(6, budget)
+    await bench.finish()
+    want.append(model.sample_discontinuity(91, cut.bins, cut.coh, cut.noncoh, cut.first_bin_hz))
+    want.append(model_run(model, behind))
+    want.append(model.sample_discontinuity(93, waiting.bins, waiting.coh, waiting.noncoh,
+                                           waiting.first_bin_hz))
+    model_hold(model, bench, again)
+    want += [model_run(model, again), model_run(model, search)]
+
+    # Every record as the model gives it, in order
+    for (cycle, record), expected in zip(bench.results, want):
+        differences = record_differences(record, expected)
+        dut._log.info("job %d at cycle %d: status %d, noise %d, peak %d, %s", record["job_id"],
+                      cycle, record["status"], record["noise_floor"], record["peak0_value"],
+                      "as the model" if not differences else f"differs {differences}")
+        assert not differences, f"job {record['job_id']}: (unit, model) {differences}"
+    assert [w.status for w in want] == [STATUS_DONE, STATUS_DISCONTINUITY, STATUS_REJECTED,
+                                        STATUS_DISCONTINUITY, STATUS_DONE, STATUS_DONE]
+
+    # Each ended job's record follows its abort at once, and neither searched
+    ends = [bench.results[k][0] for k in (1, 3)]
+    dut._log.info("captures ended at cycles %s, their records at %s", bench.aborts, ends)
+    assert len(bench.aborts) == 2 and all(0 < end - abort <= 20
+                                          for end, abort in zip(ends, bench.aborts)), \
+        "the record of an ended job did not follow its discontinuity"
+    assert not [c for c, _ in bench.frames if bench.results[0][0] < c <= ends[1]], \
+        "a job ended by the discontinuity searched"
+    statuses = [event["word1"] >> 8 & 0xFF for _, event in bench.done.events]
+    assert statuses == [0, 3, 1, 3, 0, 0], f"ACQ_DONE statuses {statuses}"
+    await ReadOnly()
+    assert int(dut.busy_o.value) == 0, "busy_o high after the last record"
 
 
 def job_chips(job):

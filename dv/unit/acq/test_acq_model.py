@@ -170,6 +170,7 @@ class Bench:
         dut.job_i.value = 0
         dut.capture_ready_i.value = 0
         dut.capture_abort_i.value = 0
+        dut.capture_discontinuity_i.value = 0
         dut.snap_invalid_i.value = 0
         dut.snap_valid_i.value = 0
         dut.snap_sample_i.value = 0

@@ -8,6 +8,8 @@ module az_fe_capture_tb #(
     output logic core_clk,
     input  logic core_rst_n,
     input  logic fe_rst_n,
+    input  logic fe_stop,
+    input  logic fe_fast,
 
     input  logic        capture_valid,
     input  logic        capture_band,
@@ -16,6 +18,8 @@ module az_fe_capture_tb #(
     input  logic [ 4:0] capture_ms,
     output logic        capture_ready,
     output logic        capture_abort,
+    output logic        capture_discontinuity,
+    output logic        discontinuity,
     output logic [31:0] snap_invalid,
     output logic        snap_valid,
     output logic [ 7:0] snap_sample,
@@ -49,13 +53,24 @@ module az_fe_capture_tb #(
     forever #(CORE_PERIOD / 2) core_clk = !core_clk;
   end
 
+  // Skip front-end periods while fe_stop is high, which empties the sample FIFO, and run at
+  // twice the rate while fe_fast is high, which fills it
   initial begin
     #(FE_PERIOD / 3);
     forever begin
-      fe_clk = 1'b1;
-      #(FE_PERIOD / 2);
-      fe_clk = 1'b0;
-      #(FE_PERIOD - FE_PERIOD / 2);
+      if (fe_stop === 1'b1) begin
+        #(FE_PERIOD);
+      end else if (fe_fast === 1'b1) begin
+        fe_clk = 1'b1;
+        #(FE_PERIOD / 4);
+        fe_clk = 1'b0;
+        #(FE_PERIOD / 2 - FE_PERIOD / 4);
+      end else begin
+        fe_clk = 1'b1;
+        #(FE_PERIOD / 2);
+        fe_clk = 1'b0;
+        #(FE_PERIOD - FE_PERIOD / 2);
+      end
     end
   end
 
@@ -75,37 +90,38 @@ module az_fe_capture_tb #(
   az_fe #(
       .NUM_BANDS(2)
   ) u_fe (
-      .fe_clk_i       (fe_clk),
-      .fe_rst_ni      (fe_rst_n),
-      .fe_valid_i     (fe_valid),
-      .fe_sample_i    (fe_sample),
-      .core_clk_i     (core_clk),
-      .core_rst_ni    (core_rst_n),
-      .dc_enable_i    (DC_ENABLE),
-      .agc_log2_i     (4'd8),
-      .sample_count_i (sample_count),
-      .slot_start_o   (slot_start),
-      .slot_phase_o   (slot_phase),
-      .slot_o         (slot),
-      .running_o      (),
-      .fe_in_reset_o  (fe_in_reset),
-      .gap_o          (),
-      .discontinuity_o(),
-      .agc_mag_o      (),
-      .agc_sat_o      (),
-      .dc_o           (),
-      .ev_valid_o     (),
-      .ev_o           (),
-      .ev_ready_i     (1'b1),
-      .capture_valid_i(capture_valid),
-      .capture_i      (capture),
-      .capture_ready_o(capture_ready),
-      .capture_abort_o(capture_abort),
-      .snap_invalid_o (snap_invalid),
-      .snap_valid_o   (snap_valid),
-      .snap_sample_o  (snap),
-      .snap_first_o   (snap_first),
-      .snap_count_o   (snap_count)
+      .fe_clk_i               (fe_clk),
+      .fe_rst_ni              (fe_rst_n),
+      .fe_valid_i             (fe_valid),
+      .fe_sample_i            (fe_sample),
+      .core_clk_i             (core_clk),
+      .core_rst_ni            (core_rst_n),
+      .dc_enable_i            (DC_ENABLE),
+      .agc_log2_i             (4'd8),
+      .sample_count_i         (sample_count),
+      .slot_start_o           (slot_start),
+      .slot_phase_o           (slot_phase),
+      .slot_o                 (slot),
+      .running_o              (),
+      .fe_in_reset_o          (fe_in_reset),
+      .gap_o                  (),
+      .discontinuity_o        (discontinuity),
+      .agc_mag_o              (),
+      .agc_sat_o              (),
+      .dc_o                   (),
+      .ev_valid_o             (),
+      .ev_o                   (),
+      .ev_ready_i             (1'b1),
+      .capture_valid_i        (capture_valid),
+      .capture_i              (capture),
+      .capture_ready_o        (capture_ready),
+      .capture_abort_o        (capture_abort),
+      .capture_discontinuity_o(capture_discontinuity),
+      .snap_invalid_o         (snap_invalid),
+      .snap_valid_o           (snap_valid),
+      .snap_sample_o          (snap),
+      .snap_first_o           (snap_first),
+      .snap_count_o           (snap_count)
   );
 
   az_time u_time (

@@ -16,6 +16,9 @@ from azmodel.acq import capture_exact
 
 MS_INPUTS = 40_920
 MS_SNAPSHOT = 8_184
+CORE_PERIOD_PS = 1880
+CAUSE_FIFO_EMPTY = 0b010
+CAUSE_FIFO_FULL = 0b100
 
 
 def signed4(value):
@@ -32,6 +35,7 @@ class CaptureBench:
         self.last_count = None
         self.snaps = []
         self.aborts = []
+        self.discontinuities = []
 
     async def start(self):
         dut = self.dut
@@ -40,6 +44,8 @@ class CaptureBench:
         dut.capture_lo_rate.value = 0
         dut.capture_start.value = 0
         dut.capture_ms.value = 1
+        dut.fe_stop.value = 0
+        dut.fe_fast.value = 0
 
         # Give both resets a falling edge before the testbench's first clock edge at 940 ps
         dut.core_rst_n.value = 1
@@ -51,6 +57,7 @@ class CaptureBench:
         cocotb.start_soon(self.watch_tokens())
         cocotb.start_soon(self.watch_snapshot())
         cocotb.start_soon(self.watch_aborts())
+        cocotb.start_soon(self.watch_discontinuities())
         while self.last_count is None or self.last_count < 20:
             await ClockCycles(dut.core_clk, 100)
         dut._log.info("samples flowing, count %d", self.last_count)
@@ -99,9 +106,21 @@ class CaptureBench:
         while True:
             await RisingEdge(dut.capture_abort)
             await ReadOnly()
-            self.aborts.append((get_sim_time(unit="ps"), len(self.snaps)))
-            dut._log.info("capture ended by the front-end reset after %d snapshot samples",
+            cut = int(dut.capture_discontinuity.value)
+            self.aborts.append((get_sim_time(unit="ps"), len(self.snaps), cut))
+            dut._log.info("capture ended by %s after %d snapshot samples",
+                          "a sample discontinuity" if cut else "the front-end reset",
                           len(self.snaps))
+
+    async def watch_discontinuities(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.discontinuity)
+            await ReadOnly()
+            cause = int(dut.u_fe.discontinuity_cause_q.value)
+            self.discontinuities.append((get_sim_time(unit="ps"), cause))
+            dut._log.info("sample discontinuity, cause %s, count %s", f"{cause:03b}",
+                          self.last_count)
 
     async def request(self, band, lo_rate, start, ms):
         """Hand over one capture request and return the sample count when it was taken."""
@@ -253,12 +272,14 @@ async def front_end_reset(bench, hold_cycles):
         await ClockCycles(dut.core_clk, 13)
 
 
-async def expect_one_abort(bench, snaps_before):
-    """One abort pulse, no snapshot sample after it, and the port open again."""
+async def expect_one_abort(bench, snaps_before, discontinuity=False):
+    """One abort pulse of the given cause, no snapshot sample after it, and the port open again."""
     dut = bench.dut
     await ClockCycles(dut.core_clk, 13 * 20)
     assert len(bench.aborts) == 1, f"{len(bench.aborts)} abort pulses"
     assert bench.aborts[0][1] == len(bench.snaps), "snapshot samples after the abort"
+    assert bench.aborts[0][2] == int(discontinuity), \
+        f"abort marked as {'a discontinuity' if bench.aborts[0][2] else 'a reset'}"
     assert snaps_before is None or len(bench.snaps) == snaps_before
     await ReadOnly()
     assert int(dut.capture_ready.value) == 1, "capture port closed after the abort"
@@ -329,3 +350,103 @@ async def test_front_end_held_in_reset(dut):
     taken = await bench.request(band=0, lo_rate=0x4000_0000, start=0, ms=1)
     await bench.wait_snapshot(MS_SNAPSHOT, 50_000)
     bench.check(bench.snaps, 0, 0x4000_0000, 1, (taken, taken + 2))
+
+
+async def disturb_front_end(bench, stop_periods=0, fast_periods=0):
+    """Skip front-end periods, which empties the sample FIFO at a slot, or run the front end at
+    twice its rate, which fills it, then wait until samples flow again."""
+    dut = bench.dut
+    await FallingEdge(dut.core_clk)
+    dut.fe_stop.value = int(stop_periods > 0)
+    dut.fe_fast.value = int(fast_periods > 0)
+    await ClockCycles(dut.core_clk, 13 * max(stop_periods, fast_periods))
+    await FallingEdge(dut.core_clk)
+    dut.fe_stop.value = 0
+    dut.fe_fast.value = 0
+    resumed = bench.last_count
+    while bench.last_count == resumed:
+        await ClockCycles(dut.core_clk, 13)
+
+
+def check_cut(bench, cause):
+    """The first discontinuity has the cause given, and the abort follows it by one cycle."""
+    (seen, found), = bench.discontinuities[:1]
+    assert found == cause, f"discontinuity cause {found:#05b}, expected {cause:#05b}"
+    assert bench.aborts[0][0] - seen == CORE_PERIOD_PS, \
+        f"abort {bench.aborts[0][0] - seen} ps after the discontinuity"
+
+
+@cocotb.test()
+async def test_discontinuity_mid_capture(dut):
+    """A sample discontinuity in mid-capture (the FIFO empty at a slot) ends the capture with
+    one abort pulse marked as a discontinuity and no further snapshot samples. The next capture
+    matches the model."""
+    bench = CaptureBench(dut)
+    await bench.start()
+    await bench.request(band=0, lo_rate=0x0765_4321, start=0, ms=2)
+    await bench.wait_snapshot(1000, 10_000)
+    await disturb_front_end(bench, stop_periods=8)
+    await expect_one_abort(bench, None, discontinuity=True)
+    check_cut(bench, CAUSE_FIFO_EMPTY)
+    dut._log.info("%d of %d snapshot samples before the discontinuity", len(bench.snaps),
+                  2 * MS_SNAPSHOT)
+    assert 1000 <= len(bench.snaps) < 2 * MS_SNAPSHOT
+
+    # Capture again once the samples flow
+    bench.snaps.clear()
+    taken = await bench.request(band=1, lo_rate=0x1111_0000, start=0, ms=1)
+    await bench.wait_snapshot(MS_SNAPSHOT, 50_000)
+    first = bench.check(bench.snaps, 1, 0x1111_0000, 1, (taken, taken + 2))
+    bench.check_invalid(first, 1)
+    assert len(bench.aborts) == 1 and len(bench.discontinuities) == 1
+
+
+@cocotb.test()
+async def test_discontinuity_fifo_full(dut):
+    """A push refused by a full FIFO in mid-capture ends the capture as well, and the sample
+    popped after the lost one never enters the snapshot."""
+    bench = CaptureBench(dut)
+    await bench.start()
+    await bench.request(band=1, lo_rate=0x2345_6789, start=0, ms=1)
+    await bench.wait_snapshot(500, 10_000)
+    await disturb_front_end(bench, fast_periods=24)
+    await expect_one_abort(bench, None, discontinuity=True)
+    check_cut(bench, CAUSE_FIFO_FULL)
+    dut._log.info("%d snapshot samples before the discontinuity, %d discontinuities",
+                  len(bench.snaps), len(bench.discontinuities))
+    assert 500 <= len(bench.snaps) < MS_SNAPSHOT
+
+
+@cocotb.test()
+async def test_discontinuity_outside_capture(dut):
+    """A discontinuity with no capture requested, or after a capture's last input sample, ends
+    nothing, and the capture after it matches the model. One while a request waits for its start
+    count ends that request."""
+    bench = CaptureBench(dut)
+    await bench.start()
+    await disturb_front_end(bench, stop_periods=6)
+    await ClockCycles(dut.core_clk, 13 * 20)
+    assert len(bench.discontinuities) == 1 and not bench.aborts, "no discontinuity or an abort"
+
+    # A capture after it, then a discontinuity once it has ended
+    taken = await bench.request(band=0, lo_rate=0x0F0F_0F0F, start=0, ms=1)
+    await bench.wait_snapshot(MS_SNAPSHOT, 50_000)
+    first = bench.check(bench.snaps, 0, 0x0F0F_0F0F, 1, (taken, taken + 2))
+    bench.check_invalid(first, 1)
+    await disturb_front_end(bench, stop_periods=6)
+    await ClockCycles(dut.core_clk, 13 * 20)
+    assert len(bench.discontinuities) == 2 and not bench.aborts, \
+        "a discontinuity after the capture ended it"
+    assert len(bench.snaps) == MS_SNAPSHOT, "snapshot samples after the capture ended"
+
+    # A request that waits for its start count ends at the next discontinuity
+    bench.snaps.clear()
+    bench.discontinuities.clear()
+    start = bench.last_count + 3000
+    await bench.request(band=1, lo_rate=0, start=start, ms=1)
+    await ClockCycles(dut.core_clk, 13 * 100)
+    await disturb_front_end(bench, stop_periods=6)
+    await expect_one_abort(bench, 0, discontinuity=True)
+    check_cut(bench, CAUSE_FIFO_EMPTY)
+    await ClockCycles(dut.core_clk, 13 * 3500)
+    assert bench.last_count > start and not bench.snaps, "the ended request started at its count"
