@@ -7,8 +7,8 @@ the fix now in the design or the specification, and the test or run that covers 
 DR-13 come from the first review. Rows SR-1 to SR-6 come from a second reading of the plan, and each
 of them held against the plan as it then stood. Rows CR-1 to CR-10 come from a code review of the
 feature-complete block, and each of them held against the RTL as it then stood, except CR-7, which
-did not. Row KI-1 comes from the known issues of the finished block, and it held against the RTL
-as it then stood.
+did not. Rows KI-1 and KI-2 come from the known issues of the finished block, and each held against
+the RTL as it then stood.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -273,3 +273,12 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - ``acq_directed`` discontinuity_in_capture (records against the model); ``fe_capture``
        test_discontinuity_mid_capture, test_discontinuity_fifo_full,
        test_discontinuity_outside_capture; ``model`` test_sample_discontinuity_in_capture
+   * - KI-2
+     - ``make pnr UNIT=az_acq_feed`` missed setup by 62.4 ps at the slow corner, from the input
+       ``capture_abort_i`` into the capture count's enables, because the hold buffers that the fast
+       corner needs on that input also lie on the slow path.
+     - medium
+     - The feed registers the abort and stops the capture a cycle later. The front end sends no
+       sample after its abort, which an assertion in the feed checks.
+     - ``make pnr UNIT=az_acq_feed`` (passes at both corners, proved equal); ``acq_directed``
+       front_end_reset_in_capture, discontinuity_in_capture

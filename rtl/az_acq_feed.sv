@@ -85,7 +85,10 @@ module az_acq_feed
   search_cfg_t cfg_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Capture into the snapshot
+  // Capture into the snapshot. The abort acts a cycle late, to keep the port off the capture
+  // registers' enables, and no sample can arrive in that cycle because the front end sends none
+  // after its abort.
+  logic capture_abort_q;
   logic capturing_q;
   logic [SNAPSHOT_ADDR_W-1:0] capture_index_q;
   logic [SNAPSHOT_ADDR_W-1:0] capture_last_q;
@@ -99,17 +102,19 @@ module az_acq_feed
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
+      capture_abort_q <= 1'b0;
       capturing_q <= 1'b0;
       capture_index_q <= '0;
       capture_last_q <= '0;
       capture_buffer_q <= '0;
       capture_count_q <= '0;
     end else begin
+      capture_abort_q <= capture_abort_i;
       if (capture_start_i) begin
         capturing_q <= 1'b1;
         capture_index_q <= '0;
         capture_last_q <= SNAPSHOT_ADDR_W'(32'(capture_ms_i) * SNAPSHOT_MS_SAMPLES - 1);
-      end else if (capture_abort_i) begin
+      end else if (capture_abort_q) begin
         capturing_q <= 1'b0;
       end else if (capturing_q && snap_valid_i) begin
         capture_index_q  <= capture_index_q + 1'b1;
@@ -566,6 +571,9 @@ module az_acq_feed
              capturing_q && snap_valid_i |-> (snap_first_i == (capture_index_q == '0)))
 
   `AZ_ASSERT(abort_while_capturing, core_clk_i, core_rst_ni, capture_abort_i |-> capturing_q)
+
+  `AZ_ASSERT(quiet_after_abort, core_clk_i, core_rst_ni,
+             capture_abort_q |-> !snap_valid_i && !capture_start_i)
 
   `AZ_ASSERT(no_sample_outside_capture, core_clk_i, core_rst_ni, snap_valid_i |-> capturing_q)
 
