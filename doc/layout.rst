@@ -138,12 +138,12 @@ as setup. They were not run again on the current RTL. Every other row is from th
      - proved, 66 s
      - 489 s
    * - ``make pnr UNIT=az_fe``
-     - 4,633
-     - 5,672 (0)
-     - +345.2, +674.3
-     - +27.4, +14.7
-     - proved, 18 s
-     - 227 s
+     - 4,662
+     - 5,738 (0)
+     - +356.3, +673.9
+     - +27.7, +14.2
+     - proved, 9 s
+     - 113 s
    * - ``make pnr UNIT=az_time``
      - 3,345
      - 4,497 (0)
@@ -187,12 +187,12 @@ as setup. They were not run again on the current RTL. Every other row is from th
      - proved, 123 s
      - 502 s
    * - ``make pnr UNIT=az_acq_feed``
-     - 5,567
-     - 13,916 (16)
-     - -62.4, +400.2
-     - +56.2, +12.9
-     - proved, 4 s
-     - 160 s
+     - 5,552
+     - 11,961 (16)
+     - +87.4, +485.1
+     - +60.6, +22.6
+     - proved, 13 s
+     - 368 s
    * - ``make pnr UNIT=az_acq_accum``
      - 5,421
      - 7,175 (12)
@@ -253,15 +253,15 @@ periods, and the paths between the two clocks are cut only into the synchronizer
 the word of the sample FIFO, as in ``syn/constraints.sdc``. The timer finds no constraint gap, and
 the unit passes ``make pnr``.
 
-Every row but ``az_acq_feed`` passes ``make pnr``. The feed misses setup at the slow corner by 62.4
-ps, on a path from the input ``capture_abort_i`` to the capture counter (``capture_count_q[41]``).
-The logic on the path is short (an OR, an AND and an AO32, with a fan-out of 34), and most of its
-delay is hold buffers. The 16 macros of the snapshot RAM give the unit a die of 373 um and a clock
-tree of about 360 ps at the slow corner and 240 ps at the fast corner, while the minimum input delay
-(94 ps) is taken from the clock at the port. The repair then buffers the input paths for hold at the
-fast corner, and those buffers also lie on the paths at the slow corner. The repair adds 6,589 hold
-buffers to the 5,567 cells of synthesis. The constraints were left as they are, because failing
-paths are fixed in the RTL.
+Every row passes ``make pnr``. The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373
+um and a clock tree of about 360 ps at the slow corner and 240 ps at the fast corner, while the
+minimum input delay (94 ps) is taken from the clock at the port. The repair therefore buffers every
+input path for hold at the fast corner, and those buffers also lie on the paths at the slow corner.
+When the input ``capture_abort_i`` reached the enables of the capture counter directly, that path
+missed setup at the slow corner by 62.4 ps. The feed now registers the abort at its port and stops
+the capture a cycle later, which is safe because the front end sends no sample after its abort. The
+worst setup path at the slow corner now runs from the input ``snap_valid_i`` through the increment
+of the capture index, also behind hold buffers, with 87.4 ps to spare.
 
 Hold at the fast corner
 =======================
