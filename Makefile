@@ -54,15 +54,22 @@ $(addprefix lint-slang-,$(BUILDS)): lint-slang-%: $(DESIGN) $(MACROS)
 	@echo "lint $*: slang"
 	slang $(SLANG_FLAGS) $(addprefix -G ,$(PARAMS_$*)) -f $(MACROS) -f $(DESIGN)
 
-# Run every unit and top-level test through the simulator, the longest jobs first. The unit rows
-# and three top-level modules run again from a random start state, unless RANDOM_START_SEED is empty
+# Rows that run in Verilator, because the simulator takes about six times as long on the full
+# top level (tools/README.rst)
+VERILATOR_HOOK := dv/verilator.py
+VERILATOR_ROWS := full_verilator
+ROW_HOOKS := $(foreach r,$(VERILATOR_ROWS),--row-hook $(r)=$(VERILATOR_HOOK))
+
+# Run every unit and top-level test, the longest jobs first. Each unit's shortest job and two
+# top-level modules run again from a random start state, unless RANDOM_START_SEED is empty
 test: $(DESIGN) $(MACROS) dv/tb/tb.f
-	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) --jobs $(JOBS) $(RANDOM_START) $(TEST_FLAGS) $(TESTS)
+	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) $(ROW_HOOKS) --jobs $(JOBS) $(RANDOM_START) \
+	  $(TEST_FLAGS) $(TESTS)
 
 # Run the tests and write their times into dv/test_times.txt, which orders and splits the jobs
 test-times: $(DESIGN) $(MACROS) dv/tb/tb.f
-	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) --jobs $(JOBS) --record-times $(RANDOM_START) \
-	  $(TEST_FLAGS) $(TESTS)
+	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) $(ROW_HOOKS) --jobs $(JOBS) --record-times \
+	  $(RANDOM_START) $(TEST_FLAGS) $(TESTS)
 
 # Elaborate every shipped build for synthesis
 elab: $(addprefix elab-,$(BUILDS))

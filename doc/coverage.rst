@@ -32,19 +32,20 @@ these variables on the command line:
    * - ``COVERAGE_TIMEOUT``
      - 2400
      - seconds allowed to one test module
-   * - ``COVERAGE_INITIAL_STATE``
+   * - ``VERILATOR_INITIAL_STATE``
      - ``random``
      - ``random`` starts every variable from a random value (seed 1), ``zero`` from zero
-   * - ``COVERAGE_MAKE_JOBS``
-     - 3
+   * - ``VERILATOR_MAKE_JOBS``
+     - 2
      - compiler jobs for one model
 
 ``make coverage-report`` merges and reports the data that the rows last wrote, without running
 them. Name the runner logs of the rows in ``COVERAGE_LOGS`` when they ran in parts.
 
-The hook ``dv/code_coverage/verilator.py`` builds each model the way cocotb's Verilator flow does,
-with cocotb's main loop and VPI library, and adds ``--timing``, ``--assert``, ``--coverage-line``
-and ``--coverage-user``. Testbench files are compiled without coverage. A model is kept in
+The hook ``dv/verilator.py`` builds each model the way cocotb's Verilator flow does,
+with cocotb's main loop and VPI library, and adds ``--timing`` and ``--assert``. ``make coverage``
+sets ``VERILATOR_COVERAGE=1``, which adds ``--coverage-line``, ``--coverage-user`` and
+``--public-flat-rw``, so that unit tests can reach the signals inside their design. Testbench files are compiled without coverage. A model is kept in
 ``build/coverage/models/`` under a hash of its sources, parameters and options, so that rows with
 the same design share it and a second run builds only what changed. The 44 rows need 39 models.
 The full top level takes about 9 minutes to build on two cores at ``-O1``, a small unit about a

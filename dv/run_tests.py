@@ -435,9 +435,10 @@ class Pool:
 class Run:
     """The jobs of one invocation: builds, test listings, test modules or single tests."""
 
-    def __init__(self, args, hook, known, times):
+    def __init__(self, args, hook, known, times, row_hooks=None):
         self.args = args
         self.hook = hook
+        self.row_hooks = row_hooks or {}
         self.known = known
         self.times = times
         self.pool = Pool(args.jobs)
@@ -450,6 +451,9 @@ class Run:
         self.jobs_total = 0
         self.measured = {}
         self.results = {}
+
+    def hook_for(self, row):
+        return self.row_hooks.get(row["name"], self.hook)
 
     def estimate(self, row, job):
         return self.times.get((row, job))
@@ -488,7 +492,8 @@ class Run:
                 say(f"[{name}] FAIL {error}")
                 self.failures += [(f"{name} {os.path.basename(m)}", error) for m in modules]
 
-        build = self.pool.add(f"{name} (build)", lambda: build_row(row, self.hook, self.args),
+        build = self.pool.add(f"{name} (build)",
+                              lambda: build_row(row, self.hook_for(row), self.args),
                               build_estimate + longest, then=built)
         for module in modules:
             self.add_module(row, module, sources, build)
@@ -573,8 +578,8 @@ class Run:
     def run_job(self, row, sources, module, run_dir, test, test_filter):
         if row["top"] != "-" and not sources.get("list"):
             return None
-        return run_module(self.hook, row, sources.get("list"), module, run_dir, self.args, test,
-                          test_filter)
+        return run_module(self.hook_for(row), row, sources.get("list"), module, run_dir, self.args,
+                          test, test_filter)
 
     def report(self, row, name, test, result):
         if result is None:
@@ -646,6 +651,13 @@ def record_times(path, run, every_row):
     print(f"recorded {len(run.measured)} job times in {os.path.relpath(path, ROOT)}")
 
 
+def load_hook(path):
+    spec = importlib.util.spec_from_file_location(os.path.splitext(os.path.basename(path))[0], path)
+    hook = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(hook)
+    return hook
+
+
 def random_rows(rows, times):
     """Random-start copies of the rows: for every unit top level, the row and job that the timing
     table gives as its shortest, since a random start shows itself in the reset and the first
@@ -676,6 +688,8 @@ def main():
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--row-hook", action="append", default=[], metavar="ROW=HOOK",
+                        help="run the named row in another simulator hook module")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per job")
     parser.add_argument("--times", default=TIMES, help="timing table that orders the jobs")
     parser.add_argument("--record-times", action="store_true",
@@ -695,9 +709,13 @@ def main():
     for number in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
         signal.signal(number, stop)
 
-    spec = importlib.util.spec_from_file_location("simulator", args.hook)
-    hook = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(hook)
+    hook = load_hook(args.hook)
+    row_hooks = {}
+    for word in args.row_hook:
+        name, _, path = word.partition("=")
+        if not name or not path:
+            sys.exit(f"--row-hook takes ROW=HOOK, not '{word}'")
+        row_hooks[name] = load_hook(path)
     takes_start = "random_start" in inspect.signature(hook.run).parameters
     if args.random_start is not None and not takes_start:
         sys.exit(f"{args.hook} cannot start the design from random values")
@@ -710,7 +728,10 @@ def main():
     times = load_times(args.times)
     if args.random_start is not None:
         rows += random_rows(rows, times)
-    run = Run(args, hook, load_known(args.known), times)
+    unknown = set(row_hooks) - {row["name"] for row in rows}
+    if unknown:
+        sys.exit(f"--row-hook names rows that the table lacks: {', '.join(sorted(unknown))}")
+    run = Run(args, hook, load_known(args.known), times, row_hooks)
 
     # Refuse test modules that no row runs
     registered = {m for row in rows for m in row_modules(row)}

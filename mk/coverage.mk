@@ -5,7 +5,7 @@ COVERAGE_TARGET := 90
 COVERAGE_JOBS ?= 3
 COVERAGE_TIMEOUT ?= 2400
 COVERAGE_LOGS ?= $(COVERAGE_OUT)/tests.log
-COVERAGE_HOOK := dv/code_coverage/verilator.py
+COVERAGE_HOOK := dv/verilator.py
 
 # Every row with an RTL top level, since the model row runs pytest alone
 COVERAGE_ROWS ?= $(shell awk '!/^\#/ && NF == 5 && $$2 != "-" {print $$1}' dv/tests.txt)
@@ -16,7 +16,7 @@ COVERAGE_ROWS ?= $(shell awk '!/^\#/ && NF == 5 && $$2 != "-" {print $$1}' dv/te
 coverage: $(DESIGN) $(MACROS) dv/tb/tb.f
 	@mkdir -p $(COVERAGE_OUT)
 	rm -f $(COVERAGE_OUT)/*/*/coverage.dat $(COVERAGE_OUT)/*/*/*/coverage.dat
-	-$(PYTHON) dv/run_tests.py --hook $(COVERAGE_HOOK) --out $(COVERAGE_OUT) --jobs $(COVERAGE_JOBS) \
+	-VERILATOR_COVERAGE=1 $(PYTHON) dv/run_tests.py --hook $(COVERAGE_HOOK) --out $(COVERAGE_OUT) --jobs $(COVERAGE_JOBS) \
 	  --timeout $(COVERAGE_TIMEOUT) $(COVERAGE_ROWS) 2>&1 | tee $(COVERAGE_OUT)/tests.log
 	$(MAKE) --no-print-directory coverage-report COVERAGE_LOGS=$(COVERAGE_OUT)/tests.log
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Verilator hook for the test runner, with line, branch and cover-point coverage
+# Verilator hook for the test runner
 
 import hashlib
 import os
@@ -8,24 +8,28 @@ import subprocess
 import sys
 
 NAME = "verilator"
-ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 RTL = os.path.join(ROOT, "rtl") + os.sep
-MAKE_JOBS = os.environ.get("COVERAGE_MAKE_JOBS", "3")
+MAKE_JOBS = os.environ.get("VERILATOR_MAKE_JOBS", "2")
 INITIAL_STATES = {"random": "2", "zero": "0"}
+
+# Count line, branch and cover-point coverage, and let the tests reach every signal, only for
+# make coverage; the test runs see the top level's own signals alone, which lets Verilator
+# inline the design and run several times faster
+COVERAGE = os.environ.get("VERILATOR_COVERAGE") == "1"
 
 # Verilator prints each $error, $fatal and failed assertion with a % tag
 ERROR_LINE = re.compile(r"%(Error|Fatal)\b")
 
 VERILATOR_FLAGS = [
     "--timescale", "1ns/1ps", "--timing", "--assert",
-    "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-]
+] + (["--coverage-line", "--coverage-user", "--public-flat-rw"] if COVERAGE else [])
 
-# Compile the per-cycle code at -O1 to keep the top-level build short, and leave the run-once
-# initialization code unoptimized, as Verilator does
-CXX_OPTIMIZATION = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
+# Compile the per-cycle code at -O1, since -O2 takes ten times as long on the inlined top level
+# for no faster run, and leave the run-once initialization code unoptimized
+CXX_OPTIMIZATION = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 
 
 def _cocotb(*words):
@@ -74,19 +78,22 @@ def _build_model(top, sources, params, build_dir):
         subprocess.run(["rm", "-rf", scratch], check=True)
         os.makedirs(scratch)
 
-        # Count coverage in the RTL only
+        # Count coverage in the RTL only, or open the top level's signals to the testbench
         files, _ = _source_files(sources)
-        config = os.path.join(scratch, "coverage.vlt")
+        config = os.path.join(scratch, "config.vlt")
         with open(config, "w") as vlt:
             vlt.write("`verilator_config\n")
-            for path in files:
-                if not path.startswith(RTL):
-                    vlt.write(f'coverage_off -file "{path}"\n')
+            if COVERAGE:
+                for path in files:
+                    if not path.startswith(RTL):
+                        vlt.write(f'coverage_off -file "{path}"\n')
+            else:
+                vlt.write(f'public_flat_rw -module "{top}" -var "*"\n')
 
         # Verilate with cocotb's main loop and VPI library
         library = _cocotb("--lib-dir")
         command = ["verilator", "-cc", "--exe", "-Mdir", scratch, "--top-module", top,
-                   "--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", top,
+                   "--vpi", "--prefix", "Vtop", "-o", top,
                    "-LDFLAGS", f"-Wl,-rpath,{library} -L{library} -lcocotbvpi_verilator",
                    *VERILATOR_FLAGS, *(f"-G{k}={v}" for k, v in params.items()),
                    config, os.path.join(_cocotb("--share"), "lib", "verilator", "verilator.cpp"),
@@ -107,13 +114,12 @@ def _build_model(top, sources, params, build_dir):
 
 
 def _run_model(binary, seed, cocotb):
-    """Start a test from a fresh coverage file, with random initial state unless told otherwise."""
-    if os.path.exists("coverage.dat"):
-        os.remove("coverage.dat")
+    """Start a test, with random initial state unless told otherwise, and with a fresh coverage
+    file when counting coverage."""
     env = dict(os.environ)
-    state = env.get("COVERAGE_INITIAL_STATE", "random")
+    state = env.get("VERILATOR_INITIAL_STATE", "random")
     if state not in INITIAL_STATES:
-        sys.exit(f"COVERAGE_INITIAL_STATE must be {' or '.join(INITIAL_STATES)}, not {state}")
+        sys.exit(f"VERILATOR_INITIAL_STATE must be {' or '.join(INITIAL_STATES)}, not {state}")
     print(f"initial state {state}, seed {seed}", flush=True)
 
     # Run a testbench without cocotb with no GPI users, so that cocotb's library only logs that
@@ -124,10 +130,14 @@ def _run_model(binary, seed, cocotb):
     else:
         env.setdefault("COCOTB_TRUST_INERTIAL_WRITES", "1")
 
-    # Keep running after an assertion fails, so that the remaining tests still count coverage
-    os.execvpe(binary, [binary, f"+verilator+rand+reset+{INITIAL_STATES[state]}",
-                        f"+verilator+seed+{seed}", "+verilator+error+limit+10000",
-                        f"+verilator+coverage+file+{os.path.abspath('coverage.dat')}"], env)
+    # Keep running after an assertion fails, so that the remaining tests still run and count
+    arguments = [binary, f"+verilator+rand+reset+{INITIAL_STATES[state]}",
+                 f"+verilator+seed+{seed}", "+verilator+error+limit+10000"]
+    if COVERAGE:
+        if os.path.exists("coverage.dat"):
+            os.remove("coverage.dat")
+        arguments.append(f"+verilator+coverage+file+{os.path.abspath('coverage.dat')}")
+    os.execvpe(binary, arguments, env)
 
 
 def build(top, sources, params, build_dir):
@@ -137,7 +147,7 @@ def build(top, sources, params, build_dir):
 
 
 def run(top, sources, params, build_dir, seed, cocotb):
-    """Command that runs one test module; its coverage lands in its own folder."""
+    """Command that runs one test module, in its own folder."""
     binary = os.path.join(os.path.dirname(sources), "model", top)
     return [sys.executable, os.path.abspath(__file__), "run", binary, str(seed),
             "1" if cocotb else "0"]
