@@ -23,7 +23,10 @@ endif
 AZ_MACROS := $(basename $(notdir $(shell grep -v '^\s*//' $(AZ_HOME)/rtl/az_macros_sim.f)))
 export ADDITIONAL_LEFS = $(foreach m,$(AZ_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(AZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO = 2 2
+# Keep 4 um round each macro, because with 2 um the macro placer set two register files of the
+# loop engine 2.3 um apart with their pins facing, and the router could not clear the pins between
+# them
+export MACRO_PLACE_HALO = 4 4
 export GDS_ALLOW_EMPTY = fake.*
 
 # Time the slow and fast corners
