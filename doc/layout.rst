@@ -114,10 +114,12 @@ router DRC violation. Slacks are the worst over all paths of the corner, includi
 recovery and removal checks. The wall time is that of the whole target with 3 cores, on a machine
 shared with other jobs, so it can differ by a factor of two between runs of the same size.
 
-The rows of ``az_weil``, ``az_corr_slice`` and ``az_loop`` are from an earlier RTL and from the
-former constraints, which clocked only the core clock and put 40 ps of uncertainty on hold as well
-as setup. They were not run again on the current RTL. Every other row is from the current RTL and
-``syn/unit.sdc``.
+Every row is from ``syn/unit.sdc``. The rows of ``az_weil``, ``az_corr_slice`` and ``az_loop``
+are from the current RTL and the current ``syn/config.mk``, which keeps a halo of 4 um round each
+macro. The other rows were laid out with the former halo of 2 um and were not run again since. At
+2 um the macro placer set two of the four register files of the loop engine's dump queue 2.3 um
+apart with their pin edges facing, and the router ended ``az_loop`` with 367 violations, all at
+those pins. The same RTL at 4 um routes with none.
 
 .. list-table::
    :header-rows: 1
@@ -222,30 +224,30 @@ as setup. They were not run again on the current RTL. Every other row is from th
      - proved, 120 s
      - 1,031 s
    * - ``make pnr UNIT=az_weil``
-     - 28,201
-     - 43,062 (64)
-     - +282.0, +836.9
-     - +75.1, +15.9
-     - proved, 18 s
-     - 221 s
+     - 26,931
+     - 33,738 (64)
+     - +416.6, +859.9
+     - +57.8, +19.4
+     - proved, 38 s
+     - 354 s
    * - ``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
-     - 69,795
-     - 106,175 (9)
-     - +167.1, +753.6
-     - +76.2, +16.3
-     - proved, 42 s
-     - 338 s
+     - 70,868
+     - 81,625 (9)
+     - +135.8, +746.8
+     - +48.2, +15.4
+     - proved, 77 s
+     - 559 s
    * - ``make pnr UNIT=az_loop``
-     - 69,229
-     - 116,804 (23)
-     - +78.0, +467.3
-     - +33.6, +1.7
-     - proved, 51 s
-     - 414 s
+     - 70,678
+     - 95,045 (25)
+     - +161.4, +467.4
+     - +39.0, +15.8
+     - proved, 109 s
+     - 907 s
 
 Every routed netlist was proved equal to its RTL. The RTL of ``az_dma``, ``az_regs``,
-``az_dispatch`` and ``az_bsync``, and that of the earlier rows, leaves values open, so those proofs
-let the netlist take any value there. The proof of ``az_fe`` has two clocks and leaves out the guard
+``az_dispatch``, ``az_bsync``, ``az_weil``, ``az_corr_slice`` and ``az_loop`` leaves values open, so
+those proofs let the netlist take any value there. The proof of ``az_fe`` has two clocks and leaves out the guard
 against glitches.
 
 ``az_fe`` is timed in both of its clocks. Its front-end side (``fe_clk_i``) is clocked at 13 core
