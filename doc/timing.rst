@@ -131,9 +131,22 @@ Full design
 ===========
 
 ``make synth`` synthesizes the full build flat at the slow corner against ``syn/constraints.sdc``.
-The feature-complete build gives 1,131,255 cells, 281,312 of them registers. Its netlist is 936 ps
-short before repair, and after the estimated repair (``build/synth/estimate.txt``) the worst path
-meets the clock by 6 ps, on a twiddle rotation adder of the inverse transform. The tracking path
-alone had earlier given 619,627 cells and +10 ps, on the correlator's 28-bit accumulate, after the
-clear of a closing dump was moved behind the adder. These are estimates from synthesis only. Place
-and route, hold timing and the fast corner were not run.
+On the current RTL the feature-complete build gives 1,072,974 cells, 276,300 of them registers. The
+run took 5 minutes 36 seconds of wall time and peaked at 3.2 GB. Its netlist is 962 ps short before
+repair, on the 32-step LFSR jump of the code engine. After the estimated repair
+(``build/synth/estimate.txt``) it is still 735 ps short, so the full build does not meet the core
+clock.
+
+The worst path after the estimated repair runs from the row select of the bit synchronizer's
+trellis RAM (``u_bsync.u_trellis.u_states.gen_macros.read_row_q``) through the 36-bit path-metric
+add into ``u_bsync.u_trellis.e_plus_plus_q[2][35]``. It is 39 cells deep behind the register, with
+the select fanned out to about 230 loads and the add built as a ripple chain of 30 full adders.
+Synthesis reported the clock out of reach and then let other paths miss by as much as the worst.
+The same path in ``az_bsync`` alone meets the clock after the estimated repair with 22 ps to spare
+(``make synth-unit UNIT=az_bsync``, 135,130 cells), with a faster carry on the upper bits, and it
+starts 52 ps earlier there, because the estimated clock tree of the unit is shallower. The path
+has too little margin in the RTL for the full build.
+
+An earlier RTL gave 1,131,255 cells and met the clock by 6 ps after the estimated repair. These are
+estimates from synthesis only. Place and route, hold timing and the fast corner were not run on the
+full build.
