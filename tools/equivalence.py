@@ -21,6 +21,7 @@ def parse_arguments():
     parser.add_argument("--out", required=True, help="folder of the check")
     parser.add_argument("--lib", action="append", default=[])
     parser.add_argument("--param", action="append", default=[])
+    parser.add_argument("--blackbox", action="append", default=[], help="module kept as a black box")
     parser.add_argument("--stages", help="inner stages of the synthesis run that made the netlist")
     parser.add_argument("--budget", type=int, default=3600, help="wall-clock budget in seconds")
     parser.add_argument("--threads", type=int, default=3)
@@ -51,6 +52,10 @@ def main():
     command = ["gatesyn", "ref", "--top", arguments.top, "-o", str(reference),
                "--findings", str(findings), "-f", arguments.files]
     command += [f"-G{param}" for param in arguments.param]
+    for box in arguments.blackbox:
+        command += ["--blackbox", box]
+    if arguments.blackbox:
+        command.append("--boxes-by-parameters")
     for library in arguments.lib:
         command += ["--lib", library]
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)

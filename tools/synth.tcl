@@ -1,16 +1,24 @@
 # Synthesis of the design or one unit at the slow corner
-# Words: top, file list, SDC, output folder, then NAME=VALUE parameters and LIB= Liberty files
+# Words: top, file list, SDC, output folder, then NAME=VALUE parameters, BOX= black boxes and LIB=
+# Liberty files
 
 lassign $argv top file_list sdc out
 set libs {}
 
-# Split the words into parameters and libraries
+# Split the words into parameters, black boxes and libraries
 foreach word [lrange $argv 4 end] {
   if {[string match LIB=* $word]} {
     lappend libs [string range $word 4 end]
+  } elseif {[string match BOX=* $word]} {
+    read_rtl -blackbox [string range $word 4 end]
   } else {
     read_rtl -parameter $word
   }
+}
+
+# Name a black box by its parameters, as the equivalence reference does
+if {[lsearch -glob [lrange $argv 4 end] BOX=*] >= 0} {
+  read_rtl -boxes_by_parameters
 }
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
 

@@ -31,8 +31,8 @@ PNR_EXE := $(shell command -v laypnr)
 PNR_FLOW = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile WORK_HOME=$(abspath $(1)) \
   OPENROAD_EXE=$(PNR_EXE) $(2)
 
-# Prove a netlist equal to the RTL: top, parameters, file list, netlist, macro names, output folder
-# and, where synthesis wrote them, its inner stages
+# Prove a netlist equal to the RTL: top, parameters, file list, netlist, macro names, output folder,
+# where synthesis wrote them its inner stages, and the modules kept as black boxes
 EQUIV_CMD = $(PYTHON) tools/equivalence.py --top $(1) $(addprefix --param ,$(2)) --files $(3) \
   --netlist $(4) $(addprefix --lib ,$(SLOW_LIBS) $(foreach m,$(5),$(ASAP7_LIB)/$(m).lib)) --out $(6) \
-  $(addprefix --stages ,$(7))
+  $(addprefix --stages ,$(7)) $(addprefix --blackbox ,$(8))
