@@ -2,23 +2,31 @@
 
 PNR_OUT ?= build/pnr
 PNR_CORES ?= 3
+PNR_BOXES ?=
 PNR_DIR = $(PNR_OUT)/$(UNIT)
+PNR_NETLIST = $(PNR_DIR)/$(if $(PNR_BOXES),lifted,synth)/$(UNIT).v
+PROOF_NETLIST = $(if $(PNR_BOXES),$(PNR_DIR)/restored/$(UNIT).v,$(PNR_RESULTS)/6_final.v)
 PNR_REPORTS = $(PNR_DIR)/flow/reports/asap7/azurite/base
 PNR_RESULTS = $(PNR_DIR)/flow/results/asap7/azurite/base
 PNR_VARIABLES = DESIGN_CONFIG=$(abspath syn/config.mk) AZ_UNIT=$(UNIT) \
-  AZ_NETLIST=$(abspath $(PNR_DIR)/synth/$(UNIT).v) NUM_CORES=$(PNR_CORES)
+  AZ_NETLIST=$(abspath $(PNR_NETLIST)) NUM_CORES=$(PNR_CORES)
 MACRO_NAMES = $(basename $(notdir $(MACRO_MODELS)))
+
+# Lift the modules of PNR_BOXES out of the unit to ports of its layout, each bit through this buffer
+BOX_BUFFER = BUFx2_ASAP7_75t_R A Y
+BOX_ARGUMENTS = --map $(PNR_DIR)/lifted/boxes.json $(addprefix --box ,$(PNR_BOXES))
 
 .PHONY: pnr
 
 # Synthesize, place and route one unit, prove it equal to its RTL and check every figure, for
-# example make pnr UNIT=az_codeng
+# example make pnr UNIT=az_codeng, or with parts kept out as black boxes, for example
+# make pnr UNIT=az_acq PNR_BOXES="az_acq_feed az_acqfft az_acq_product az_acq_accum az_acq_peak"
 pnr: syn/unit.sdc syn/config.mk pnr/report.tcl $(MACROS)
 	$(if $(UNIT_LIST),,$(error no file list in rtl/ names rtl/$(UNIT).sv; set UNIT))
 	$(if $(PNR_EXE),,$(error the router is not on PATH))
 	@echo "pnr $(UNIT): copying the sources into $(PNR_DIR)"
 	@rm -rf $(PNR_DIR)
-	@mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/flow
+	@mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/flow $(if $(PNR_BOXES),$(PNR_DIR)/lifted $(PNR_DIR)/restored)
 	@date +%s > $(PNR_DIR)/start_time
 
 # Read one copy of the sources in synthesis and in the proof, so that edits in rtl/ during
@@ -29,8 +37,10 @@ pnr: syn/unit.sdc syn/config.mk pnr/report.tcl $(MACROS)
 	  $(PNR_DIR)/rtl $(PNR_DIR)/$(UNIT_LIST) > $(PNR_DIR)/files.f
 
 	@echo "pnr $(UNIT): synthesis"
-	@$(call SYNTH_STAGES_CMD,$(UNIT),$(PARAMS),$(PNR_DIR)/files.f,$(MACRO_NAMES),$(PNR_DIR)/synth,syn/unit.sdc,$(PNR_DIR)/synth/stages) \
+	@$(call SYNTH_STAGES_CMD,$(UNIT),$(PARAMS) $(addprefix BOX=,$(PNR_BOXES)),$(PNR_DIR)/files.f,$(MACRO_NAMES),$(PNR_DIR)/synth,syn/unit.sdc,$(PNR_DIR)/synth/stages) \
 	  > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -20 $(PNR_DIR)/synth/synth.log; exit 1; }
+	$(if $(PNR_BOXES),@$(PYTHON) pnr/boxes.py lift --netlist $(PNR_DIR)/synth/$(UNIT).v \
+	  --out $(PNR_NETLIST) --buffer "$(BOX_BUFFER)" $(BOX_ARGUMENTS))
 
 	@echo "pnr $(UNIT): place and route on $(PNR_CORES) cores, log in $(PNR_DIR)/flow/flow.log"
 	@$(call PNR_FLOW,$(PNR_DIR)/flow,$(PNR_VARIABLES) finish) > $(PNR_DIR)/flow/flow.log 2>&1 \
@@ -43,7 +53,9 @@ pnr: syn/unit.sdc syn/config.mk pnr/report.tcl $(MACROS)
 
 # Prove the routed netlist even where the layout misses, so that both results are known
 	@echo "pnr $(UNIT): equivalence of the routed netlist"
-	@$(call EQUIV_CMD,$(UNIT),$(PARAMS),$(PNR_DIR)/files.f,$(PNR_RESULTS)/6_final.v,$(MACRO_NAMES),$(PNR_DIR)/equivalence,$(PNR_DIR)/synth/stages) \
+	@{ $(if $(PNR_BOXES),$(PYTHON) pnr/boxes.py restore --netlist $(PNR_RESULTS)/6_final.v \
+	  --out $(PROOF_NETLIST) $(BOX_ARGUMENTS) &&) \
+	  $(call EQUIV_CMD,$(UNIT),$(PARAMS),$(PNR_DIR)/files.f,$(PROOF_NETLIST),$(MACRO_NAMES),$(PNR_DIR)/equivalence,$(PNR_DIR)/synth/stages,$(PNR_BOXES)); } \
 	  || touch $(PNR_DIR)/equivalence_failed
 
 	@cat $(PNR_REPORTS)/pnr_summary.txt
