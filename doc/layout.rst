@@ -45,6 +45,9 @@ The target then prints the summary and the wall time. It fails unless every chec
      - The folder that holds one folder for each unit, ``build/pnr`` by default.
    * - ``PNR_CORES``
      - Threads of the layout steps, 3 by default.
+   * - ``PNR_BOXES``
+     - Modules inside the unit that are kept out of its layout as black boxes (see Large units).
+       Empty by default.
 
 Checks
 ======
@@ -72,12 +75,12 @@ Checks
      - Reported only. Fillers and tap cells are not counted.
 
 The constraints put a clock of 1,880 ps on the unit's core clock port and, where the unit has one
-(``az_fe``), a clock of 13 core periods on its front-end clock port, with the crossing exceptions
-of ``syn/constraints.sdc``. Setup is checked with 40 ps of clock uncertainty and hold with 10 ps,
+(``az_fe``), a clock of 13 core periods on its front-end clock port, with the crossing exceptions of
+``syn/constraints.sdc``. Setup is checked with 40 ps of clock uncertainty and hold with 10 ps,
 because once the clock tree is built and propagated a hold check needs only a margin for skew and
-variation, not the jitter. Every other input has a maximum delay of 30% and a minimum delay of 5% of the period, and every
-output a maximum of 30% and a minimum of -5%, so that 5% is left to the logic around the unit for
-hold.
+variation, not the jitter. Every other input has a maximum delay of 30% and a minimum delay of 5% of
+the period, and every output a maximum of 30% and a minimum of -5%, so that 5% is left to the logic
+around the unit for hold.
 
 The proof lets registers be merged, copied or moved, and takes the RTL to power up in whatever
 state serves. Macros are compared at their pins. Where the RTL leaves a value open (the default of
@@ -107,19 +110,20 @@ The folder of each unit holds these results, below ``build/pnr/<unit>/``:
    * - ``equivalence/run.log``
      - the proof
 
-You can reproduce each row with the command in it. Every unit was laid out whole, with the
-parameters that it has inside the full design. One correlator slice stands for all eight, and
-``az_acq`` is laid out as its parts (see Large units). Every net of every unit is routed, with no
-router DRC violation. Slacks are the worst over all paths of the corner, including the reset's
-recovery and removal checks. The wall time is that of the whole target with 3 cores, on a machine
-shared with other jobs, so it can differ by a factor of two between runs of the same size.
+You can reproduce each row with the command in it. Every unit but ``az_acq`` was laid out whole,
+with the parameters that it has inside the full design. One correlator slice stands for all eight,
+and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of every unit
+is routed, with no router DRC violation. Slacks are the worst over all paths of the corner,
+including the reset's recovery and removal checks. The wall time is that of the whole target with 3
+cores, on a machine shared with other jobs, so it can differ by a factor of two between runs of the
+same size.
 
-Every row is from ``syn/unit.sdc``. The rows of ``az_weil``, ``az_corr_slice`` and ``az_loop``
-are from the current RTL and the current ``syn/config.mk``, which keeps a halo of 4 um round each
-macro. The other rows were laid out with the former halo of 2 um and were not run again since. At
-2 um the macro placer set two of the four register files of the loop engine's dump queue 2.3 um
-apart with their pin edges facing, and the router ended ``az_loop`` with 367 violations, all at
-those pins. The same RTL at 4 um routes with none.
+Every row is from ``syn/unit.sdc``. The rows of ``az_weil``, ``az_corr_slice``, ``az_loop`` and the
+top level of ``az_acq`` are from the current RTL and the current ``syn/config.mk``, which keeps a
+halo of 4 um round each macro. The other rows were laid out with the former halo of 2 um and were
+not run again since. At 2 um the macro placer set two of the four register files of the loop
+engine's dump queue 2.3 um apart with their pin edges facing, and the router ended ``az_loop`` with
+367 violations, all at those pins. The same RTL at 4 um routes with none.
 
 .. list-table::
    :header-rows: 1
@@ -216,6 +220,14 @@ those pins. The same RTL at 4 um routes with none.
      - +36.1, +22.0
      - proved, 11 s
      - 206 s
+   * - ``make pnr UNIT=az_acq PNR_BOXES="az_acq_feed az_acqfft az_acq_product az_acq_accum
+       az_acq_peak"``
+     - 14,241
+     - 19,601 (0)
+     - +402.9, +647.4
+     - +29.3, +22.2
+     - proved, 22 s
+     - 201 s
    * - ``make pnr UNIT=az_bsync``
      - 135,130
      - 161,797 (126)
@@ -246,9 +258,9 @@ those pins. The same RTL at 4 um routes with none.
      - 907 s
 
 Every routed netlist was proved equal to its RTL. The RTL of ``az_dma``, ``az_regs``,
-``az_dispatch``, ``az_bsync``, ``az_weil``, ``az_corr_slice`` and ``az_loop`` leaves values open, so
-those proofs let the netlist take any value there. The proof of ``az_fe`` has two clocks and leaves out the guard
-against glitches.
+``az_dispatch``, ``az_bsync``, ``az_weil``, ``az_corr_slice``, ``az_loop`` and ``az_acq`` leaves
+values open, so those proofs let the netlist take any value there. The proof of ``az_fe`` has two
+clocks and leaves out the guard against glitches.
 
 ``az_fe`` is timed in both of its clocks. Its front-end side (``fe_clk_i``) is clocked at 13 core
 periods, and the paths between the two clocks are cut only into the synchronizer wrappers and from
@@ -287,16 +299,32 @@ also go at a reduced size: with 5 contexts it synthesized to 37,948 cells and pa
 former constraints and an earlier RTL (``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7
 CONTEXTS=5 NUM_BANDS=2"``, setup +170.7 ps and +768.7 ps, hold +37.2 ps and +12.0 ps).
 
-``az_acq`` is laid out as its parts. With both transforms inside it synthesizes to 162,525 cells
-(``make synth-unit UNIT=az_acq``), and it was not laid out whole. Its own top level (the job queue,
-the frame FIFOs between the parts and the job control) was not laid out either, because ``make
-pnr`` places only the platform's RAM macros and cannot take a laid-out transform as a black box.
-These parts have rows in the table:
+``az_acq`` is laid out as its parts and its own top level. With both transforms inside it
+synthesizes to 162,525 cells (``make synth-unit UNIT=az_acq``), and it was not laid out whole,
+because the flow places only the platform's RAM macros and cannot take a laid-out transform as a
+macro. These parts have rows in the table:
 
 - both transforms (``az_acqfft`` with ``INVERSE=0`` and ``INVERSE=1``),
 - the sample feed with the snapshot RAM (``az_acq_feed``),
 - the product with the code-spectrum cache (``az_acq_product``),
 - the accumulators with their RAMs (``az_acq_accum``),
 - the peak search (``az_acq_peak``).
+
+The top level (the job queue, the frame FIFOs between the parts, the spectrum-cache tags, the
+saturation count and the job control) is laid out with the six parts kept out as black boxes
+(``PNR_BOXES``). Synthesis leaves each part an instance with no body. ``pnr/boxes.py`` then takes
+the instances out of the netlist and gives each of their pins a port of the layout, through a buffer
+for each bit, so that ``syn/unit.sdc`` times the pins as it times every port of a unit. The clock
+pins stay on the clock, and the 215 nets that join two parts and nothing else (the sample stream
+between the transforms, the product and the accumulators, and the cell values into the peak search)
+leave the layout. For the proof the script puts the parts back on those ports, and the equivalence
+checker compares them at their pins with the RTL of ``az_acq``, in which the same modules are black
+boxes. The RTL has no switch or wrapper for this.
+
+The split leaves two things unchecked. Each part was laid out with 30% of the period left to the
+logic outside it, and the top level is laid out with the same 30% left to the parts, so a path
+that goes from logic in one to logic in the other is not timed whole. The nets between two parts
+are not laid out anywhere, and their length depends on where the parts are placed in a full
+layout.
 
 ``az_corr`` with its 8 slices and ``az_top`` were not laid out. They are made of the units above.
