@@ -254,8 +254,8 @@ engine's dump queue 2.3 um apart with their pin edges facing, and the router end
      - 95,045 (25)
      - +161.4, +467.4
      - +39.0, +15.8
-     - proved, 109 s
-     - 907 s
+     - proved, 45 s
+     - 587 s
 
 Every routed netlist was proved equal to its RTL. The RTL of ``az_dma``, ``az_regs``,
 ``az_dispatch``, ``az_bsync``, ``az_weil``, ``az_corr_slice``, ``az_loop`` and ``az_acq`` leaves
