@@ -67,6 +67,14 @@ bind az_corr_slice az_corr_refill_check #(
     .start_i           (cmd_start),
     .start_context_i   (cmd_context),
     .start_gen_i       (u_control.cmd_q.gen),
+    .command_valid_i   (u_control.cmd_valid_q),
+    .command_select_i  (u_control.cmd_select_q),
+    .pending_start_i   (u_control.cmd_valid_q && u_control.cmd_q.op == az_pkg::CHAN_OP_START),
+    .pending_context_i (cmd_context),
+    .pending_gen_i     (u_control.cmd_q.gen),
+    .staged_i          (u_control.stage_valid_q),
+    .staged_context_i  (stage_context),
+    .initialised_i     (u_control.init_done_q),
     .activate_i        (p2_starting),
     .activate_context_i(p2_context_q),
     .free_i            (trigger_valid),
@@ -119,5 +127,31 @@ bind az_corr az_corr_refill_port_check #(
     .response_i      (refill_rsp_i),
     .routed_valid_i  (refill_rsp_valid_q),
     .routed_context_i(refill_rsp_context_q)
+);
+
+// Link the slice and port checkers' counts of the same waits; the proofs and the unit test run
+// 2 slices
+bind az_corr az_corr_refill_link_check #(
+    .NUM_SLICES  (NUM_SLICES),
+    .CONTEXTS    (CONTEXTS_PER_SLICE),
+    .ISSUE_BOUND (`AZ_ISSUE_BOUND),
+    .BEYOND_BOUND(`AZ_BEYOND_BOUND)
+) u_refill_link_check (
+    .clk_i(core_clk_i),
+    .rst_ni(core_rst_ni),
+    .slice_hold_i({
+      32'(gen_slice[1].u_slice.u_refill_check.hold_q),
+      32'(gen_slice[0].u_slice.u_refill_check.hold_q)
+    }),
+    .slice_after_i({
+      gen_slice[1].u_slice.u_refill_check.beyond_q, gen_slice[0].u_slice.u_refill_check.beyond_q
+    }),
+    .slice_age_i({
+      gen_slice[1].u_slice.u_refill_check.beyond_ages,
+      gen_slice[0].u_slice.u_refill_check.beyond_ages
+    }),
+    .port_hold_i(u_refill_port_check.holds),
+    .port_after_i(u_refill_port_check.after_slice),
+    .port_age_i(u_refill_port_check.beyond_ages)
 );
 `endif

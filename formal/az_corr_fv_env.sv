@@ -8,7 +8,6 @@ module az_corr_fv_env
     parameter int unsigned TOKEN_SPACING = SLOT_CYCLES,
     parameter int unsigned REQUEST_WAIT = 4,
     parameter int unsigned RESPONSE_LATENCY = 8,
-    parameter int unsigned SEC_DEPTH = 4,
     localparam int unsigned NUM_CHANNELS = NUM_SLICES * CONTEXTS_PER_SLICE
 ) (
     input logic clk_i,
@@ -42,31 +41,16 @@ module az_corr_fv_env
   localparam int LATENCY_W = $clog2(RESPONSE_LATENCY + 1);
   localparam int unsigned RESET_CYCLES = 2;
   localparam int RESET_W = $clog2(RESET_CYCLES + 1);
-  localparam int SEC_COUNT_W = $clog2(SEC_DEPTH + 1);
 
-  logic             [     RESET_W-1:0] reset_count_q = '0;
-  logic                                cmd_ready;
-  logic                                refill_req_valid;
-  refill_req_t                         refill_req;
-  chan_status_t     [NUM_CHANNELS-1:0] status;
-  logic             [   SPACING_W-1:0] since_token_q;
-  logic             [      WAIT_W-1:0] wait_q;
-  logic             [NUM_CHANNELS-1:0] pending_q;
-  refill_req_t                         pending_req_q      [NUM_CHANNELS];
-  logic             [   LATENCY_W-1:0] latency_q          [NUM_CHANNELS];
-  logic                                cmd_held_q;
-  chan_cmd_t                           cmd_q;
-  logic                                phase_ready;
-  logic                                phase_held_q;
-  sec_phase_write_t                    phase_q;
-  logic             [ SEC_INDEX_W-1:0] sec_length_m1_q    [NUM_CHANNELS];
-  logic                                sec_req_valid;
-  sec_req_t                            sec_req;
-  logic                                sec_push;
-  sec_req_t                            sec_queue_q        [   SEC_DEPTH];
-  logic             [ SEC_COUNT_W-1:0] sec_count_q;
-  logic             [      WAIT_W-1:0] sec_wait_q;
-  logic             [   LATENCY_W-1:0] sec_latency_q;
+  logic         [     RESET_W-1:0] reset_count_q = '0;
+  logic                            refill_req_valid;
+  refill_req_t                     refill_req;
+  chan_status_t [NUM_CHANNELS-1:0] status;
+  logic         [   SPACING_W-1:0] since_token_q;
+  logic         [      WAIT_W-1:0] wait_q;
+  logic         [NUM_CHANNELS-1:0] pending_q;
+  refill_req_t                     pending_req_q      [NUM_CHANNELS];
+  logic         [   LATENCY_W-1:0] latency_q          [NUM_CHANNELS];
 
   // Count the first cycles from the initial state
   always_ff @(posedge clk_i) begin
@@ -88,13 +72,13 @@ module az_corr_fv_env
       .chan_cmd_valid_i  (cmd_valid_i),
       .chan_cmd_i        (cmd_i),
       .chan_cmd_number_i (cmd_number_i),
-      .chan_cmd_ready_o  (cmd_ready),
+      .chan_cmd_ready_o  (),
       .rate_write_valid_i(rate_valid_i),
       .rate_write_i      (rate_i),
       .rate_write_ready_o(),
       .sec_phase_valid_i (sec_phase_valid_i),
       .sec_phase_i       (sec_phase_i),
-      .sec_phase_ready_o (phase_ready),
+      .sec_phase_ready_o (),
       .refill_req_valid_o(refill_req_valid),
       .refill_req_o      (refill_req),
       .refill_req_ready_i(refill_req_ready_i),
@@ -102,8 +86,8 @@ module az_corr_fv_env
       .refill_rsp_i      (refill_rsp_i),
       .refill_max_o      (),
       .refill_max_clear_i(1'b0),
-      .sec_req_valid_o   (sec_req_valid),
-      .sec_req_o         (sec_req),
+      .sec_req_valid_o   (),
+      .sec_req_o         (),
       .sec_req_ready_i   (sec_req_ready_i),
       .sec_rsp_valid_i   (sec_rsp_valid_i),
       .sec_rsp_i         (sec_rsp_i),
@@ -134,81 +118,6 @@ module az_corr_fv_env
       since_token_q <= SPACING_W'(1);
     end else if (since_token_q != SPACING_W'(TOKEN_SPACING)) begin
       since_token_q <= since_token_q + 1'b1;
-    end
-  end
-
-  // Remember a command that waits for ready
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      cmd_held_q <= 1'b0;
-    end else begin
-      cmd_held_q <= cmd_valid_i && !cmd_ready;
-    end
-    cmd_q <= cmd_i;
-  end
-
-  // Remember a secondary phase that waits for ready
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      phase_held_q <= 1'b0;
-    end else begin
-      phase_held_q <= sec_phase_valid_i && !phase_ready;
-    end
-    phase_q <= sec_phase_i;
-  end
-
-  // Keep the secondary length of each channel's last start
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      for (int unsigned ch = 0; ch < NUM_CHANNELS; ch++) begin
-        sec_length_m1_q[ch] <= '0;
-      end
-    end else if (cmd_valid_i && cmd_ready && cmd_i.op == CHAN_OP_START) begin
-      for (int unsigned ch = 0; ch < NUM_CHANNELS; ch++) begin
-        if (32'(cmd_i.channel) == ch) begin
-          sec_length_m1_q[ch] <= cmd_i.sec_length_m1;
-        end
-      end
-    end
-  end
-
-  // Queue taken secondary requests, answered in order as the secondary memory does
-  assign sec_push = sec_req_valid && sec_req_ready_i;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      sec_count_q <= '0;
-      sec_wait_q <= '0;
-      sec_latency_q <= '0;
-    end else begin
-      sec_count_q <= sec_count_q + SEC_COUNT_W'(sec_push) - SEC_COUNT_W'(sec_rsp_valid_i);
-      if (sec_req_valid && !sec_req_ready_i) begin
-        if (sec_wait_q != WAIT_W'(REQUEST_WAIT)) begin
-          sec_wait_q <= sec_wait_q + 1'b1;
-        end
-      end else begin
-        sec_wait_q <= '0;
-      end
-      if (sec_rsp_valid_i || sec_count_q == '0) begin
-        sec_latency_q <= '0;
-      end else begin
-        sec_latency_q <= sec_latency_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < SEC_DEPTH; i++) begin
-      if (sec_rsp_valid_i) begin
-        if (i + 1 < SEC_DEPTH) begin
-          sec_queue_q[i] <= sec_queue_q[i+1];
-        end
-        if (sec_push && 32'(sec_count_q) == i + 1) begin
-          sec_queue_q[i] <= sec_req;
-        end
-      end else if (sec_push && 32'(sec_count_q) == i) begin
-        sec_queue_q[i] <= sec_req;
-      end
     end
   end
 
@@ -249,15 +158,11 @@ module az_corr_fv_env
     // Offer nothing during reset
     if (!rst_ni) begin
       assume (!token_valid_i && !cmd_valid_i && !rate_valid_i && !refill_rsp_valid_i);
-      assume (!sec_phase_valid_i && !sec_rsp_valid_i);
     end else begin
       // Slot tokens at least a slot apart
       assume (!(token_valid_i && token_i.present) || since_token_q == SPACING_W'(TOKEN_SPACING));
 
-      // Commands held until taken, legal as the dispatcher checks them
-      if (cmd_held_q) begin
-        assume (cmd_valid_i && cmd_i == cmd_q);
-      end
+      // Commands legal as the dispatcher checks them
       if (cmd_valid_i) begin
         assume (32'(cmd_i.channel) < NUM_CHANNELS);
         assume (cmd_i.op == CHAN_OP_START || cmd_i.op == CHAN_OP_STOP || cmd_i.op == CHAN_OP_UPDATE);
@@ -265,12 +170,10 @@ module az_corr_fv_env
           assume (!status[cmd_i.channel].active);
           assume (cmd_i.gen == status[cmd_i.channel].gen + 1'b1);
           assume (!cmd_i.code_rate[PHASE_W-1] && cmd_i.dump_periods != '0);
-          assume (!cmd_i.sec_enable || cmd_i.sec_index <= cmd_i.sec_length_m1);
           assume (cmd_i.length != '0 && cmd_i.start_chip < cmd_i.length);
         end
         if (cmd_i.op == CHAN_OP_UPDATE) begin
           assume (status[cmd_i.channel].active && cmd_i.gen == status[cmd_i.channel].gen);
-          assume (!cmd_i.mask.sec_index || cmd_i.sec_index <= sec_length_m1_q[cmd_i.channel]);
           assume (!cmd_i.mask.code_rate || !cmd_i.code_rate[PHASE_W-1]);
           assume (!cmd_i.mask.dump_periods || cmd_i.dump_periods != '0);
         end
@@ -279,31 +182,6 @@ module az_corr_fv_env
       // Loop rates below half a chip per sample
       if (rate_valid_i) begin
         assume (32'(rate_i.channel) < NUM_CHANNELS && !rate_i.code_rate[PHASE_W-1]);
-      end
-
-      // Secondary phases held until taken, for a channel that exists and below its length
-      if (phase_held_q) begin
-        assume (sec_phase_valid_i && sec_phase_i == phase_q);
-      end
-      if (sec_phase_valid_i) begin
-        assume (32'(sec_phase_i.channel) < NUM_CHANNELS);
-        assume (sec_phase_i.sec_index <= sec_length_m1_q[sec_phase_i.channel]);
-      end
-
-      // Secondary requests taken within a bound while the queue has room, and answered in order
-      if (sec_req_ready_i) begin
-        assume (32'(sec_count_q) < SEC_DEPTH);
-      end
-      if (sec_req_valid && sec_wait_q == WAIT_W'(REQUEST_WAIT) && 32'(sec_count_q) < SEC_DEPTH) begin
-        assume (sec_req_ready_i);
-      end
-      if (sec_rsp_valid_i) begin
-        assume (sec_count_q != '0);
-        assume (sec_rsp_i.channel == sec_queue_q[0].channel);
-        assume (sec_rsp_i.index == sec_queue_q[0].index);
-      end
-      if (sec_count_q != '0 && sec_latency_q == LATENCY_W'(RESPONSE_LATENCY)) begin
-        assume (sec_rsp_valid_i);
       end
 
       // Refill requests taken within a bound and answered once, within a bound, as asked

@@ -6,6 +6,7 @@
 `ifndef AZ_REFILL_LAYERED
 `define AZ_REFILL_SLOT_CHECK assert
 `define AZ_REFILL_WINDOW_CHECK assert
+`define AZ_REFILL_CONTROL_CHECK assert
 `define AZ_REFILL_FREE_CHECK assert
 `define AZ_REFILL_TRACK_CHECK assert
 `define AZ_REFILL_TIMING_CHECK assert
@@ -22,7 +23,6 @@ module az_corr_refill_check
     parameter int unsigned REFILL_BOUND = 64,
     parameter int unsigned ISSUE_BOUND = 10,
     parameter int unsigned BEYOND_BOUND = 14,
-    parameter int unsigned FREE_SPACING = 48,
     localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1,
     localparam int unsigned CONTEXT_ENTRIES = az_corr_pkg::context_entries(CONTEXTS),
     localparam int POSITION_W = az_corr_pkg::WINDOW_POS_W,
@@ -45,6 +45,15 @@ module az_corr_refill_check
     input logic [CONTEXT_W-1:0] activate_context_i,
     input logic                 free_i,
     input logic [CONTEXT_W-1:0] free_context_i,
+
+    input logic                       command_valid_i,
+    input logic [       CONTEXTS-1:0] command_select_i,
+    input logic                       pending_start_i,
+    input logic [      CONTEXT_W-1:0] pending_context_i,
+    input logic [          GEN_W-1:0] pending_gen_i,
+    input logic                       staged_i,
+    input logic [      CONTEXT_W-1:0] staged_context_i,
+    input logic [CONTEXT_ENTRIES-1:0] initialised_i,
 
     input logic                                  slot_start_i,
     input logic                                  sequence_valid_i,
@@ -87,15 +96,21 @@ module az_corr_refill_check
   localparam int AGE_W = $clog2(REFILL_BOUND + 1);
   localparam int WAIT_W = $clog2(ISSUE_BOUND + 2);
   localparam int FLIGHT_W = $clog2(ANSWER_BOUND + 2);
-  localparam int FREE_W = $clog2(FREE_SPACING + 1);
   localparam int unsigned START_GAP = 3;
   localparam int unsigned SLOT_LIMIT = SLOT_CYCLES + 2;
   localparam int SLOT_W = $clog2(SLOT_LIMIT + 1);
   localparam int unsigned READ_GAP = SLOT_CYCLES - 1;
   localparam int READ_GAP_W = $clog2(READ_GAP + 1);
   localparam int unsigned READ_STAGES = 4;
-  localparam int unsigned READS_SEEN = 4;
+  localparam int unsigned TAP_SPAN = 4;
+
+  // Count reads after a freed half far enough to pass the refill bound, and no further than the
+  // reads that the next freed half needs
+  localparam int unsigned READS_SEEN = (REFILL_BOUND / SLOT_CYCLES + 1 < HALF_CHIPS - 1) ?
+      REFILL_BOUND / SLOT_CYCLES + 1 : HALF_CHIPS - 1;
   localparam int READS_W = $clog2(READS_SEEN + 1);
+  localparam int unsigned FREE_SPACING = SLOT_CYCLES * READS_SEEN - 4;
+  localparam int FREE_W = $clog2(FREE_SPACING + 1);
 
   // Age limits of each step of a start's refills
   localparam int unsigned FIRST_WAIT = ANSWER_BOUND + 1;
@@ -140,13 +155,16 @@ module az_corr_refill_check
   // Each bit is one context's verdict on a property
   logic        [  CONTEXTS-1:0] one_outstanding;
   logic        [  CONTEXTS-1:0] tracked;
+  logic        [  CONTEXTS-1:0] presented;
   logic        [  CONTEXTS-1:0] response_clears;
   logic        [  CONTEXTS-1:0] within_bound;
   logic        [  CONTEXTS-1:0] issue_wait;
+  logic        [  CONTEXTS-1:0] issue_order;
   logic        [  CONTEXTS-1:0] answer_bound;
   logic        [  CONTEXTS-1:0] flight_split;
   logic        [  CONTEXTS-1:0] beyond_bound;
   logic                         hold_bound;
+  logic        [  CONTEXTS-1:0] handed_bound;
   logic        [  CONTEXTS-1:0] need_unloaded;
   logic        [  CONTEXTS-1:0] flight_unloaded;
   logic        [  CONTEXTS-1:0] flight_gen;
@@ -162,6 +180,13 @@ module az_corr_refill_check
   logic        [  CONTEXTS-1:0] run_start;
   logic        [  CONTEXTS-1:0] trail_offset;
   logic        [  CONTEXTS-1:0] free_reads;
+  logic        [  CONTEXTS-1:0] fresh_loaded;
+  logic        [  CONTEXTS-1:0] unloaded_busy;
+  logic        [  CONTEXTS-1:0] busy_ahead;
+  logic        [  CONTEXTS-1:0] active_initialised;
+
+  // Show the times after the slice for the link to the port checker
+  logic [CONTEXTS*32-1:0] beyond_ages;
 
   logic                         response_expected;
   logic                         response_matches;
@@ -172,10 +197,19 @@ module az_corr_refill_check
   logic                         free_spacing;
   logic                         slot_gap;
   logic                         slot_order;
+  logic                         command_select;
+  logic                         pending_idle;
+  logic                         staged_idle;
 
   function automatic int unsigned min_gap(int unsigned cycles);
     return (cycles < READ_GAP) ? cycles : READ_GAP;
   endfunction
+
+  always_comb begin
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      beyond_ages[c*32+:32] = 32'(beyond_age_q[c]);
+    end
+  end
 
   assign handshake = request_valid_i && request_ready_i;
   assign request_context = CONTEXT_W'(request_i.channel - CHANNEL_W'(CHANNEL_BASE));
@@ -367,10 +401,15 @@ module az_corr_refill_check
       one_outstanding[c] = !issuing[c] || (!at_slice_q[c] && !beyond_q[c]);
       tracked[c] = outstanding_i[c] == (at_slice_q[c] || beyond_q[c]) &&
           !(at_slice_q[c] && beyond_q[c]);
+      presented[c] = at_slice_q[c] ==
+          (request_valid_i && 32'(request_i.channel) == CHANNEL_BASE + c);
       response_clears[c] = !cleared_q[c] || !outstanding_i[c];
       within_bound[c] = age_q[c] < AGE_W'(REFILL_BOUND);
+      issue_order[c] = !requesting[c] ||
+          (request_valid_i ? 32'(wait_q[c]) <= 32'(hold_q) + 1 : wait_q[c] == '0);
       issue_wait[c] = wait_q[c] <= WAIT_W'(ISSUE_BOUND);
       answer_bound[c] = !outstanding_i[c] || flight_q[c] <= FLIGHT_W'(ANSWER_BOUND);
+      handed_bound[c] = !beyond_q[c] || 32'(handed_hold_q[c]) < ISSUE_BOUND;
       beyond_bound[c] = !beyond_q[c] || beyond_age_q[c] <= BEYOND_W'(BEYOND_BOUND);
       flight_split[c] = !outstanding_i[c] || (at_slice_q[c] ?
           32'(flight_q[c]) == 32'(hold_q) :
@@ -382,6 +421,7 @@ module az_corr_refill_check
       restart_count[c] = !outstanding_i[c] || starts_q[c] == '0 ||
           32'(flight_q[c]) >= 4 * (32'(starts_q[c]) - 1) + 32'(since_start_q[c]);
       start_spacing[c] = !starting[c] || since_start_q[c] >= 2'(START_GAP);
+      active_initialised[c] = !active_i[c] || initialised_i[c];
       start_idle[c] = !starting[c] ||
           (!armed_i[c] && !active_i[c] && start_gen_i == gen_i[c] + 1'b1);
 
@@ -429,17 +469,32 @@ module az_corr_refill_check
         read_stages[c] = 1'b0;
       end
 
+      fresh_loaded[c] = !active_i[c] || !fresh_q[c] ||
+          (loaded_i[c] == 2'b11 && need_i[c] == '0 && !outstanding_i[c]);
+      unloaded_busy[c] = !kept[c] || ((!outstanding_i[c] || starts_q[c] == '0) &&
+          (loaded_i[c][0] || need_i[c][0] || (outstanding_i[c] && !half_q[c])) &&
+          (loaded_i[c][1] || need_i[c][1] || (outstanding_i[c] && half_q[c])));
+      busy_ahead[c] = !kept[c] || !busy[c] ||
+          (32'(trail[POSITION_W-2:0]) + 32'(in_flight) + TAP_SPAN < HALF_CHIPS &&
+           !need_i[c][trail[POSITION_W-1]] &&
+           !(outstanding_i[c] && half_q[c] == trail[POSITION_W-1]));
       window_kept[c] = !kept[c] || copies_match;
       run_start[c] = !fresh_q[c] ||
           (reads_q[c] >= READS_W'(READS_SEEN) && since_free_q[c] >= FREE_W'(FREE_SPACING));
       trail_offset[c] = reads_q[c] >= READS_W'(READS_SEEN) ||
-          32'(trail[4:0]) + 32'(in_flight) <= 32'(reads_q[c]);
+          32'(trail[POSITION_W-2:0]) + 32'(in_flight) <= 32'(reads_q[c]);
       free_reads[c] = since_free_q[c] >= FREE_W'(FREE_SPACING) ||
           32'(since_free_q[c]) + READ_STAGES + 1 >=
           SLOT_CYCLES * 32'(reads_q[c]) + 32'(since_read_q[c]);
     end
   end
 
+  assign command_select = !command_valid_i ||
+      command_select_i == CONTEXTS'(1) << pending_context_i;
+  assign pending_idle = !pending_start_i || (!armed_i[pending_context_i] &&
+      !active_i[pending_context_i] && pending_gen_i == gen_i[pending_context_i] + 1'b1);
+  assign staged_idle = !staged_i ||
+      (!active_i[staged_context_i] && !initialised_i[staged_context_i]);
   assign slot_gap = !slot_start_i || 32'(since_slot_q) >= SLOT_CYCLES;
   assign slot_order = !sequence_valid_i || 32'(since_slot_q) == 32'(sequence_context_i) + 1;
 
@@ -481,6 +536,7 @@ module az_corr_refill_check
 `ifdef AZ_REFILL_TRACK_CHECK
       refill_one_outstanding : `AZ_REFILL_TRACK_CHECK (&one_outstanding);
       refill_tracked : `AZ_REFILL_TRACK_CHECK (&tracked);
+      refill_presented : `AZ_REFILL_TRACK_CHECK (&presented);
       refill_response_clears : `AZ_REFILL_TRACK_CHECK (&response_clears);
       refill_response_expected : `AZ_REFILL_TRACK_CHECK (response_expected);
       refill_response_matches : `AZ_REFILL_TRACK_CHECK (response_matches);
@@ -489,9 +545,17 @@ module az_corr_refill_check
 `ifdef AZ_REFILL_TIMING_CHECK
       refill_hold_bound : `AZ_REFILL_TIMING_CHECK (hold_bound);
       refill_beyond_bound : `AZ_REFILL_TIMING_CHECK (&beyond_bound);
+      refill_handed_bound : `AZ_REFILL_TIMING_CHECK (&handed_bound);
       refill_flight_split : `AZ_REFILL_TIMING_CHECK (&flight_split);
       refill_issue_wait : `AZ_REFILL_TIMING_CHECK (&issue_wait);
+      refill_issue_order : `AZ_REFILL_TIMING_CHECK (&issue_order);
       refill_answer_bound : `AZ_REFILL_TIMING_CHECK (&answer_bound);
+`endif
+`ifdef AZ_REFILL_CONTROL_CHECK
+      refill_command_select : `AZ_REFILL_CONTROL_CHECK (command_select);
+      refill_pending_idle : `AZ_REFILL_CONTROL_CHECK (pending_idle);
+      refill_staged_idle : `AZ_REFILL_CONTROL_CHECK (staged_idle);
+      refill_active_initialised : `AZ_REFILL_CONTROL_CHECK (&active_initialised);
 `endif
 `ifdef AZ_REFILL_START_CHECK
       refill_start_idle : `AZ_REFILL_START_CHECK (&start_idle);
@@ -510,6 +574,9 @@ module az_corr_refill_check
       refill_age_running : `AZ_REFILL_AGE_CHECK (&age_running);
 `endif
 `ifdef AZ_REFILL_TAPS_CHECK
+      refill_fresh_loaded : `AZ_REFILL_TAPS_CHECK (&fresh_loaded);
+      refill_unloaded_busy : `AZ_REFILL_TAPS_CHECK (&unloaded_busy);
+      refill_busy_ahead : `AZ_REFILL_TAPS_CHECK (&busy_ahead);
       refill_taps_loaded : `AZ_REFILL_TAPS_CHECK (taps_loaded);
 `endif
     end
@@ -575,9 +642,34 @@ module az_corr_refill_check
     `AZ_ASSERT(refill_age_steps, clk_i, rst_ni, age_steps[c])
 
     `AZ_ASSERT(refill_age_running, clk_i, rst_ni, age_running[c])
+
+    `AZ_ASSERT(refill_active_initialised, clk_i, rst_ni, active_i[c] |-> initialised_i[c])
+
+    `AZ_ASSERT(refill_presented, clk_i, rst_ni, presented[c])
+
+    `AZ_ASSERT(refill_handed_bound, clk_i, rst_ni,
+               beyond_q[c] |-> 32'(handed_hold_q[c]) < ISSUE_BOUND)
+
+    `AZ_ASSERT(refill_issue_order, clk_i, rst_ni, issue_order[c])
+
+    `AZ_ASSERT(refill_fresh_loaded, clk_i, rst_ni, fresh_loaded[c])
+
+    `AZ_ASSERT(refill_unloaded_busy, clk_i, rst_ni, unloaded_busy[c])
+
+    `AZ_ASSERT(refill_busy_ahead, clk_i, rst_ni, busy_ahead[c])
   end
 
   `AZ_ASSERT(refill_hold_bound, clk_i, rst_ni, 32'(hold_q) < ISSUE_BOUND)
+
+  `AZ_ASSERT(refill_command_select, clk_i, rst_ni,
+             command_valid_i |-> command_select_i == CONTEXTS'(1) << pending_context_i)
+
+  `AZ_ASSERT(
+      refill_pending_idle, clk_i, rst_ni,
+      pending_start_i |-> !armed_i[pending_context_i] && !active_i[pending_context_i] && pending_gen_i == gen_i[pending_context_i] + 1'b1)
+
+  `AZ_ASSERT(refill_staged_idle, clk_i, rst_ni,
+             staged_i |-> !active_i[staged_context_i] && !initialised_i[staged_context_i])
 
   `AZ_ASSERT(refill_free_spacing, clk_i, rst_ni,
              free_i |-> active_i[free_context_i] && since_free_q[free_context_i] >= FREE_W'(FREE_SPACING))

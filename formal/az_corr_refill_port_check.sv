@@ -62,8 +62,15 @@ module az_corr_refill_port_check
   logic                           route_exact;
   logic                           answer_expected;
   logic                           port_wait;
+  logic                           port_single;
+  logic        [NUM_CHANNELS-1:0] presented;
   logic        [  NUM_SLICES-1:0] hold_bound;
   logic        [NUM_CHANNELS-1:0] beyond_bound;
+
+  // Show the waits and the times after the slice for the link to the slice checkers
+  logic [  NUM_SLICES*32-1:0] holds;
+  logic [NUM_CHANNELS*32-1:0] beyond_ages;
+  logic [   NUM_CHANNELS-1:0] after_slice;
 
   // Name the channel of each transfer
   always_comb begin
@@ -87,6 +94,17 @@ module az_corr_refill_port_check
       end
     end
   end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      holds[s*32+:32] = 32'(hold_q[s]);
+    end
+    for (int unsigned ch = 0; ch < NUM_CHANNELS; ch++) begin
+      beyond_ages[ch*32+:32] = 32'(beyond_q[ch]);
+    end
+  end
+
+  assign after_slice = in_merge_q | at_memory_q | routing_q;
 
   // Follow each request through the merge, the memory side and the response route
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -169,6 +187,14 @@ module az_corr_refill_port_check
       at_memory_q[response_i.channel] && response_i.gen == request_q[response_i.channel].gen &&
       response_i.half == request_q[response_i.channel].half);
   assign port_wait = wait_q <= WAIT_W'(REQUEST_WAIT);
+  assign port_single = (in_merge_q & at_memory_q) == '0 && (in_merge_q & routing_q) == '0 &&
+      (at_memory_q & routing_q) == '0;
+
+  always_comb begin
+    for (int unsigned ch = 0; ch < NUM_CHANNELS; ch++) begin
+      presented[ch] = in_merge_q[ch] == (request_valid_i && 32'(request_i.channel) == ch);
+    end
+  end
 
   // Bound a slice's wait by the merge's current request and those that it lets pass
   always_comb begin
@@ -209,6 +235,8 @@ module az_corr_refill_port_check
       refill_route_exact : `AZ_REFILL_PORT_CHECK (route_exact);
       refill_answer_expected : `AZ_REFILL_PORT_CHECK (answer_expected);
       refill_port_wait : `AZ_REFILL_PORT_CHECK (port_wait);
+      refill_port_single : `AZ_REFILL_PORT_CHECK (port_single);
+      refill_port_presented : `AZ_REFILL_PORT_CHECK (&presented);
       refill_port_hold : `AZ_REFILL_PORT_CHECK (&hold_bound);
       refill_port_beyond : `AZ_REFILL_PORT_CHECK (&beyond_bound);
 `endif
@@ -227,6 +255,12 @@ module az_corr_refill_port_check
   `AZ_ASSERT(refill_answer_expected, clk_i, rst_ni, answer_expected)
 
   `AZ_ASSERT(refill_port_wait, clk_i, rst_ni, wait_q <= WAIT_W'(REQUEST_WAIT))
+
+  `AZ_ASSERT(refill_port_single, clk_i, rst_ni, port_single)
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : gen_presented
+    `AZ_ASSERT(refill_port_presented, clk_i, rst_ni, presented[ch])
+  end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice
     `AZ_ASSERT(refill_port_hold, clk_i, rst_ni, hold_bound[s])
