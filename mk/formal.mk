@@ -3,25 +3,28 @@
 FORMAL_OUT := build/formal
 FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+# Name every task as FILE.TASK, or a file without tasks as FILE
+formal_tasks_of = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;s/[ :].*//;p;}' formal/$(1).sby)
+FORMAL_TASKS := $(foreach proof,$(FORMAL_PROOFS),$(or $(addprefix $(proof).,$(call \
+  formal_tasks_of,$(proof))),$(proof)))
 
-# Run every proof, even after one fails; only a pass of every task passes
+# Run one task from the top of the tree. The proof tool exits non-zero on a failed property, an
+# undecided proof, a time-out or an error.
+formal_command = cd formal && TMPDIR=/tmp sby -f -d ../$(FORMAL_OUT)/$(subst .,_,$(1)) \
+  $(basename $(1)).sby $(patsubst .%,%,$(suffix $(1)))
+
+# Give the test runner one job per task, as 'NAME: COMMAND' words, and the same with --also
+FORMAL_JOBS := $(foreach task,$(FORMAL_TASKS),'formal-$(task): $(call formal_command,$(task))')
+FORMAL_ALSO := $(foreach task,$(FORMAL_TASKS),--also 'formal-$(task): $(call \
+  formal_command,$(task))')
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_TASKS))
+
+# Run every task, even after one fails; only a pass of every task passes
 formal:
-	$(MAKE) -k $(addprefix formal-,$(FORMAL_PROOFS))
+	$(MAKE) -k $(addprefix formal-,$(FORMAL_TASKS))
 
-# Run a file's tasks one after another, so that each gets its whole time limit, and fail after
-# the last if any task failed, was unknown, timed out or broke
-$(addprefix formal-,$(FORMAL_PROOFS)): formal-%: formal/%.sby
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	@echo "formal $*"
 	@mkdir -p $(FORMAL_OUT)
-	cd formal && tasks="$$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;p;}' $*.sby)"; \
-	if [ -z "$$tasks" ]; then \
-	  TMPDIR=/tmp sby -f --prefix ../$(FORMAL_OUT)/$* $*.sby; \
-	else \
-	  failed=""; \
-	  for task in $$tasks; do \
-	    echo "formal $* $$task"; \
-	    TMPDIR=/tmp sby -f --prefix ../$(FORMAL_OUT)/$* $*.sby $$task || failed="$$failed $$task"; \
-	  done; \
-	  if [ -n "$$failed" ]; then echo "formal $*: failed:$$failed"; exit 1; fi; \
-	fi
+	$(call formal_command,$*)
