@@ -3,12 +3,18 @@ Formal proofs
 
 The formal proofs check the correlator's context rotation and window refill at 2 slices by 2
 contexts, the smallest size at which two slices share the refill port and two contexts share a
-slice. You run them with ``make formal``. It runs every ``.sby`` file in ``formal/`` with
-SymbiYosys, one task after another, writes each run to ``build/formal/``, and fails unless every
-task passes. A failed property, an error, an undecided proof and a time-out all fail the target.
-Each task stops after 900 seconds (600 for the bounded check). You can run one file with
-``make formal-az_corr_refill`` and one task with ``sby -f az_corr_refill.sby age`` in
-``formal/``. The target is not yet part of CI.
+slice. Every property is proved unbounded, that is in every reachable state.
+
+You run them with ``make formal``. It runs each task of every ``.sby`` file in ``formal/`` with
+SymbiYosys, writes each run to its own folder in ``build/formal/``, and fails unless every task
+passes. A failed property, an error, an undecided proof and a time-out all fail the target, and
+each task stops after 600 seconds. ``make -j2 formal`` runs two tasks at a time. You can run one
+task with ``make formal-az_corr_refill.taps`` or ``make formal-az_corr_rotation``.
+
+``mk/formal.mk`` also gives the test runner one job per task. ``FORMAL_JOBS`` lists the tasks as
+shell words of the form ``'formal-FILE.TASK: COMMAND'``, and ``FORMAL_ALSO`` gives the same words
+behind ``--also``, ready for ``dv/run_tests.py``. Each command runs from the top of the tree and
+exits non-zero unless its task passes.
 
 Harness
 =======
@@ -19,61 +25,80 @@ reset low for the first two cycles and high from then on, and assumes what the r
 guarantees.
 
 - Slot tokens come at least 13 cycles apart.
-- A command stays valid and unchanged until it is taken. It names a channel that exists and is
-  legal as the dispatcher checks it. A start names an idle channel and its next generation, and an
-  update names a running channel and its current generation.
-- A start can enable its secondary code, and an update can move the secondary index. Either index
-  is below the secondary length of the channel's start.
-- A secondary phase from a search stays valid and unchanged until it is taken. It names a channel
-  that exists and an index below the secondary length of that channel's start. Its generation is
-  free, so phases of a stopped or restarted channel are included.
+- A command names a channel that exists and is legal as the dispatcher checks it. A start names an
+  idle channel and its next generation, and an update names a running channel and its current
+  generation.
 - Loop rates stay below half a chip per sample.
 - The code memory takes a refill request within W cycles and answers each taken request once,
   with the channel, generation and half that it asked for, within L cycles.
-- The secondary memory holds up to 4 requests and answers them in order, as the code engine's
-  secondary memory does. While it holds fewer than 4 it takes a request within W cycles. Each
-  request is answered with the channel and index that it asked for, at most L cycles after it
-  becomes the oldest. The chip value is free.
 
-The rotation proof and the bounded tap check use W = 4 and L = 8. The refill proof uses W = 1 and
-L = 2, because its bounds grow with the memory's and the timing task decides by induction over
-more than the longest refill. The refill properties mean the same for any W and L, and the bounds
-below follow from them.
+Both proofs use W = 4 and L = 8. A memory that is faster in either respect is one of the memories
+that the environment allows, so the proofs cover it too.
+
+The environment does not hold a waiting command or secondary phase stable, and it does not model
+the secondary memory. Both only add behaviour, because a command is still legal when it is taken
+and because the proofs make the secondary unit's outputs free (see below).
+
+Each proof also makes a few signals free (cut points), which only adds behaviour, so a pass still
+holds for the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Free signal
+     - Effect
+   * - The code NCO's carry
+     - The window may advance at any sample.
+   * - The start-time comparisons
+     - A context may start or give up at any slot.
+   * - The secondary-code unit's handshakes and ready flags
+     - Commands, starts and secondary requests may wait or go ahead at any time.
+   * - The event queue's ready flag
+     - A late start may be reported at any time. This takes the dump, measurement and event
+       queues out of the proofs.
+   * - The freed-half signal (refill tasks ``slot``, ``port``, ``timing``, ``start`` and ``age``)
+     - A half may be freed at any time that the assumed ``refill_free_spacing`` allows.
 
 The checkers in ``formal/`` state each property twice. The proofs read the immediate assertion,
 and the simulator runs the concurrent assertion. ``formal/az_corr_check_bind.sv`` binds them to
-every slice and to the correlator, and the ``corr_2x2`` unit test runs with them bound. The
-simulation uses the refill deadline of 1,456 cycles for every time bound that depends on the
-memory.
+every slice and to the correlator, and the ``corr_2x2`` unit test and its random-start row run
+with them bound. The link checker reads both slices' checkers by name, so it is bound for 2
+slices. The simulation uses the refill deadline of 1,456 cycles for every time bound that depends
+on the memory.
 
 .. list-table:: Time bounds of the refill checkers, with S = 2 slices
    :header-rows: 1
-   :widths: 22 38 20 20
+   :widths: 30 40 15 15
 
    * - Bound
      - Value
-     - Refill proof
-     - Bounded check
+     - Proof
+     - Simulation
    * - Issue bound
      - S x (W + 1)
-     - 4
      - 10
+     - 1,456
    * - After the slice
      - (W + 1) + L + 1
-     - 5
      - 14
+     - 1,456
    * - Answer bound
      - issue bound + after the slice
-     - 9
      - 24
+     - 2,912
    * - N (``refill_within_bound``)
      - 3 x answer bound + 2 x issue bound + 6
-     - 41
      - 98
+     - 1,456
+   * - R, reads counted after a freed half
+     - N / 13 + 1, rounded down, at most 31
+     - 8
+     - 31
    * - Free spacing
-     - below the 50 cycles of four reads of a context
-     - 48
-     - 48
+     - 13 x R - 4
+     - 100
+     - 399
 
 Properties
 ==========
@@ -139,15 +164,27 @@ need on the way, and each is proved like any other property.
      - A context that has just begun to run counts as far from its last freed half.
    * - window
      - ``refill_trail_offset``
-     - The trailing tap's place in its half is at most the number of reads since the half was
-       freed.
+     - For the first R reads after a half was freed, the trailing tap's place in its half is at
+       most the number of those reads.
    * - window
      - ``refill_free_reads``
      - Each read since a half was freed adds at least 13 cycles.
    * - free
      - ``refill_free_spacing``
-     - A half is freed only in a running context, at least 48 cycles after its previous freed half
-       or its start of running.
+     - A half is freed only in a running context, at least the free spacing after its previous
+       freed half or its start of running.
+   * - control
+     - ``refill_command_select``
+     - The slice's waiting command selects the context that it names.
+   * - control
+     - ``refill_pending_idle``
+     - A start waiting in the slice names an idle context and its next generation.
+   * - control
+     - ``refill_staged_idle``
+     - The context of a staged initial state neither runs nor has its initial state written.
+   * - control
+     - ``refill_active_initialised``
+     - A running context has its initial state written.
    * - port
      - ``refill_merge_free``
      - A channel enters the refill merge only when none of its requests is in the merge, at the
@@ -165,6 +202,12 @@ need on the way, and each is proved like any other property.
    * - port
      - ``refill_port_wait``
      - The port takes a request within W cycles.
+   * - port
+     - ``refill_port_single``
+     - A channel's request is in at most one place after its slice.
+   * - port
+     - ``refill_port_presented``
+     - A channel is in the merge exactly while the port presents its request.
    * - port
      - ``refill_port_hold``
      - A slice's request waits for the merge at most as long as the merge's current request and
@@ -191,13 +234,30 @@ need on the way, and each is proved like any other property.
    * - track
      - ``refill_response_matches``
      - A response carries its context's channel and the generation and half of its request.
+   * - track
+     - ``refill_presented``
+     - A context's request is in the slice exactly while the slice presents it, with the
+       context's own channel.
    * - timing
      - ``refill_hold_bound``, ``refill_beyond_bound``
      - The slice's own counts of the same two waits stay within the issue bound and the bound
        after the slice.
    * - timing
+     - ``refill_handed_bound``
+     - The wait that a request had in the slice stays below the issue bound while it is beyond
+       the slice.
+   * - timing
+     - ``refill_hold_link``, ``refill_beyond_link``
+     - The slice checkers' counts of these waits equal the port checker's, up to the smaller of
+       their limits.
+   * - timing
      - ``refill_flight_split``
      - A request's age is its wait in the slice plus its time after it.
+   * - timing
+     - ``refill_issue_order``
+     - A context that waits to issue has waited at most one cycle longer than the request that
+       the slice presents, and not at all while the slice presents none. This holds for 2
+       contexts a slice.
    * - timing
      - ``refill_issue_wait``
      - A context with a free half and no refill outstanding issues within the issue bound.
@@ -245,22 +305,33 @@ need on the way, and each is proved like any other property.
        when a context gets a free half or a refill outstanding, or is started, and ends when it
        has neither.
    * - taps
+     - ``refill_fresh_loaded``
+     - A context that has just begun to run has both halves loaded, none free and no refill
+       outstanding.
+   * - taps
+     - ``refill_unloaded_busy``
+     - A running context's half that is not loaded is free or has its refill, of the current
+       generation, in flight.
+   * - taps
+     - ``refill_busy_ahead``
+     - While a running context waits for a refill, the half is the one ahead of the trailing tap,
+       and the trailing tap is at least 4 chips (the span of the taps) short of it, counting a
+       read in flight.
+   * - taps
      - ``refill_taps_loaded``
      - The taps never read a window half that is not loaded.
 
 Refill proof tasks
 ==================
 
-A single search over the whole correlator did not decide ``refill_freed_half`` or
-``refill_within_bound`` in 600 seconds. The refill proof is therefore split into tasks that run in
-the order below. A task may assume a group only after an earlier task has proved it under the same
-environment, so no task relies on a property that is proved later or not at all.
+The refill proof is split into tasks. A task may assume a group only when another task proves it
+under the same environment, and no chain of assumptions leads back to the task itself, so the
+result holds once every task passes. The order in which the tasks run does not matter.
 
-Each task also makes a few signals free (cut points), which only adds behaviour, so a pass still
-holds for the design. Every task frees the code NCO's carry, so that the window may advance at any
-sample, the start-time comparisons, so that a context may start or give up at any slot, and the
-secondary-code unit's handshakes and ready flags. Every task except ``window`` also frees the
-freed-half signal, which the assumed ``refill_free_spacing`` then constrains.
+The ``slot`` and ``port`` tasks use property-directed reachability (ABC PDR). The others use
+k-induction with the Yices solver. Its base case checks the first k cycles from reset, and its
+induction step shows that k cycles in which the properties hold are always followed by one more,
+so a pass is unbounded and k is not a limit of the result.
 
 .. list-table::
    :header-rows: 1
@@ -274,84 +345,112 @@ freed-half signal, which the assumed ``refill_free_spacing`` then constrains.
      - ABC PDR
      - slot
      - nothing
-   * - ``window``
-     - ABC PDR
-     - window, free
-     - slot
    * - ``port``
      - ABC PDR
      - port, track
      - nothing
    * - ``timing``
-     - k-induction, depth 14 (Yices)
+     - k-induction, k = 4
      - timing
-     - port, track
+     - port, track, control
+   * - ``window``
+     - k-induction, k = 3
+     - window, free, control
+     - slot
    * - ``start``
-     - ABC PDR
+     - k-induction, k = 3
      - start
-     - port, track, timing
+     - port, track, timing, control
    * - ``age``
-     - k-induction, depth 3 (Yices)
+     - k-induction, k = 3
      - age
      - free, port, track, timing, start
+   * - ``taps``
+     - k-induction, k = 3
+     - taps
+     - slot, window, control, free, port, track, timing, start, age
+
+The taps argument runs as follows. A running context frees a half when its trailing tap leaves
+it, and the half is needed again only when the leading tap, 4 chips ahead, reaches it after the
+window has moved on by about 28 chips. Because ``refill_within_bound`` answers every refill
+within N = 98 cycles, and reads of a context come 13 cycles apart, a refill lands within 7 reads
+of the free, when the trailing tap is at most 7 chips into its half.
 
 Results
 =======
 
-Each task was run on this machine with the ``sby`` command of its ``make formal-*`` target, two
-tasks at a time, after the slices gained their refill timing outputs, and the ``corr_2x2`` unit
-test passed with every checker bound. The table gives the engine's verdict and the wall-clock
-time, which depends on the load of the machine (a load average of 10 to 18 on 8 cores during
-these runs). An unbounded proof holds in every reachable state. A bounded check holds only in the
-first cycles that it names, counted from the first cycle of reset.
-
-The first run of ``window``, ``timing`` and ``az_corr_refill_taps.sby`` reached the time limit,
-while two simulations shared the machine with the proofs, and the table gives their second run.
-``timing`` ended 18 seconds short of its limit, so on a busier machine it can fail on time alone.
+Each task was run on this machine with its ``make formal-FILE.TASK`` target, two tasks at a time,
+while other work kept the load average between 10 and 16 on 8 cores. The table gives the
+verdict, the CPU time (user and system) and the wall-clock time. ``make -j2 formal`` then passed
+all 8 tasks in 156 seconds of wall-clock time and 90 seconds of CPU time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 24 34 14
+   :widths: 34 22 20 12 12
 
-   * - Proof file, task
+   * - Target
      - Engine
      - Result
+     - CPU
      - Time
-   * - ``az_corr_rotation.sby``
+   * - ``make formal-az_corr_rotation``
      - ABC PDR
      - all 8 rotation properties proved in both slices
-     - 125 s
-   * - ``az_corr_refill.sby``, ``slot``
+     - 12 s
+     - 31 s
+   * - ``make formal-az_corr_refill.slot``
      - ABC PDR
      - proved
-     - 71 s
-   * - ``az_corr_refill.sby``, ``window``
+     - 11 s
+     - 36 s
+   * - ``make formal-az_corr_refill.port``
      - ABC PDR
      - proved
-     - 756 s
-   * - ``az_corr_refill.sby``, ``port``
-     - ABC PDR
+     - 17 s
+     - 62 s
+   * - ``make formal-az_corr_refill.timing``
+     - k-induction, k = 4
      - proved
-     - 52 s
-   * - ``az_corr_refill.sby``, ``timing``
-     - k-induction, depth 14
+     - 7 s
+     - 23 s
+   * - ``make formal-az_corr_refill.window``
+     - k-induction, k = 3
      - proved
-     - 882 s
-   * - ``az_corr_refill.sby``, ``start``
-     - ABC PDR
+     - 7 s
+     - 24 s
+   * - ``make formal-az_corr_refill.start``
+     - k-induction, k = 3
      - proved
-     - 534 s
-   * - ``az_corr_refill.sby``, ``age``
-     - k-induction, depth 3
+     - 11 s
+     - 37 s
+   * - ``make formal-az_corr_refill.age``
+     - k-induction, k = 3
      - proved, ``refill_freed_half`` and ``refill_within_bound`` included
+     - 7 s
+     - 25 s
+   * - ``make formal-az_corr_refill.taps``
+     - k-induction, k = 3
+     - proved, ``refill_taps_loaded`` included
+     - 8 s
      - 27 s
-   * - ``az_corr_refill_taps.sby``
-     - ABC BMC, depth 30
-     - every refill property, ``refill_taps_loaded`` included, holds for 30 cycles with W = 4 and
-       L = 8
-     - 409 s
 
-No property failed, and no counterexample was found in these runs.
+No property failed, and no counterexample was found in these runs. Each concurrent assertion of
+the checkers was also seen to fail in the ``corr_2x2`` test once its consequent was made false in
+a copy of the checkers, so the test reaches and checks every one of them.
+
+Earlier forms of the proofs
+===========================
+
+The refill proof used to take W = 1 and L = 2, so it proved every freed half refilled within 41
+cycles of a memory that fast. That tighter bound is no longer proved on its own, and the proof
+now covers every memory up to W = 4 and L = 8 with N = 98. The tap property was then checked
+only by a bounded run of 30 cycles from reset with W = 4 and L = 8. That depth could not reach a
+failure, because a tap reaches a freed half only about 28 reads, or some 360 cycles, after the
+half was freed. The ``taps`` task replaces it with an unbounded proof. The environment held a
+waiting command stable and answered secondary requests in order, which the proofs no longer
+assume. On a loaded machine the ``window`` and ``timing`` tasks then reached their 900-second
+limit, and the helper invariants of the control, track, port, timing and taps groups now let
+k-induction decide them in seconds.
 
 ``refill_within_bound`` used to count from the moment a context got a free half or a refill
 outstanding until it had neither, without restarting at a start, and N was 64. In that form the
@@ -386,20 +485,19 @@ simulation of the 2 by 2 correlator against such a memory.
 
 A start gives a channel a new run with both halves free, so the count now restarts there, and the
 refill left from the old run is bounded on its own by ``refill_answer_bound``. With that change
-the property holds with N = 41 for W = 1 and L = 2.
+the property holds with N = 98 for W = 4 and L = 8.
 
 What the proofs leave out
 =========================
 
-- Sizes other than 2 by 2. The full correlator has 8 slices of 13 contexts.
-- Code memories slower than the environment allows. The refill proof takes W = 1 and L = 2, so
-  its N is 41 cycles, not the design's refill deadline of 1,456 cycles. The bounded check runs
-  the same checkers with W = 4 and L = 8, and the ``corr_2x2`` unit test checks the 1,456-cycle
-  bound with them.
-- The code NCO's carry, the start-time comparisons and the secondary-code unit's handshakes as
-  they are. The refill tasks replace them with free values, which cover every value but check
-  nothing about them.
-- ``refill_taps_loaded``, which is checked only to depth 30, where no freed half can age to N.
+- Sizes other than 2 by 2. The full correlator has 8 slices of 13 contexts. ``refill_issue_order``
+  and the link checker's binding hold for 2 contexts a slice and 2 slices only.
+- Code memories slower than W = 4 and L = 8. The proofs' N is therefore 98 cycles, not the
+  design's refill deadline of 1,456 cycles, which the ``corr_2x2`` unit test checks with the same
+  checkers.
+- The code NCO's carry, the start-time comparisons, the secondary-code unit's handshakes and the
+  event queue's ready flag as they are. The proofs replace them with free values, which cover
+  every value but check nothing about them.
 - The correlator sums, secondary chips, dumps, measurements and events, which no property names.
 - The slices' refill timing behind ``CODE_REFILL_MAX``. The harness leaves the correlator's
   maximum unconnected, so the timing logic drives no property and is removed from the proof
