@@ -60,11 +60,12 @@ VERILATOR_HOOK := dv/verilator.py
 VERILATOR_ROWS := full_verilator
 ROW_HOOKS := $(foreach r,$(VERILATOR_ROWS),--row-hook $(r)=$(VERILATOR_HOOK))
 
-# Run every unit and top-level test, the longest jobs first. Each unit's shortest job and two
-# top-level modules run again from a random start state, unless RANDOM_START_SEED is empty
+# Run every unit and top-level test, the longest jobs first, with the formal proofs beside them
+# unless TESTS names what to run. Each unit's shortest job and two top-level modules run again
+# from a random start state, unless RANDOM_START_SEED is empty
 test: $(DESIGN) $(MACROS) dv/tb/tb.f
 	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) $(ROW_HOOKS) --jobs $(JOBS) $(RANDOM_START) \
-	  $(TEST_FLAGS) $(TESTS)
+	  $(if $(TESTS),,$(FORMAL_ALSO)) $(TEST_FLAGS) $(TESTS)
 
 # Run the tests and write their times into dv/test_times.txt, which orders and splits the jobs
 test-times: $(DESIGN) $(MACROS) dv/tb/tb.f

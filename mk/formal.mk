@@ -13,8 +13,8 @@ FORMAL_TASKS := $(foreach proof,$(FORMAL_PROOFS),$(or $(addprefix $(proof).,$(ca
 formal_command = cd formal && TMPDIR=/tmp sby -f -d ../$(FORMAL_OUT)/$(subst .,_,$(1)) \
   $(basename $(1)).sby $(patsubst .%,%,$(suffix $(1)))
 
-# Give the test runner one job per task, as 'NAME: COMMAND' words, and the same with --also
-FORMAL_JOBS := $(foreach task,$(FORMAL_TASKS),'formal-$(task): $(call formal_command,$(task))')
+# Give the test runner one job per task, as --also 'NAME: COMMAND', so that make test runs the
+# proofs beside the tests
 FORMAL_ALSO := $(foreach task,$(FORMAL_TASKS),--also 'formal-$(task): $(call \
   formal_command,$(task))')
 
