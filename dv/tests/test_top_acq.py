@@ -1,18 +1,24 @@
-# Top-level acquisition searches against the fixed-point model
+# Top-level acquisition sessions against the fixed-point model
 
 import numpy as np
 import pyuvm
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge
+from cocotbext.axi import AxiResp
 
 from env import regs
-from env.env import RING_BASES, AzTest
+from env.env import AzTest
 from azmodel import acq, codes, commands, frontend, records
+from test_top_codes import CODE_BASE, DONE, PRIME, TAKEN, CodesTest, rate
 
 FS = 40.92e6
 INPUT_PER_MS = 40_920
 ACQ_CHANNEL = 104
-CAPTURE_LEAD = 3000
+CAPTURE_LEAD = 1200
+CUT_SAMPLES = 1000
+RESET_TIMEOUT = 40_000
 M32 = 0xFFFF_FFFF
+RECORD_FIELDS = ("ring_seq", "job_id", "status", "bins", "coh", "noncoh", "snapshot_count",
+                 "noise_floor", "peaks", "first_bin_hz", "invalid_samples", "saturated_frames")
 
 
 def lo_rate_word(hz):
@@ -24,11 +30,48 @@ def band_signal(rng, n, chips, chip_rate, doppler_hz, phase_chips, cn0_dbhz):
                            code_phase_chips=phase_chips, cn0_dbhz=cn0_dbhz)
 
 
+def band_mix(rng, n, signals, sigma=2.5):
+    """Noise and several codes on one band, each given as (chips, chip rate, Doppler, code phase,
+    C/N0)."""
+    t = np.arange(n, dtype=np.float64)
+    i = rng.normal(0, sigma, n)
+    q = rng.normal(0, sigma, n)
+    for chips, chip_rate, doppler_hz, phase_chips, cn0_dbhz in signals:
+        chips = np.asarray(chips, dtype=np.uint8)
+        chip = np.floor(phase_chips + t * chip_rate / FS).astype(np.int64)
+        sign = 1.0 - 2.0 * chips[chip % len(chips)]
+        amplitude = np.sqrt(10 ** (cn0_dbhz / 10) * 2 * sigma**2 / FS)
+        carrier = 2 * np.pi * doppler_hz * t / FS
+        i += amplitude * sign * np.cos(carrier)
+        q += amplitude * sign * np.sin(carrier)
+    return frontend.quantize(i), frontend.quantize(q)
+
+
+def mseq(stages, exponents):
+    return codes.lfsr(stages, codes.taps_from_exponents(stages, exponents), (1 << stages) - 1)
+
+
 class AcqTopTest(AzTest):
-    """Searches through the command port, checked field by field against the model."""
+    """Searches through the command port, checked field by field against the model.
+
+    A record that differs from the model is reported at once and fails the test at its end, so
+    that the cases behind it still run."""
 
     rings_log2 = (10, 8, 4, 8)
     drain_dumps = False
+
+    async def run_phase(self):
+        self.raise_objection()
+        self.progress("seed %d", self.seed)
+        self.model = acq.AcqEngine()
+        self.differences = []
+        self.done = []
+        self.done_after = []
+        await self.body()
+        for ring in self.rings:
+            ring.check()
+        assert not self.differences, " | ".join(self.differences)
+        self.drop_objection()
 
     def player_words(self, band0, band1, periods=3):
         rng = np.random.default_rng(self.seed)
@@ -36,6 +79,8 @@ class AcqTopTest(AzTest):
         i0, q0 = band_signal(rng, n, *band0)
         i1, q1 = band_signal(rng, n, *band1) if band1 else frontend.noise(rng, n)
         return frontend.sample_words(i0, q0, i1, q1)
+
+    # Commands
 
     async def next_number(self):
         return (await self.axil.read(regs.CMD_STATUS)) >> 16
@@ -65,6 +110,9 @@ class AcqTopTest(AzTest):
                       job_id, band, bins, first, coh, noncoh,
                       f", capture at sample {capture_count}" if capture else "")
 
+    async def acq_status(self):
+        return (await self.axil.read(regs.STATUS)) >> 12 & 1
+
     async def wait_acq_record(self, job_id, timeout_cycles, poll=2048):
         ring = self.rings[regs.RING_ACQ]
         for k in range(timeout_cycles // poll + 1):
@@ -77,30 +125,56 @@ class AcqTopTest(AzTest):
             await ClockCycles(self.dut.core_clk, poll)
         raise AssertionError(f"no acquisition record of job {job_id} after {timeout_cycles} cycles")
 
+    async def assert_running(self, job_id):
+        ring = self.rings[regs.RING_ACQ]
+        await ring.poll_once()
+        assert all(r.job_id != job_id for r in ring.records), f"job {job_id} ended too early"
+
+    def capture_cycles(self, ms):
+        return INPUT_PER_MS * ms * regs.FE_RATIO
+
+    # Model
+
+    def model_capture(self, band, start, ms, lo_rate):
+        """Capture the model's snapshot from the samples the block numbered from start, and
+        return the number of invalid ones."""
+        n = INPUT_PER_MS * ms
+        i, q = self.harness.samples(start, n, band)
+        valid = (self.harness.words(start, n) >> 16) & 1
+        self.model.capture(band, start, i, q, lo_rate, ms, valid=valid)
+        return int(n - valid.sum())
+
     def model_record(self, band, start, ms, lo_rate, chips, chips_per_ms, first, step, bins, coh,
                      noncoh, job_id, ring_seq, capture=True):
         if capture:
-            i, q = self.harness.samples(start, INPUT_PER_MS * ms, band)
-            valid = (self.harness.words(start, INPUT_PER_MS * ms) >> 16) & 1
-            self.model = getattr(self, "model", None) or acq.AcqEngine()
-            self.model.capture(band, start, i, q, lo_rate, ms, valid=valid)
+            self.model_capture(band, start, ms, lo_rate)
         return self.model.run(job_id, band, coh, noncoh, first, step, bins, chips, chips_per_ms,
                               ring_seq)
 
     def compare(self, got, want):
-        fields = ("ring_seq", "job_id", "status", "bins", "coh", "noncoh", "snapshot_count",
-                  "noise_floor", "peaks", "first_bin_hz", "invalid_samples", "saturated_frames")
-        diff = [f"{f}: got {getattr(got, f)}, expected {getattr(want, f)}" for f in fields
+        diff = [f"{f}: got {getattr(got, f)}, expected {getattr(want, f)}" for f in RECORD_FIELDS
                 if getattr(got, f) != getattr(want, f)]
-        self.progress("job %d: peak %s, noise floor %d, %s", got.job_id, got.peaks[0],
-                      got.noise_floor, "as the model" if not diff else "DIFFERS from the model")
-        assert not diff, "; ".join(diff)
+        self.progress("job %d: status %d, peak %s, noise floor %d, invalid %d, saturated %d, %s",
+                      got.job_id, got.status, got.peaks[0], got.noise_floor, got.invalid_samples,
+                      got.saturated_frames,
+                      "as the model" if not diff else "DIFFERS from the model")
+        if diff:
+            self.logger.error("job %d: %s", got.job_id, "; ".join(diff))
+            self.differences.append(f"job {got.job_id}: " + "; ".join(diff))
+
+    def check_record(self, got, want, earliest=0):
+        """Compare a record and keep the model's for the ACQ_DONE check, whose event must come
+        no earlier than sample earliest."""
+        self.compare(got, want)
+        self.done.append(want)
+        self.done_after.append(earliest)
 
     async def check_acq_done(self, expected, earliest=0):
         """Exactly one ACQ_DONE event per acquisition record, with the record's own fields.
 
         expected lists the model's records in ring order. Each event must be raised no earlier
-        than earliest and no later than the sample count at which the events ring is read."""
+        than earliest (one count, or one for each record) and no later than the sample count at
+        which the events ring is read."""
         await self.events.drain()
         now = await self.sample_count()
         seen = [r for r in self.events.records if r.event_type == records.EV_ACQ_DONE]
@@ -109,127 +183,300 @@ class AcqTopTest(AzTest):
         self.progress("ACQ_DONE events: %s", [f for _, f in got])
         assert [w for w, _ in got] == [e.word1 for e in want], \
             f"ACQ_DONE events {[f for _, f in got]}, model {[e.fields() for e in want]}"
-        for event in seen:
-            assert earliest <= event.sample_count <= now, \
-                f"ACQ_DONE raised at sample {event.sample_count}, outside {earliest} to {now}"
+        bounds = earliest if isinstance(earliest, list) else [earliest] * len(seen)
+        for event, low in zip(seen, bounds):
+            assert low <= event.sample_count <= now, \
+                f"ACQ_DONE raised at sample {event.sample_count}, outside {low} to {now}"
 
-    def capture_cycles(self, ms):
-        return INPUT_PER_MS * ms * regs.FE_RATIO
+    async def check_done(self):
+        await self.check_acq_done(self.done, self.done_after)
+
+    # Front-end reset
+
+    async def hold_fe_reset(self):
+        """Assert the front-end reset and stop the player; returns the frozen sample count."""
+        await self.axil.read(regs.SAMPLE_GAP_COUNT)
+        await FallingEdge(self.dut.fe_clk)
+        self.dut.fe_rst_n.value = 0
+        await ClockCycles(self.dut.core_clk, 8)
+        self.dut.player_enable.value = 0
+        return await self.sample_count()
+
+    async def release_fe_reset(self, frozen):
+        await FallingEdge(self.dut.fe_clk)
+        self.dut.fe_rst_n.value = 1
+        await self.calibrate(base=frozen + 1)
+
+    async def queue_capture_and_search(self, band, code, chips_per_ms, job_id, lo_rate=0):
+        """Queue a 3-bin capture job and a 1-bin search of the held snapshot behind it, and wait
+        until the capture has taken CUT_SAMPLES samples; returns the capture's start count."""
+        start = await self.sample_count() + CAPTURE_LEAD
+        await self.acq(band, code, chips_per_ms, 0, 500, 3, job_id=job_id, lo_rate=lo_rate,
+                       capture_count=start)
+        await self.acq(band, code, chips_per_ms, 500, 500, 1, job_id=job_id + 1, capture=False,
+                       stage=False)
+        await self.wait_count(start + CUT_SAMPLES)
+        await self.assert_running(job_id)
+        return start
+
+    async def front_end_reset_in_capture(self, band, code, chips_per_ms, job_id, lo_rate=0):
+        """A front-end reset in a capture with a search queued behind it. While the reset lasts,
+        the capture ends with status 2 and the search, which finds no snapshot held, with
+        status 1."""
+        chips = codes.code_chips(code)
+        start = await self.queue_capture_and_search(band, code, chips_per_ms, job_id, lo_rate)
+        frozen = await self.hold_fe_reset()
+        self.progress("front end in reset at sample %d, %d samples into the capture of job %d",
+                      frozen, frozen - start, job_id)
+        cut, _ = await self.wait_acq_record(job_id, RESET_TIMEOUT, poll=256)
+        behind, _ = await self.wait_acq_record(job_id + 1, RESET_TIMEOUT, poll=256)
+        busy = await self.acq_status()
+        await self.release_fe_reset(frozen)
+        running = start + CUT_SAMPLES
+        self.check_record(cut, self.model.front_end_reset(job_id, 3, 1, 1, 0,
+                                                          ring_seq=len(self.done)), running)
+        self.check_record(behind, self.model.run(job_id + 1, band, 1, 1, 500, 500, 1, chips,
+                                                 chips_per_ms, len(self.done)), running)
+        assert busy == 0, "STATUS[12] still set with the queue empty in front-end reset"
+
+    async def front_end_reset_after_capture(self, job_id, start, ms):
+        """A front-end reset once the capture of a running job has taken its last sample."""
+        await self.wait_count(start + INPUT_PER_MS * ms + 500)
+        await self.assert_running(job_id)
+        late = await self.hold_fe_reset()
+        await ClockCycles(self.dut.core_clk, 200)
+        await self.release_fe_reset(late)
+        self.progress("front end reset at sample %d, %d samples after the capture of job %d",
+                      late, late - start - INPUT_PER_MS * ms, job_id)
 
 
 GPS_CODE = codes.gps_ca(7)
-MSEQ_CODE = codes.lfsr(9, codes.taps_from_exponents(9, [5]), 0x1FF)
-MSEQ_IF_HZ = 500_000.0
+SHORT_CODE = mseq(5, [3])
+SHORT_RATE = 9 * 31
+SEARCHED_SLOT = 20
+CHANNEL_SLOT = 30
 
 
-class AcqTwoBands(AcqTopTest):
-    """A C/A code on band 0 and an m-sequence at an IF on band 1. Each band's search captures its
-    own millisecond, which the simulator takes about ten minutes over, so each runs as a test."""
+@pyuvm.test(timeout_time=8_000, timeout_unit="us")
+class AcqBand0Session(AcqTopTest, CodesTest):
+    """One capture of band 0 serves the searches, code loads and resets that follow it.
 
-    async def bring_up_bands(self):
-        words = self.player_words((codes.code_chips(GPS_CODE), 1.023e6, 1750.0, 250.5, 50.0),
-                                  (codes.code_chips(MSEQ_CODE), 1.022e6, MSEQ_IF_HZ - 2250.0,
-                                   100.0, 50.0))
-        await self.bring_up(samples=words)
-
-
-@pyuvm.test(timeout_time=6_000, timeout_unit="us")
-class AcqBand0Search(AcqTwoBands):
-    """A capture at a named sample count on band 0, without LO."""
+    Band 0 carries a C/A code, a 31-chip m-sequence at 279 chips per ms, whose peaks need the
+    suppression of 29 points, and a memory code, with invalid samples scattered through every
+    millisecond. A front-end reset first cuts a capture with a search queued behind it. The
+    capture that follows runs under code loads into the code RAM and serves a reload between two
+    searches of one memory code, searches of the two LFSR codes and a job rejected at start. A
+    core reset ends the session in the third bin of a search."""
 
     async def body(self):
-        gps_chips = codes.code_chips(GPS_CODE)
-        await self.bring_up_bands()
+        assert self.has_weil, "the session searches memory codes, which need az_weil"
+        await self.bring_up(samples=self.band0_words())
+        await self.front_end_reset_in_capture(0, GPS_CODE, 1023, job_id=1)
+        await self.capture_under_loads()
+        await self.reload_between_searches()
+        await self.search_lfsr_codes()
+        await self.reject_at_start()
+        await self.check_done()
+        await self.core_reset_in_search()
 
-        # Band 0 search of a C/A code, no LO
-        start = await self.sample_count() + CAPTURE_LEAD
-        await self.acq(0, GPS_CODE, 1023, 1250, 500, 3, job_id=11, capture_count=start)
-        got, _ = await self.wait_acq_record(11, self.capture_cycles(1) + 400_000)
-        want = self.model_record(0, start, 1, 0, gps_chips, 1023, 1250, 500, 3, 1, 1, 11, 0)
-        self.compare(got, want)
-        assert got.peaks[0][2] == 1 and got.snapshot_count == start
-        await self.check_acq_done([want], start + INPUT_PER_MS)
+    def band0_words(self):
+        rng = np.random.default_rng(self.seed)
+        self.code_a = rng.integers(0, 2, 1023, dtype=np.uint8)
+        self.code_b = rng.integers(0, 2, 1023, dtype=np.uint8)
+        self.code_c = rng.integers(0, 2, 511, dtype=np.uint8)
+        n = 3 * INPUT_PER_MS
+        i0, q0 = band_mix(rng, n, [
+            (codes.code_chips(GPS_CODE), 1.023e6, 1750.0, 250.5, 50.0),
+            (codes.code_chips(SHORT_CODE), SHORT_RATE * 1e3, -400.0, 11.5, 52.0),
+            (self.code_b, 1.023e6, 1250.0, 300.5, 50.0)])
+        i1, q1 = frontend.noise(rng, n)
 
+        # Scatter single gaps and put in bursts of 300 that every capture meets, clear of the
+        # calibration's first words
+        valid = np.ones(n, dtype=np.int64)
+        valid[2000::997] = 0
+        for first in range(20_000, n - 300, INPUT_PER_MS // 2):
+            valid[first:first + 300] = 0
+        return frontend.sample_words(i0, q0, i1, q1, valid)
 
-@pyuvm.test(timeout_time=6_000, timeout_unit="us")
-class AcqBand1SearchAndHeld(AcqTwoBands):
-    """A capture at a named sample count on band 1 with the LO at the IF, and a search of the
-    held snapshot."""
+    async def load_code(self, slot, src, chips, want=DONE):
+        number = await super().load_code(slot, src, chips, want)
+        if want in (DONE, "LOAD_ERROR"):
+            self.model.code_ram_written()
+        return number
 
-    async def body(self):
-        mseq_chips = codes.code_chips(MSEQ_CODE)
-        band1 = 1 if self.num_bands > 1 else 0
-        await self.bring_up_bands()
+    def memory_record(self, job_id, chips, first, ring_seq):
+        return self.model.run(job_id, 0, 1, 1, first, 500, 2, chips, 1023, ring_seq,
+                              code_tag=("memory", SEARCHED_SLOT, 1023), in_code_ram=True)
 
-        # Band 1 search of a 511-chip m-sequence at two periods per millisecond, LO at the IF
-        lo_rate = lo_rate_word(MSEQ_IF_HZ)
-        start = await self.sample_count() + CAPTURE_LEAD
-        await self.acq(band1, MSEQ_CODE, 1022, -3000, 250, 5, job_id=12, lo_rate=lo_rate,
-                       capture_count=start)
-        got, _ = await self.wait_acq_record(12, self.capture_cycles(1) + 400_000)
-        want = self.model_record(band1, start, 1, lo_rate, mseq_chips, 1022, -3000, 250, 5, 1, 1,
-                                 12, 0)
-        self.compare(got, want)
-        assert got.snapshot_count == start
-        done = [want]
-        first_start = start + INPUT_PER_MS
-        await self.check_acq_done(done, first_start)
-
-        # The held snapshot again, other bins, no capture
-        await self.acq(band1, MSEQ_CODE, 1022, -2500, 125, 3, job_id=13, capture=False,
+    async def capture_under_loads(self):
+        """Capture with a memory code while the code RAM is loaded: SLOT_IN_USE for a running
+        channel and a queued job, LOAD_ERROR on SLVERR and DECERR, and clean loads beside them."""
+        searched = codes.mem(SEARCHED_SLOT, 1023)
+        await self.load_code(SEARCHED_SLOT, CODE_BASE, self.code_a)
+        await self.load_code(CHANNEL_SLOT, CODE_BASE + 0x1000, self.code_c)
+        await self.expect(commands.chan_code(ACQ_CHANNEL, searched), TAKEN)
+        self.capture_start = await self.sample_count() + 3000
+        await self.acq(0, searched, 1023, 750, 500, 2, job_id=3, capture_count=self.capture_start,
                        stage=False)
-        got, _ = await self.wait_acq_record(13, 200_000)
-        want = self.model_record(band1, start, 1, lo_rate, mseq_chips, 1022, -2500, 125, 3, 1, 1,
-                                 13, 1, capture=False)
-        self.compare(got, want)
-        done.append(want)
-        await self.check_acq_done(done, first_start)
+        band1 = 1 if self.num_bands > 1 else 0
+        start = await self.sample_count() + 4096
+        await self.start_code(33, codes.mem(CHANNEL_SLOT, 511), start, band=band1,
+                              code_rate=rate(0.4), chip=100, spacing=7)
+        await self.expect_taken()
 
+        # Refuse slots that the queued job or the running channel uses
+        rejected = [
+            (commands.code_load(SEARCHED_SLOT, CODE_BASE, 1023), "SLOT_IN_USE"),
+            (commands.legendre_build(18, PRIME), "SLOT_IN_USE"),
+            (commands.code_load(CHANNEL_SLOT, CODE_BASE + 0x1000, 511), "SLOT_IN_USE"),
+            (commands.code_load(29, CODE_BASE + 0x1000, 5000), "SLOT_IN_USE"),
+            (commands.legendre_build(28, PRIME), "SLOT_IN_USE"),
+        ]
+        reads = len(self.bursts)
+        for command, cause in rejected:
+            await self.expect(command, cause)
+        assert len(self.bursts) == reads, "a refused load read system memory"
+        await self.load_code(31, CODE_BASE + 0x2000, self.code_c[::-1].copy())
+        assert await self.acq_status(), "the search ended before the loads"
+        self.progress("%d loads and builds refused with SLOT_IN_USE, slot 31 loaded", len(rejected))
 
-@pyuvm.test(timeout_time=6_000, timeout_unit="us")
-class AcqCoreResetMidJob(AcqTopTest):
-    """A core reset in mid-search leaves no record, an empty queue and no held snapshot."""
+        # End loads with LOAD_ERROR on read errors, then reload cleanly
+        for slot, word, resp in ((40, 5, AxiResp.SLVERR), (41, 0, AxiResp.DECERR)):
+            src = CODE_BASE + 0x3000 + 0x400 * (slot - 40)
+            self.read_errors = [(src + 8 * word, src + 8 * word + 8, resp)]
+            hits = self.read_error_hits
+            await self.load_code(slot, src, self.code_a, want="LOAD_ERROR")
+            self.read_errors = []
+            assert self.read_error_hits > hits, f"the {resp.name} region was never read"
+            self.progress("read word %d of the load into slot %d answered %s: LOAD_ERROR", word,
+                          slot, resp.name)
+        err = await self.axil.read(regs.ERR_STATUS)
+        assert err >> regs.ERR_CMD_REJECTED & 1, f"ERR_STATUS 0x{err:x} misses the rejections"
+        await self.load_code(40, CODE_BASE + 0x3000, self.code_a)
+        restart = await self.sample_count() + 4096
+        await self.start_code(46, codes.mem(40, 1023), restart, code_rate=rate(0.25), chip=3)
+        await self.expect_taken()
 
-    async def body(self):
+        # Compare the capture's record with code A
+        got, _ = await self.wait_acq_record(3, self.capture_cycles(1) + 600_000)
+        self.invalid = self.model_capture(0, self.capture_start, 1, 0)
+        want = self.memory_record(3, self.code_a, 750, len(self.done))
+        self.check_record(got, want, self.capture_start + INPUT_PER_MS)
+        self.progress("%d invalid samples in the capture, record word 12 holds %d", self.invalid,
+                      got.invalid_samples)
+        assert got.snapshot_count == self.capture_start, \
+            f"snapshot count {got.snapshot_count}, capture asked at {self.capture_start}"
+        assert self.invalid > 300, f"only {self.invalid} invalid samples in the capture"
+
+    async def reload_between_searches(self):
+        """Reload the searched slot with code B and search the held snapshot again, so that the
+        search must fetch the new code's spectrum."""
+        await self.wait_samples(64)
+        assert not await self.acq_status(), "STATUS[12] still shows the acquisition busy"
+        await self.load_code(SEARCHED_SLOT, CODE_BASE, self.code_b)
+        earliest = await self.sample_count()
+        await self.acq(0, codes.mem(SEARCHED_SLOT, 1023), 1023, 750, 500, 2, job_id=4,
+                       capture=False, stage=False)
+        got, _ = await self.wait_acq_record(4, 600_000)
+        probe = acq.AcqEngine()
+        probe.snapshot = self.model.snapshot
+        stale = probe.run(4, 0, 1, 1, 750, 500, 2, self.code_a, 1023, len(self.done))
+        fresh = self.memory_record(4, self.code_b, 750, len(self.done))
+        assert stale.peaks != fresh.peaks, "codes A and B give the same peaks, so the test is blind"
+        assert got.peaks != stale.peaks, "the second search used the spectrum of the old code"
+        self.check_record(got, fresh, earliest)
+
+    async def search_lfsr_codes(self):
+        """Search the held snapshot for the C/A code, whose signal lies in bin 1, and for the
+        31-chip code, whose signal repeats nine times a millisecond in bin 1."""
+        earliest = await self.sample_count()
+        await self.acq(0, GPS_CODE, 1023, 1250, 500, 3, job_id=5, capture=False)
+
+        # Check the channels' dumps while the search runs
+        await self.check_channels()
+        got, _ = await self.wait_acq_record(5, 400_000, poll=1024)
+        want = self.model.run(5, 0, 1, 1, 1250, 500, 3, codes.code_chips(GPS_CODE), 1023,
+                              len(self.done))
+        self.check_record(got, want, earliest)
+        assert got.peaks[0][2] == 1, f"C/A peak {got.peaks[0]} not in bin 1"
+        assert got.snapshot_count == self.capture_start, f"snapshot count {got.snapshot_count}"
+
+        earliest = await self.sample_count()
+        await self.acq(0, SHORT_CODE, SHORT_RATE, -900, 500, 2, job_id=6, capture=False)
+        got, _ = await self.wait_acq_record(6, 300_000, poll=1024)
+        want = self.model.run(6, 0, 1, 1, -900, 500, 2, codes.code_chips(SHORT_CODE), SHORT_RATE,
+                              len(self.done))
+        self.check_record(got, want, earliest)
+        assert want.peaks[0][2] == 1, f"the model finds the 31-chip code at {want.peaks[0]}"
+
+    async def check_channels(self):
+        """Check that the channels kept their codes through the refused loads."""
+        compared = await self.check_dumps()
+        for channel in (33, 46):
+            assert len(self.scoreboard.dumps[(channel, 1)]) >= 2, f"channel {channel} has no dumps"
+        self.progress("%d dumps bit-exact on the channels of slots 30 and 40", compared)
+
+    async def reject_at_start(self):
+        """A job that needs more milliseconds than are held is rejected at start and reports the
+        held snapshot's first sample count and invalid samples."""
+        earliest = await self.sample_count()
+        await self.acq(0, SHORT_CODE, SHORT_RATE, 0, 500, 1, coh=2, job_id=7, capture=False,
+                       stage=False)
+        got, _ = await self.wait_acq_record(7, RESET_TIMEOUT, poll=256)
+        want = self.model.run(7, 0, 2, 1, 0, 500, 1, codes.code_chips(SHORT_CODE), SHORT_RATE,
+                              len(self.done))
+        self.check_record(got, want, earliest)
+        assert (got.status, got.snapshot_count, got.invalid_samples) == \
+            (1, self.capture_start, self.invalid), f"job 7 record {got}"
+        assert await self.acq_status() == 0, "STATUS[12] set after the last record"
+
+    async def core_reset_in_search(self):
+        """A core reset in mid-search with a job queued behind it leaves no record, an empty
+        queue and no held snapshot."""
         code = codes.gps_ca(3)
         chips = codes.code_chips(code)
-        await self.bring_up(samples=self.player_words((chips, 1.023e6, 0.0, 10.0, 48.0), None))
-        start = await self.sample_count() + CAPTURE_LEAD
-        await self.acq(0, code, 1023, -2000, 500, 8, job_id=21, capture_count=start)
+        cause = await self.command_outcome(commands.chan_code(ACQ_CHANNEL, code))
+        assert cause == 0, f"CHAN_CODE of pseudo-channel 104 rejected with cause {cause}"
+        pushed = int(self.dut.core_cycles.value)
+        await self.acq(0, code, 1023, -2000, 500, 8, job_id=21, capture=False, stage=False)
         await self.acq(0, code, 1023, 0, 500, 1, job_id=22, capture=False, stage=False)
-        status = await self.axil.read(regs.STATUS)
-        assert status & 1 << 12, f"STATUS 0x{status:x} does not show the acquisition busy"
+        assert await self.acq_status(), "STATUS[12] does not show the acquisition busy"
 
-        # Reset in the third bin of the search
-        await self.wait_count(start + INPUT_PER_MS + 3 * acq.POINTS // regs.FE_RATIO)
+        # Reset halfway through the third bin, which follows the spectrum frame and two bins
+        third = pushed + 7 * acq.POINTS // 2
+        await ClockCycles(self.dut.core_clk, max(1, third - int(self.dut.core_cycles.value)))
         ring = self.rings[regs.RING_ACQ]
-        await ring.poll_once()
-        assert not ring.records, "the search finished before the reset"
+        await self.assert_running(21)
+        written = len(ring.records)
         for each in self.rings:
             each.enabled = False
         self.dut.player_enable.value = 0
         await self.harness.core_reset(hold_cycles=10)
         self.axil.forget()
         await ClockCycles(self.dut.core_clk, 8)
-        status = await self.axil.read(regs.STATUS)
-        assert not status & 1 << 12, f"STATUS 0x{status:x} shows the acquisition busy after reset"
-        image = self.mem.read(RING_BASES[regs.RING_ACQ], 64 << self.rings_log2[regs.RING_ACQ])
+        assert not await self.acq_status(), "STATUS[12] shows the acquisition busy after reset"
+        depth = 1 << self.rings_log2[regs.RING_ACQ]
+        image = self.mem.read(ring.slot_address(written), 64 * (depth - written))
         assert not any(image), "an acquisition record was written across the reset"
 
-        # A search of the held snapshot now finds none
+        # Search the held snapshot, which the reset dropped
         self.harness.clear_segments()
         await self.calibrate(base=0)
         await self.setup_rings()
+        self.model.reset()
+        self.done, self.done_after = [], []
         await self.acq(0, code, 1023, 0, 500, 1, job_id=23, capture=False)
         got, _ = await self.wait_acq_record(23, 100_000)
         self.progress("after the reset: status %d, snapshot count %d", got.status,
                       got.snapshot_count)
         assert (got.status, got.snapshot_count, got.noise_floor) == (1, 0, 0)
         assert got.peaks == [(0, 0, 0)] * 3
+        self.check_record(got, self.model.run(23, 0, 1, 1, 0, 500, 1, chips, 1023, 0))
         await self.wait_samples(2000)
         await ring.poll_once()
         assert [r.job_id for r in ring.records] == [23], "a job from before the reset ran"
-        await self.check_acq_done([acq.AcqEngine().run(23, 0, 1, 1, 0, 500, 1, chips, 1023, 0)])
+        await self.check_done()
 
 
 @pyuvm.test(timeout_time=3_000, timeout_unit="us")

@@ -1,4 +1,4 @@
-# Acquisition time under full tracking load
+# Acquisition under full tracking load
 
 import os
 
@@ -6,12 +6,14 @@ import pyuvm
 
 from env import regs
 from azmodel import acq, codes
-from test_top_acq import AcqTopTest
+from test_top_acq import CAPTURE_LEAD, INPUT_PER_MS, AcqTopTest, lo_rate_word, mseq
 
 CHIPS_PER_SAMPLE = 1 << 30
 TARGET_CYCLES = 3_500_000
 SEGMENT_CYCLES = acq.POINTS
 FULL_RUN = os.environ.get("AZ_ACQ_TIME") == "full"
+MSEQ_CODE = mseq(9, [5])
+MSEQ_IF_HZ = 500_000.0
 
 
 class AcqLoadTest(AcqTopTest):
@@ -51,41 +53,74 @@ class AcqLoadTest(AcqTopTest):
         assert not losses, f"channels with losses: {losses}"
         self.progress("%d dumps delivered bit-exact under the search, none lost", compared)
 
-    async def timed_search(self, chips, bins, noncoh, job_id, ring_seq, start, first=-2250):
+    async def timed_search(self, chips, bins, noncoh, job_id, ring_seq, start, first=-2250,
+                           band=0, step=500, chips_per_ms=1023):
         """Cycles from the ACQ command's push to its record, dispatch included."""
+        earliest = await self.sample_count()
         pushed = int(self.dut.core_cycles.value)
-        await self.acq(0, self.code, 1023, first, 500, bins, noncoh=noncoh, job_id=job_id,
-                       capture=False, stage=False)
+        await self.acq(band, self.code, chips_per_ms, first, step, bins, noncoh=noncoh,
+                       job_id=job_id, capture=False, stage=False)
         got, arrived = await self.wait_acq_record(job_id, (bins * noncoh + 4) * SEGMENT_CYCLES
                                                   + 200_000, poll=256)
-        want = self.model_record(0, start, noncoh, 0, chips, 1023, first, 500, bins, 1, noncoh,
-                                 job_id, ring_seq, capture=False)
-        self.compare(got, want)
+        want = self.model_record(band, start, noncoh, 0, chips, chips_per_ms, first, step, bins, 1,
+                                 noncoh, job_id, ring_seq, capture=False)
+        self.check_record(got, want, earliest)
         return arrived - pushed
 
 
-@pyuvm.test(timeout_time=6_000, timeout_unit="us")
-class AcqCyclesUnderLoad(AcqLoadTest):
-    """Held-snapshot searches of 1 and 4 bins differ by three segments of 8,192 cycles."""
+@pyuvm.test(timeout_time=8_000, timeout_unit="us")
+class AcqBand1Session(AcqLoadTest):
+    """One capture of band 1 serves the searches and the front-end resets that follow it.
+
+    Band 1 carries a 511-chip m-sequence at an IF, which the capture removes with its LO. A
+    front-end reset after the capture's last sample leaves its job alone. Searches of the held
+    snapshot are then timed while 104 channels track 10.23 Mcps codes at 25% write-ready: a
+    search of 4 bins takes three segments of 8,192 cycles longer than one of 1 bin. A front-end
+    reset ends the session in a capture with a search queued behind it, which finds the held
+    snapshot dropped."""
 
     async def body(self):
-        # Capture before the channels start, as the 41-bin run does, and time the searches of
-        # the held snapshot under the load
-        self.code = codes.gps_ca(19)
-        chips = await self.start_player(self.code)
-        start = await self.sample_count() + 2000
-        await self.acq(0, self.code, 1023, -2250, 500, 1, job_id=1, capture_count=start)
-        got, _ = await self.wait_acq_record(1, self.capture_cycles(1) + 200_000)
-        self.compare(got, self.model_record(0, start, 1, 0, chips, 1023, -2250, 500, 1, 1, 1, 1, 0))
+        band1 = 1 if self.num_bands > 1 else 0
+        self.code = MSEQ_CODE
+        chips = codes.code_chips(MSEQ_CODE)
+        lo_rate = lo_rate_word(MSEQ_IF_HZ)
+        await self.bring_up(samples=self.player_words(
+            (codes.code_chips(codes.gps_ca(19)), 1.023e6, -1250.0, 321.0, 48.0),
+            (chips, 1.022e6, MSEQ_IF_HZ - 2250.0, 100.0, 50.0)))
+        self.mem.backpressure("quarter")
+
+        # Capture band 1 at a named count with the LO at the IF, and reset the front end once
+        # the capture has taken its last sample
+        start = await self.sample_count() + CAPTURE_LEAD
+        await self.acq(band1, MSEQ_CODE, 1022, -3000, 250, 5, job_id=12, lo_rate=lo_rate,
+                       capture_count=start)
+        await self.front_end_reset_after_capture(12, start, 1)
+        got, _ = await self.wait_acq_record(12, 400_000)
+        want = self.model_record(band1, start, 1, lo_rate, chips, 1022, -3000, 250, 5, 1, 1, 12,
+                                 len(self.done))
+        self.check_record(got, want, start + INPUT_PER_MS)
+        assert got.snapshot_count == start, f"snapshot count {got.snapshot_count}, asked {start}"
+
+        # Clear the discontinuity that the reset reported, which the load check counts as an error
+        err = await self.axil.read(regs.ERR_STATUS)
+        await self.axil.write_ok(regs.ERR_STATUS, err)
+
+        # Time searches of the held snapshot in other bins under the full load
         await self.start_channels()
-        one = await self.timed_search(chips, 1, 1, 2, 1, start)
-        four = await self.timed_search(chips, 4, 1, 3, 2, start)
+        one = await self.timed_search(chips, 1, 1, 13, len(self.done), start, first=-2500,
+                                      band=band1, step=125, chips_per_ms=1022)
+        four = await self.timed_search(chips, 4, 1, 14, len(self.done), start, first=-2500,
+                                       band=band1, step=125, chips_per_ms=1022)
         per_bin = (four - one) / 3
         self.progress("1 bin in %d cycles, 4 bins in %d: %.0f cycles per one-segment bin", one,
                       four, per_bin)
         assert abs(per_bin - SEGMENT_CYCLES) <= 0.02 * SEGMENT_CYCLES, \
             f"{per_bin:.0f} cycles per segment, expected {SEGMENT_CYCLES}"
         await self.check_load()
+
+        # Cut a capture with a front-end reset, which drops the held snapshot
+        await self.front_end_reset_in_capture(band1, MSEQ_CODE, 1022, job_id=15, lo_rate=lo_rate)
+        await self.check_done()
 
 
 @pyuvm.test(timeout_time=40_000, timeout_unit="us", skip=not FULL_RUN)

@@ -4,11 +4,10 @@ import galois
 import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles
-from cocotbext.axi import AxiResp
 
 from env import regs
 from env.env import AzTest
-from azmodel import acq, codes, commands, frontend, records
+from azmodel import acq, codes, commands, records
 
 PRIME = 10_223
 WEIL_LENGTH = PRIME + 7
@@ -221,10 +220,6 @@ class CodesTest(AzTest):
             await ClockCycles(self.dut.core_clk, poll)
         raise AssertionError(f"no acquisition record of job {job_id} after {timeout_cycles} cycles")
 
-    def acq_expected(self, job_id, band, first_hz, step_hz, bins, chips, chips_per_ms, ring_seq):
-        return self.acq_model.run(job_id, band, 1, 1, first_hz, step_hz, bins, chips,
-                                  chips_per_ms, ring_seq)
-
     def compare_acq(self, got, want):
         fields = ("ring_seq", "job_id", "status", "bins", "coh", "noncoh", "snapshot_count",
                   "noise_floor", "peaks", "first_bin_hz", "invalid_samples", "saturated_frames")
@@ -317,7 +312,9 @@ class MemoryCodes(CodesTest):
         if not await self.require_weil([
                 (commands.code_load(0, CODE_BASE, 31), "UNIT_ABSENT"),
                 (commands.chan_code(2, codes.mem(0, 31)), "UNIT_ABSENT"),
-                (commands.chan_start(2, 0, 0, rate(0.4), 0, 0, 1 << 40), "NO_CODE")]):
+                (commands.chan_start(2, 0, 0, rate(0.4), 0, 0, 1 << 40), "NO_CODE"),
+                (commands.chan_code(regs.ACQ_CHANNEL, codes.mem(20, 1023)), "UNIT_ABSENT"),
+                (commands.acq(0, 1, 1, 750, 500, 2, 1023), "NO_CODE")]):
             return
 
         # Load four codes, one of them from a source that crosses a 4 KB page
@@ -357,100 +354,6 @@ class MemoryCodes(CodesTest):
         self.progress("dumps per channel: %s", counts)
         assert all(n >= 3 for n in counts.values()), f"a channel delivered too few dumps: {counts}"
         assert compared >= 40, f"only {compared} dumps compared"
-
-
-@pyuvm.test(timeout_time=6_000, timeout_unit="us")
-class LoadsDuringSearch(CodesTest):
-    """SLOT_IN_USE for a running channel and a queued job, LOAD_ERROR on SLVERR and DECERR, and
-    a reload between two searches of one memory code, so that the second uses the new spectrum."""
-
-    async def body(self):
-        rng = np.random.default_rng(self.seed)
-        code_a = rng.integers(0, 2, 1023, dtype=np.uint8)
-        code_b = rng.integers(0, 2, 1023, dtype=np.uint8)
-        code_c = rng.integers(0, 2, 511, dtype=np.uint8)
-        n = 3 * INPUT_PER_MS
-        i0, q0 = frontend.signal(rng, n, code_b, chip_rate=1.023e6, doppler_hz=1250.0,
-                                 code_phase_chips=300.5, cn0_dbhz=50.0)
-        i1, q1 = frontend.noise(rng, n)
-        await self.bring_up(samples=frontend.sample_words(i0, q0, i1, q1))
-        searched = codes.mem(20, 1023)
-        if not await self.require_weil([
-                (commands.chan_code(regs.ACQ_CHANNEL, searched), "UNIT_ABSENT"),
-                (commands.acq(0, 1, 1, 750, 500, 2, 1023), "NO_CODE")]):
-            return
-
-        # Search code A in slot 20 over a one-millisecond capture
-        await self.load_code(20, CODE_BASE, code_a)
-        await self.load_code(30, CODE_BASE + 0x1000, code_c)
-        await self.expect(commands.chan_code(regs.ACQ_CHANNEL, searched), TAKEN)
-        capture = await self.sample_count() + 3000
-        await self.acq_job(1, 0, 750, 500, 2, 1023, True, capture)
-        band1 = 1 if self.num_bands > 1 else 0
-        start = await self.sample_count() + 4096
-        await self.start_code(33, codes.mem(30, 511), start, band=band1, code_rate=rate(0.4),
-                              chip=100, spacing=7)
-        await self.expect_taken()
-
-        # Refuse slots that the queued job or the running channel uses
-        rejected = [
-            (commands.code_load(20, CODE_BASE, 1023), "SLOT_IN_USE"),
-            (commands.legendre_build(18, PRIME), "SLOT_IN_USE"),
-            (commands.code_load(30, CODE_BASE + 0x1000, 511), "SLOT_IN_USE"),
-            (commands.code_load(29, CODE_BASE + 0x1000, 5000), "SLOT_IN_USE"),
-            (commands.legendre_build(28, PRIME), "SLOT_IN_USE"),
-        ]
-        reads = len(self.bursts)
-        for command, cause in rejected:
-            await self.expect(command, cause)
-        assert len(self.bursts) == reads, "a refused load read system memory"
-        await self.load_code(31, CODE_BASE + 0x2000, code_c[::-1].copy())
-        status = await self.axil.read(regs.STATUS)
-        assert status >> 12 & 1, f"STATUS 0x{status:x}: the search ended before the loads"
-        self.progress("%d loads and builds refused with SLOT_IN_USE, slot 31 loaded", len(rejected))
-
-        # End loads with LOAD_ERROR on read errors, then reload cleanly
-        for slot, word, resp in ((40, 5, AxiResp.SLVERR), (41, 0, AxiResp.DECERR)):
-            src = CODE_BASE + 0x3000 + 0x400 * (slot - 40)
-            self.read_errors = [(src + 8 * word, src + 8 * word + 8, resp)]
-            hits = self.read_error_hits
-            await self.load_code(slot, src, code_a, want="LOAD_ERROR")
-            self.read_errors = []
-            assert self.read_error_hits > hits, f"the {resp.name} region was never read"
-            self.progress("read word %d of the load into slot %d answered %s: LOAD_ERROR", word,
-                          slot, resp.name)
-        err = await self.axil.read(regs.ERR_STATUS)
-        assert err >> regs.ERR_CMD_REJECTED & 1, f"ERR_STATUS 0x{err:x} misses the rejections"
-        await self.load_code(40, CODE_BASE + 0x3000, code_a)
-        restart = await self.sample_count() + 4096
-        await self.start_code(46, codes.mem(40, 1023), restart, code_rate=rate(0.25), chip=3)
-        await self.expect_taken()
-
-        # Compare the first record with code A
-        i, q = self.harness.samples(capture, INPUT_PER_MS, 0)
-        valid = (self.harness.words(capture, INPUT_PER_MS) >> 16) & 1
-        self.acq_model.capture(0, capture, i, q, 0, 1, valid=valid)
-        got = await self.wait_acq(1, INPUT_PER_MS * regs.FE_RATIO + 600_000)
-        self.compare_acq(got, self.acq_expected(1, 0, 750, 500, 2, code_a, 1023, 0))
-
-        # Reload slot 20 with code B and search the held snapshot again
-        await self.wait_samples(64)
-        status = await self.axil.read(regs.STATUS)
-        assert not status >> 12 & 1, f"STATUS 0x{status:x} still shows the acquisition busy"
-        await self.load_code(20, CODE_BASE, code_b)
-        await self.acq_job(2, 0, 750, 500, 2, 1023, False)
-        got = await self.wait_acq(2, 600_000)
-        stale = self.acq_expected(2, 0, 750, 500, 2, code_a, 1023, 1)
-        fresh = self.acq_expected(2, 0, 750, 500, 2, code_b, 1023, 1)
-        assert stale.peaks != fresh.peaks, "codes A and B give the same peaks, so the test is blind"
-        assert got.peaks != stale.peaks, "the second search used the spectrum of the old code"
-        self.compare_acq(got, fresh)
-
-        # Check that the channels kept their codes through the refused loads
-        compared = await self.check_dumps()
-        for channel in (33, 46):
-            assert len(self.scoreboard.dumps[(channel, 1)]) >= 2, f"channel {channel} has no dumps"
-        self.progress("%d dumps bit-exact on the channels of slots 30 and 40", compared)
 
 
 # Refill deadline of a window half at 10.23 Mcps, as the formal verification document states it
