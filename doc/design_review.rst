@@ -65,7 +65,7 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - medium
      - Every write into the code RAM invalidates the cached spectra of memory and Weil codes.
      - ``acq_directed`` cache_invalidation, ``acq_model``
-       test_code_ram_write_invalidates_spectrum; ``test_top_codes`` LoadsDuringSearch (a reload
+       test_code_ram_write_invalidates_spectrum; ``test_top_acq`` AcqBand0Session (a reload
        between two searches of one memory code)
    * - DR-06
      - A 1,023-chip code at 8 samples per chip, zero-padded from 8,184 to 8,192 points, splits the
@@ -95,7 +95,7 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - medium
      - Peak, second peak and noise are updated during the last segment's write.
      - ``acq_directed`` segment_and_bin_timing, ``acq_directed_budget`` (41 bins, coh 1, noncoh
-       10 in 3,391,617 cycles at unit level); ``test_top_acq_time`` AcqCyclesUnderLoad;
+       10 in 3,391,617 cycles at unit level); ``test_top_acq_time`` AcqBand1Session;
        ``make acq-time`` (3,383,677 cycles at the top level under the full tracking load)
    * - DR-10
      - The delay from a sample to its slot varies by 13 or more cycles after each reset, so PPS and
@@ -151,8 +151,9 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - medium
      - The acquisition record carries the snapshot's first sample count, and the bit-sync event the
        sequence number of the first summed dump.
-     - ``acq_model`` test_seeded_snapshots and ``test_top_acq`` AcqBand0Search and
-       AcqBand1SearchAndHeld (snapshot count in every record); ``bsync_directed`` first_dump_rule (first summed dump's sequence)
+     - ``acq_model`` test_seeded_snapshots and ``test_top_acq`` AcqBand0Session and
+       ``test_top_acq_time`` AcqBand1Session (snapshot count in every record); ``bsync_directed``
+       first_dump_rule (first summed dump's sequence)
    * - SR-5
      - A core reset in the middle of a write burst leaves the interconnect expecting beats, so later
        data lands at the wrong address.
@@ -198,14 +199,15 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - A front-end reset while a capture is requested or running ends the job with status 2 and its
        ``ACQ_DONE``. No snapshot is held afterwards, and the next job runs.
      - ``acq_directed`` front_end_reset_in_capture, front_end_held_in_reset; ``fe_capture``
-       test_front_end_reset_mid_capture, test_front_end_held_in_reset; ``test_top_acq_errors``
+       test_front_end_reset_mid_capture, test_front_end_held_in_reset; ``test_top_acq_errors``;
+       ``test_top_acq`` AcqBand0Session and ``test_top_acq_time`` AcqBand1Session
    * - CR-4
      - Samples with front-end valid low inside a capture entered the snapshot as zeros with no
        trace.
      - medium
      - The capture counts its invalid input samples, and record word 12 reports the count.
      - ``fe_capture`` test_capture_next_sample; ``acq_directed`` front_end_reset_in_capture;
-       ``test_top_acq_errors``
+       ``test_top_acq`` AcqBand0Session
    * - CR-5
      - At 511 chips per millisecond one chip is 16.03 points, but the peak suppression reached 15,
        so a cell one chip from the peak was reported as the second peak.
@@ -213,7 +215,8 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - The suppression reaches 31 points, and ``ACQ`` rejects chip rates below 256 per millisecond
        with ``BAD_ARGUMENT``.
      - ``acq_directed`` peak_window_at_511, stage_arithmetic_256; ``host_units`` test_acq;
-       ``test_top_acq_errors``
+       ``test_top_acq_errors``; ``test_top_acq`` AcqBand0Session (a 31-chip code at 279 chips
+       per millisecond)
    * - CR-6
      - A ring disabled for fewer cycles than it had queued records wrote the rest after it was
        enabled again, so the outcome depended on a length that firmware cannot see. A re-enabled

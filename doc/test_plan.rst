@@ -125,19 +125,33 @@ Top-level tests
      - 104 channels on 1,023-chip codes at 10.23 Mcps with a dump every period and AXI write-ready
        held at 25%: no sample skipped and every dump delivered
    * - ``test_top_acq``
-     - Two captures through the front end and three searches end to end against the model, a core
-       reset in mid-job, and rejected ACQ commands. Every record has exactly one ``ACQ_DONE``
-       event with its job identifier, status and ring sequence, a job cut by the reset has none,
+     - ``AcqBand0Session`` pays for one capture of band 0 and runs on it every case that can
+       follow. A front-end reset first cuts a capture while a search of the held snapshot waits
+       behind it. Band 0 is then captured, with invalid samples in it, while memory codes are
+       loaded, with ``SLOT_IN_USE`` for a running channel and a queued job and ``LOAD_ERROR`` on
+       SLVERR and DECERR. The held snapshot is searched after the searched slot is reloaded (the
+       spectrum cache invalidation), for a C/A code, for a 31-chip code at 279 chips per ms, and by
+       a job rejected at start. A core reset in the third bin of a search, with a job queued
+       behind it, ends the session. ``AcqRejected`` checks rejected ``ACQ`` commands. Every
+       record is compared with the model in every field and has exactly one ``ACQ_DONE`` event
+       with its job identifier, status and ring sequence, a job cut by the core reset has none,
        and queued or refused jobs have none
+   * - ``test_top_acq_errors``
+     - Jobs that wait for a capture, or start one, while the front end is held in reset end with
+       status 2, and ``ACQ`` takes chip rates from 256 per millisecond. Neither test captures
    * - ``test_top_acq_time``
-     - A short search while 104 channels track 10.23 Mcps codes at 25% write-ready, checking the
-       cycles per segment and per bin. Under ``make acq-time``, a 10 ms capture, then 104 channels
-       and a 41-bin search of the held snapshot timed against 3.5 M cycles, with its record and
-       every dump checked against the model
+     - ``AcqBand1Session`` pays for one capture of band 1, taken with the LO at the IF, and a
+       front-end reset after its last sample leaves the job alone. Two searches of the held
+       snapshot are then timed while 104 channels track 10.23 Mcps codes at 25% write-ready,
+       checking the cycles per segment and per bin and every dump. A front-end reset in a capture
+       with a search queued behind it ends the session, and the search finds the held snapshot
+       dropped. Under ``make acq-time``, a 10 ms capture, then 104 channels and a 41-bin search
+       of the held snapshot timed against 3.5 M cycles, with its record and every dump checked
+       against the model
    * - ``test_top_codes``
      - Weil codes built by ``LEGENDRE_BUILD`` on both bands with the insertion across a window
-       boundary and the Legendre wrap, memory codes loaded under read backpressure, a read error,
-       slots in use, a reload between two searches, and ``UNIT_ABSENT`` without az_weil.
+       boundary and the Legendre wrap, memory codes loaded under read backpressure, and
+       ``UNIT_ABSENT`` without az_weil, for the acquisition pseudo-channel too.
        ``CODE_REFILL_MAX`` with 104 channels refilling at 10.23 Mcps (half on Weil codes where
        az_weil is built) is 0 before any channel runs, between 1 and the 1,456-cycle refill
        deadline while they run and after they stop, and 0 on the read after that
