@@ -50,6 +50,12 @@ class Harness:
         self.phase_ps = phase_ps
         self.log.info("front-end clock started %d ps after the core edge", phase_ps)
 
+    def stop_fe_clock(self):
+        """Stop the front-end clock low; start_fe_clock restarts it."""
+        self.fe_clock.stop()
+        self.fe_clock = None
+        self.dut.fe_clk.value = 0
+
     async def core_cycles(self, n):
         await ClockCycles(self.dut.core_clk, n)
 

@@ -16,6 +16,9 @@ ACQ_CHANNEL = 104
 CAPTURE_LEAD = 1200
 CUT_SAMPLES = 1000
 RESET_TIMEOUT = 40_000
+# Stop the front-end clock well past the slot of the first missing sample, at most 56 core
+# cycles after the last edge (FE_TO_SLOT and one slot), so that the FIFO is empty at its start
+PAUSE_PERIODS = 8
 M32 = 0xFFFF_FFFF
 RECORD_FIELDS = ("ring_seq", "job_id", "status", "bins", "coh", "noncoh", "snapshot_count",
                  "noise_floor", "peaks", "first_bin_hz", "invalid_samples", "saturated_frames")
@@ -239,6 +242,75 @@ class AcqTopTest(AzTest):
                                                  chips_per_ms, len(self.done)), running)
         assert busy == 0, "STATUS[12] still set with the queue empty in front-end reset"
 
+    # Sample discontinuity
+
+    async def pause_front_end_clock(self, periods):
+        """Stop the player, then the front-end clock for periods front-end periods, and restart
+        the clock at its phase with the numbering recalibrated. Returns the count that the last
+        sample before the gap must have and the count read in the gap."""
+        h = self.harness
+        await FallingEdge(self.dut.fe_clk)
+        self.dut.player_enable.value = 0
+        await ClockCycles(self.dut.fe_clk, 1)
+        await FallingEdge(self.dut.fe_clk)
+        h.stop_fe_clock()
+        edges = int(self.dut.fe_edges.value)
+        last = edges - h.sample_zero_edge
+        await ClockCycles(self.dut.core_clk, periods * regs.FE_RATIO)
+
+        # Clear the gap counter in the gap, as the recalibration needs
+        await self.axil.read(regs.SAMPLE_GAP_COUNT)
+        frozen = await self.sample_count()
+        assert int(self.dut.fe_edges.value) == edges, "the front-end clock did not stop"
+        await h.start_fe_clock(h.phase_ps)
+        await self.calibrate(base=frozen + 1)
+        return last, frozen
+
+    async def discontinuity_in_capture(self, band, code, chips_per_ms, job_id):
+        """A sample discontinuity (the FIFO empty at a slot) in a capture with a search queued
+        behind it. The capture ends with status 3 and the search, which finds no snapshot held,
+        with status 1."""
+        chips = codes.code_chips(code)
+        await self.axil.read(regs.DISCONTINUITY_COUNT)
+        await self.axil.write_ok(regs.ERR_STATUS, 1 << regs.ERR_DISCONTINUITY)
+        await self.events.drain()
+        seen = len(self.events.records)
+        start = await self.queue_capture_and_search(band, code, chips_per_ms, job_id)
+        last, frozen = await self.pause_front_end_clock(PAUSE_PERIODS)
+        self.progress("front-end clock stopped for %d periods at sample %d, %d samples into the "
+                      "capture of job %d", PAUSE_PERIODS, frozen, frozen - start, job_id)
+        assert frozen == last, f"sample count {frozen} in the gap, last sample pushed {last}"
+
+        # Compare both records with the model
+        cut, _ = await self.wait_acq_record(job_id, RESET_TIMEOUT, poll=256)
+        behind, _ = await self.wait_acq_record(job_id + 1, RESET_TIMEOUT, poll=256)
+        want_cut = self.model.sample_discontinuity(job_id, 3, 1, 1, 0, ring_seq=len(self.done))
+        self.check_record(cut, want_cut, frozen)
+        want_behind = self.model.run(job_id + 1, band, 1, 1, 500, 500, 1, chips, chips_per_ms,
+                                     len(self.done))
+        self.check_record(behind, want_behind, frozen)
+        assert (want_cut.status, want_behind.status, want_behind.snapshot_count) == (3, 1, 0), \
+            "the model does not cut the capture"
+        assert await self.acq_status() == 0, "STATUS[12] set after the last record"
+
+        # Check the event, its ACQ_DONE and the error counters
+        await self.events.drain()
+        new = self.events.records[seen:]
+        cuts = [(r.word1, r.sample_count) for r in new
+                if r.event_type == records.EV_SAMPLE_DISCONTINUITY]
+        self.progress("SAMPLE_DISCONTINUITY events (word 1, count): %s", cuts)
+        assert cuts == [(0x2, last)], \
+            f"SAMPLE_DISCONTINUITY events {cuts}, expected one (0x2, {last})"
+        done = [r.word1 for r in new if r.event_type == records.EV_ACQ_DONE]
+        want_done = [want_cut.done_event().word1, want_behind.done_event().word1]
+        assert done == want_done, \
+            f"ACQ_DONE word 1 {[hex(w) for w in done]}, model {[hex(w) for w in want_done]}"
+        count = await self.axil.read(regs.DISCONTINUITY_COUNT)
+        err = await self.axil.read(regs.ERR_STATUS)
+        assert count == 1, f"DISCONTINUITY_COUNT {count} after one discontinuity"
+        assert err >> regs.ERR_DISCONTINUITY & 1, f"ERR_STATUS 0x{err:x} misses the discontinuity"
+        await self.axil.write_ok(regs.ERR_STATUS, 1 << regs.ERR_DISCONTINUITY)
+
     async def front_end_reset_after_capture(self, job_id, start, ms):
         """A front-end reset once the capture of a running job has taken its last sample."""
         await self.wait_count(start + INPUT_PER_MS * ms + 500)
@@ -263,15 +335,17 @@ class AcqBand0Session(AcqTopTest, CodesTest):
 
     Band 0 carries a C/A code, a 31-chip m-sequence at 279 chips per ms, whose peaks need the
     suppression of 29 points, and a memory code, with invalid samples scattered through every
-    millisecond. A front-end reset first cuts a capture with a search queued behind it. The
-    capture that follows runs under code loads into the code RAM and serves a reload between two
-    searches of one memory code, searches of the two LFSR codes and a job rejected at start. A
-    core reset ends the session in the third bin of a search."""
+    millisecond. A front-end reset first cuts a capture with a search queued behind it, and a
+    pause of the front-end clock cuts another in the same way. The capture that follows runs
+    under code loads into the code RAM and serves a reload between two searches of one memory
+    code, searches of the two LFSR codes and a job rejected at start. A core reset ends the
+    session in the third bin of a search."""
 
     async def body(self):
         assert self.has_weil, "the session searches memory codes, which need az_weil"
         await self.bring_up(samples=self.band0_words())
         await self.front_end_reset_in_capture(0, GPS_CODE, 1023, job_id=1)
+        await self.discontinuity_in_capture(0, GPS_CODE, 1023, job_id=8)
         await self.capture_under_loads()
         await self.reload_between_searches()
         await self.search_lfsr_codes()
