@@ -135,17 +135,20 @@ Top-level tests
      - 104 channels on 1,023-chip codes at 10.23 Mcps with a dump every period and AXI write-ready
        held at 25%: no sample skipped and every dump delivered
    * - ``test_top_acq``
-     - ``AcqBand0Session`` pays for one capture of band 0 and runs on it every case that can
-       follow. A front-end reset first cuts a capture while a search of the held snapshot waits
-       behind it. Band 0 is then captured, with invalid samples in it, while memory codes are
-       loaded, with ``SLOT_IN_USE`` for a running channel and a queued job and ``LOAD_ERROR`` on
-       SLVERR and DECERR. The held snapshot is searched after the searched slot is reloaded (the
-       spectrum cache invalidation), for a C/A code, for a 31-chip code at 279 chips per ms, and by
-       a job rejected at start. A core reset in the third bin of a search, with a job queued
-       behind it, ends the session. ``AcqRejected`` checks rejected ``ACQ`` commands. Every
-       record is compared with the model in every field and has exactly one ``ACQ_DONE`` event
-       with its job identifier, status and ring sequence, a job cut by the core reset has none,
-       and queued or refused jobs have none
+     - ``AcqBand0Session`` pays for one capture of band 0 and runs on it every case that can follow.
+       A front-end reset first cuts a capture while a search of the held snapshot waits behind it. A
+       pause of eight periods in the front-end clock, which leaves the FIFO empty at a slot start,
+       then cuts another capture in the same way. That job ends with status 3 and the search behind
+       it is rejected at start, with one ``SAMPLE_DISCONTINUITY`` event (word 1 0x2) at the last
+       sample before the pause, ``DISCONTINUITY_COUNT`` at 1 and ``ERR_STATUS[2]`` set. Band 0 is
+       then captured, with invalid samples in it, while memory codes are loaded, with
+       ``SLOT_IN_USE`` for a running channel and a queued job and ``LOAD_ERROR`` on SLVERR and
+       DECERR. The held snapshot is searched after the searched slot is reloaded (the spectrum cache
+       invalidation), for a C/A code, for a 31-chip code at 279 chips per ms, and by a job rejected
+       at start. A core reset in the third bin of a search, with a job queued behind it, ends the
+       session. ``AcqRejected`` checks rejected ``ACQ`` commands. Every record is compared with the
+       model in every field and has exactly one ``ACQ_DONE`` event with its job identifier, status
+       and ring sequence, a job cut by the core reset has none, and queued or refused jobs have none
    * - ``test_top_acq_errors``
      - Jobs that wait for a capture, or start one, while the front end is held in reset end with
        status 2, and ``ACQ`` takes chip rates from 256 per millisecond. Neither test captures
