@@ -181,8 +181,9 @@ cycle late at the alignment, so the delay is stated to within one core cycle, bu
 alignment until the next reset, and every sample after an alignment has the same delay.
 
 If the FIFO is empty at a slot start or full at a push, a sample is lost. The sequencer then raises
-``SAMPLE_DISCONTINUITY``, counts it in ``DISCONTINUITY_COUNT``, empties the FIFO and realigns. This
-cannot happen with locked clocks and is reported, never hidden. It also ends an acquisition job
+``SAMPLE_DISCONTINUITY``, counts it in ``DISCONTINUITY_COUNT``, empties the FIFO and realigns. The
+event of an empty slot carries the count of the last sample popped before it, the value that
+``SAMPLE_COUNT`` reads until the next sample arrives. This cannot happen with locked clocks and is reported, never hidden. It also ends an acquisition job
 whose capture it meets, with status 3 (`Snapshot capture`_).
 
 Sample numbering
