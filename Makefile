@@ -54,10 +54,11 @@ $(addprefix lint-slang-,$(BUILDS)): lint-slang-%: $(DESIGN) $(MACROS)
 	@echo "lint $*: slang"
 	slang $(SLANG_FLAGS) $(addprefix -G ,$(PARAMS_$*)) -f $(MACROS) -f $(DESIGN)
 
-# Rows that run in Verilator, because the simulator takes about six times as long on the full
-# top level (tools/README.rst)
+# Rows that run in Verilator: the long top-level tests, because the simulator takes about six
+# times as long on the full top level (tools/README.rst), and the register tests whose assertions
+# sit in generate loops, so that both simulators check them
 VERILATOR_HOOK := dv/verilator.py
-VERILATOR_ROWS := full_verilator
+VERILATOR_ROWS := full_verilator host_verilator
 ROW_HOOKS := $(foreach r,$(VERILATOR_ROWS),--row-hook $(r)=$(VERILATOR_HOOK))
 
 # Run every unit and top-level test, the longest jobs first, with the formal proofs beside them
