@@ -537,24 +537,26 @@ module az_regs
   end
 
   // Count records dropped by disabled rings
-  for (genvar r = 0; r < NUM_RINGS; r++) begin : gen_drop_count
-    logic read_drop;
-    logic [WORD_W-1:0] drop_count;
+  logic [NUM_RINGS-1:0] read_drop;
+  logic [NUM_RINGS-1:0][WORD_W-1:0] drop_count;
 
-    assign read_drop = do_read && is_word(raddr, REG_RING_DROP0 + AXIL_ADDR_W'(4 * r));
-    assign drop_count = ring_drop_count_q[r];
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : gen_drop_count
+    assign read_drop[r]  = do_read && is_word(raddr, REG_RING_DROP0 + AXIL_ADDR_W'(4 * r));
+    assign drop_count[r] = ring_drop_count_q[r];
 
     always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
       if (!core_rst_ni) begin
         ring_drop_count_q[r] <= '0;
       end else begin
         ring_drop_count_q[r] <=
-            count_add(ring_drop_count_q[r], read_drop, ring_status_i[r].dropped);
+            count_add(ring_drop_count_q[r], read_drop[r], ring_status_i[r].dropped);
       end
     end
 
+    // Index signals declared outside the loop here. Verilator takes sampled expressions of the
+    // loop's own signals as equal in every iteration, so each would read the first one's past.
     `AZ_ASSERT(drop_count_moves_on_drop_or_read, core_clk_i, core_rst_ni,
-               ring_status_i[r].dropped == '0 && !read_drop |=> $stable(drop_count))
+               ring_status_i[r].dropped == '0 && !read_drop[r] |=> $stable(drop_count[r]))
   end
 
   // Clear the slices' refill maximum in the cycle that the read samples it
