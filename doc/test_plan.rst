@@ -40,8 +40,12 @@ Unit tests
        exact
    * - ``host``, ``host_nb1``
      - Register reset values and access types, strobes, latching reads, counters with a clearing
-       read in the same cycle, W1C against a new set, interrupts, the command FIFO, and every
-       dispatcher check and rejection against stubbed units
+       read in the same cycle, W1C against a new set, interrupts, the command FIFO, each ring's
+       ``RING_DROP_COUNT`` with drops on one ring at a time, and every dispatcher check and
+       rejection against stubbed units
+   * - ``host_verilator``
+     - The drop counts with drops on one ring at a time, run in Verilator as well, because the long
+       top-level tests run there and rely on its reading of the register block's assertions
    * - ``dma``
      - Every record layout, ring wrap, full and recovery, dropped dump copies, SLVERR and DECERR in
        mid-record, the events ring failing without an event, publication order under backpressure,
