@@ -161,8 +161,8 @@ With DC removal off, y = x and ``a`` holds. An invalid sample stays zero and lea
 
 AGC statistics are kept per band over windows of 2^``FE_CTRL.AGC_LOG2`` valid samples (after DC
 removal):
-``FE_AGC_MAG`` holds the sum of |I| + |Q| of the last complete window, and ``FE_AGC_SAT`` the number
-of components equal to -8 or 7 in it.
+``FE_AGC_MAG`` holds the sum of abs(I) + abs(Q) of the last complete window, and ``FE_AGC_SAT``
+the number of components equal to -8 or 7 in it.
 
 Slot sequencer
 ==============
@@ -240,7 +240,8 @@ Global registers
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [3:0] ring r has records to report (coalesced), [4] error (any ``ERR_STATUS`` bit set),
+     - [3:0] ring r has records to report (bit per ring, coalesced), [4] error (any ``ERR_STATUS``
+       bit set, cleared only in ``ERR_STATUS``),
        [5] PPS edge, [6] time mark captured
    * - 0x014
      - ``IRQ_ENABLE``
@@ -264,7 +265,8 @@ Global registers
      - ``CMD_OPCODE``
      - WO
      - \-
-     - [7:0] opcode. A write pushes {opcode, ``CMD_ARG0`` to ``CMD_ARG7``} into the command FIFO.
+     - [7:0] opcode. A write with ``WSTRB[0]`` set pushes {opcode, ``CMD_ARG0`` to ``CMD_ARG7``}
+       into the command FIFO. A write without it pushes nothing.
    * - 0x044
      - ``CMD_STATUS``
      - RO
@@ -399,7 +401,7 @@ Ring r (0 dumps, 1 measurements, 2 acquisition results, 3 events) has eight regi
      - RW
      - 0
      - [0] enable, [4:1] size log2 in records (1 to 15), [31:16] write-index copy offset in bytes
-       from the base, 8-byte aligned (0 means no memory copy)
+       from the base, 8-byte aligned, so its three low bits read 0 (0 means no memory copy)
    * - 0x0C
      - ``RING_WRITE_INDEX``
      - RO
@@ -872,7 +874,7 @@ SECONDARY_LOAD
 
 Copies a secondary code of m chips (1 to 2,048) into secondary slot q (0 to 3), in the same bit order
 as ``CODE_LOAD``. ARG0 [1:0] q, ARG1 and ARG2 ``src``, ARG3 [11:0] m - 1. Rejections:
-``BAD_ARGUMENT``, ``SLOT_IN_USE``, ``LOAD_ERROR``.
+``BAD_ARGUMENT`` (``src`` not 8-byte aligned, or m above 2,048), ``SLOT_IN_USE``, ``LOAD_ERROR``.
 
 LEGENDRE_BUILD
 ==============
@@ -1547,7 +1549,7 @@ The chips come from pseudo-channel 104 as chip 0, 1, 2 and on of the code, acros
 n of the replica is +65536 for chip floor(n x chips per ms / 8192) equal to 0 and -65536 for 1, with
 a zero imaginary part. The replica enters the forward transform with the bounds e = 13 and q = 17,
 which it meets exactly, so its spectrum C has exponent e_C = 13. C is cached in the transform's
-output order. Every replica has the same energy, so the square root of the sum of |C|^2 over the
+output order. Every replica has the same energy, so the square root of the sum of abs(C)^2 over the
 frame is 8192 x 65536 / 2^13 = 65,536, apart from the transform's rounding.
 
 Conjugate multiply
@@ -1567,11 +1569,11 @@ segment exponent is x = e_F + e_C + e_I - 26, so that y x 2^x approximates the c
 corr[n] = sum over p of w[p] x c[(p - n) mod 8192] / 64, where c is the replica divided by 65536.
 
 The bounds of Z hold for every frame. The part bound holds because Z has 18-bit parts. For the sum
-bound, write N(v) for the square root of the sum of |v|^2 over a frame. The frame's sum of
+bound, write N(v) for the square root of the sum of abs(v)^2 over a frame. The frame's sum of
 abs(Z_re) + abs(Z_im) is then at most sqrt(2) x N(X) x N(C) / 512 + 8,192 by the Cauchy-Schwarz
 inequality, the last term being the rounding of 16,384 parts. By Parseval's theorem N(X) is at most
-8192 x max|w| / 2^14 = 46,190, because |w| is at most 64 x sqrt(128) x 127.6 = 92,379 (127.6 is the
-largest magnitude of a table entry), and N(C) is 65,536. The rounding of the two transforms adds
+8192 x max abs(w) / 2^14 = 46,190, because abs(w) is at most 64 x sqrt(128) x 127.6 = 92,379
+(127.6 is the largest magnitude of a table entry), and N(C) is 65,536. The rounding of the two transforms adds
 less than 250 to each, so the sum stays below 8.5 x 10^6, about half of 31 x 2^19 = 16,252,928.
 
 The forward transform's bounds (`Doppler wipe-off`_, `Replica and spectrum`_) and the inverse
@@ -1603,8 +1605,8 @@ and s = 2 (E + k_c) - 24::
     p = round(m, -s)                                    for s < 0
 
 A cell's value is the sum of p over the ``noncoh`` groups, saturated to 2^32 - 1. It is therefore
-the non-coherent sum of |corr|^2 / 2^24. Because |corr| stays below 2^23.5, the largest value at
-``coh`` x ``noncoh`` = 16 is below 2^31, so neither the coherent sum nor the cell value can
+the non-coherent sum of abs(corr)^2 / 2^24. Because abs(corr) stays below 2^23.5, the largest value
+at ``coh`` x ``noncoh`` = 16 is below 2^31, so neither the coherent sum nor the cell value can
 saturate.
 
 Peaks and noise floor
@@ -1627,7 +1629,7 @@ early E, late L and the previous prompt:
 - phase error e_p in cycles: atan(Q_P / I_P) / 2 pi for Costas, atan2(Q_P, I_P) / 2 pi for a pilot,
 - frequency error e_f in cycles per dump: atan2(cross, dot) / 2 pi with cross = I' Q - Q' I and dot =
   I' I + Q' Q of the previous prompt (I', Q') and P, halved into the Costas range for data channels,
-- code error e_c: (|E| - |L|) / (|E| + |L|).
+- code error e_c: (abs(E) - abs(L)) / (abs(E) + abs(L)).
 
 Errors are in units of 2^-16 (cycles, cycles per dump, or the normalized code error). Each
 coefficient word holds a signed mantissa m in [23:0] and a right shift s in [28:24] (`Coefficients`_).
@@ -1924,7 +1926,7 @@ Bit synchronization
 
 az_bsync forms sums x_i of ``tint`` (1 or 3) consecutive 1 ms prompt I values, starting with the first
 dump that starts after the command is executed. The sums are scaled to the reference method's scale (a whole bit
-in a 3 ms sum is +3 or -3) by an amplitude estimate, the mean of |x_i| / ``tint`` over a head of
+in a 3 ms sum is +3 or -3) by an amplitude estimate, the mean of abs(x_i) / ``tint`` over a head of
 the first H = min(N, 32) sums, N being the minimum number of sums. For alignment a (0 to ppb - 1, ppb = periods per
 bit) and a data sequence d, millisecond m belongs to bit floor((m - a - 1) / ppb) + 1 and the template
 value of a sum is the sum of its milliseconds' bits. The squared-error metric of a hypothesis is
@@ -1978,7 +1980,7 @@ Sum x_i is the exact sum of ``tint`` consecutive 28-bit prompt I values (30 bits
 Scaling
 -------
 
-The amplitude estimate is S, the sum of |x_i| over the head of H = min(N, 32) sums, i = 0 to
+The amplitude estimate is S, the sum of abs(x_i) over the head of H = min(N, 32) sums, i = 0 to
 H - 1 (exact, below 2^34). Sums after the head do not change S, even when N is larger. Every sum,
 the head included, is then scaled to y_i, in units of 1/256 of a normalized millisecond (a whole bit
 in a 3 ms sum is near +/-768)::
@@ -2069,8 +2071,8 @@ as c(j) = +1 for 0 and -1 for 1, and m the slot's length, the correlation of pha
 
     corr(p) = sum over k of c((p + k) mod m) x s_k
 
-The phase found is the smallest p from 0 to m - 1 with the largest |corr(p)|, and the event reports
-it with |corr(p)| as magnitude (at most 4,095). The search adds each sign into the accumulator of
+The phase found is the smallest p from 0 to m - 1 with the largest abs(corr(p)), and the event
+reports it with abs(corr(p)) as magnitude (at most 4,095). The search adds each sign into the accumulator of
 k mod m and correlates once, after the last dump, so it takes a dump every other cycle. That pass
 takes about m x (ceil(min(P, m) / 64) + 1) + 10 cycles. It starts no earlier than a copy of the chips
 that begins with the command and takes about 66 x (ceil(m / 64) + ceil(min(P, m) / 64) + 1)
@@ -2240,12 +2242,14 @@ Acquisition record (ring 2, 64 bytes)
      - sample count of the snapshot's first sample
    * - 4
      - noise floor
-   * - 5, 6
-     - peak 1 value, then [12:0] code phase point (0 to 8,191) and [22:16] bin index
+   * - 5
+     - peak 1 value
+   * - 6
+     - peak 1 cell, [12:0] code phase point (0 to 8,191), [22:16] bin index
    * - 7, 8
-     - peak 2
+     - peak 2, as words 5 and 6
    * - 9, 10
-     - peak 3
+     - peak 3, as words 5 and 6
    * - 11
      - first Doppler bin in Hz
    * - 12
@@ -2285,7 +2289,7 @@ hold the sample count of the slot in which the event was raised, unless the type
        sequence of the job's acquisition record. Raised once per record, when the record enters the
        acquisition ring's queue, so it can arrive before the record is written to memory. A record
        offered to a disabled ring is discarded and its event carries sequence 0. The channel field
-is 0.
+       is 0.
    * - 0x20
      - ``SAMPLE_DISCONTINUITY``
      - [0] front-end reset, [1] FIFO empty at a slot, [2] FIFO full at a push
@@ -2310,15 +2314,15 @@ is 0.
      - [0] phase lock, [1] code lock, [7:4] generation
    * - 0x31
      - ``BITSYNC``
-     - [1:0] status (1 decided, 2 undecided, 3 aborted), [7:2] edge, [31:16] first dump sequence; words
-       2 and 3: 64 decided data signs, first bit in bit 0 (1 is -1)
+     - [1:0] status (1 decided, 2 undecided, 3 aborted), [6:2] edge, [31:16] first dump sequence;
+       words 2 and 3: 64 decided data signs, first bit in bit 0 (1 is -1)
    * - 0x32
      - ``SECONDARY``
      - [10:0] phase found, [11] applied, [13:12] status (1 found, 3 aborted), [31:16] correlation
        magnitude (saturating)
    * - 0x40
      - ``EPOCH``
-     - [31:0] epoch number; words 2 and 3: epoch sample count
+     - [15:0] epoch number (as in the measurement record); words 2 and 3: epoch sample count
    * - 0x41
      - ``TIME_MARK``
      - [3:0] slot phase; words 2 and 3: sample count

@@ -96,6 +96,8 @@
 #define AZ_CMD_STATUS_OPCODE_MASK   0xFFu
 #define AZ_CMD_STATUS_NUMBER_SHIFT  16u
 #define AZ_CMD_STATUS_NUMBER_MASK   0xFFFFu
+#define AZ_CMD_OPCODE_MASK          0xFFu
+#define AZ_CODE_REFILL_MAX_MASK     0xFFFFu
 
 /* TIME_MARK_PHASE and FE_DC */
 #define AZ_TIME_MARK_PHASE_MASK     0xFu
@@ -373,7 +375,7 @@ struct az_dump_record {
 struct az_meas_record {
     uint32_t header;
     uint32_t epoch;          /* [3:0] gen, [31:16] epoch number */
-    uint32_t code_chip;      /* [16:0] prompt chip, [31:17] period count [14:0] */
+    uint32_t code_chip;      /* [16:0] prompt chip, [31:17] period count bits [14:0] */
     uint32_t code_fraction;
     uint32_t carrier_phase;
     uint32_t carrier_cycles;
@@ -396,7 +398,7 @@ struct az_acq_peak {
 
 struct az_acq_record {
     uint32_t header;
-    uint32_t job;            /* [7:0] status, [15:8] bins, [19:16] coh, [27:20] noncoh */
+    uint32_t job;            /* [7:0] status, [15:8] bins, [19:16] coh - 1, [27:20] noncoh */
     uint32_t snapshot_lo;
     uint32_t snapshot_hi;
     uint32_t noise_floor;
@@ -458,6 +460,8 @@ struct az_event_record {
 #define AZ_EV_RING_DROPPED_MASK     0xFFFFu
 #define AZ_EV_LOCK_PHASE            (1u << 0)
 #define AZ_EV_LOCK_CODE             (1u << 1)
+#define AZ_EV_LOCK_GEN_SHIFT        4u
+#define AZ_EV_LOCK_GEN_MASK         0xFu
 #define AZ_EV_BSYNC_STATUS_MASK     0x3u
 #define AZ_EV_BSYNC_DECIDED         1u
 #define AZ_EV_BSYNC_UNDECIDED       2u
@@ -467,8 +471,13 @@ struct az_event_record {
 #define AZ_EV_BSYNC_FIRST_SHIFT     16u
 #define AZ_EV_SEC_PHASE_MASK        0x7FFu
 #define AZ_EV_SEC_APPLIED           (1u << 11)
+#define AZ_EV_SEC_STATUS_SHIFT      12u
+#define AZ_EV_SEC_STATUS_MASK       0x3u
+#define AZ_EV_SEC_FOUND             1u
+#define AZ_EV_SEC_ABORTED           3u
 #define AZ_EV_SEC_MAGNITUDE_SHIFT   16u
 #define AZ_EV_TIME_MARK_PHASE_MASK  0xFu
+#define AZ_EV_EPOCH_NUMBER_MASK     0xFFFFu
 #define AZ_EV_ACQ_JOB_MASK          0xFFu
 #define AZ_EV_ACQ_STATUS_SHIFT      8u
 #define AZ_EV_ACQ_STATUS_MASK       0xFFu
