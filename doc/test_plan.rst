@@ -26,11 +26,20 @@ Unit tests
      - Front end and time base: every sample reaches its slot in order, the sample-to-slot delay at
        three clock phases and under 150 ps of front-end jitter, random invalid samples, DC removal
        against the specified recurrence, sample counts and the PPS edge
+   * - ``fe_agc``
+     - AGC statistics: the magnitude sum and the saturated count of every complete window of valid
+       samples, with invalid samples left out
+   * - ``time_epoch``
+     - The epoch schedule of the time base: epochs on E + kN, their numbers from 0 after each
+       ``EPOCH``, their counts and events, and a stop with N = 0
    * - ``codeng``
      - LFSR codes of degree 2 to 17 against galois and the model, GPS C/A PRNs 1 to 8, truncated
        and short-cycled codes, codes of 2 to 31 chips, slews, setup and teardown with refills in
        flight, 105 requesters at full load with the refill latency, the secondary-code RAM, reset
        in traffic
+   * - ``codeng_stages``
+     - Tap and initial-state bits above a register's stage count, which must not change a chip of
+       Gold or single-register codes
    * - ``corr_2x2``, ``corr_full``, ``corr_fullscale``
      - Correlator dumps and measurements bit-exact against the channel model: every spacing, BOC,
        secondary codes, multi-period dumps, updates inside a dump, an update written in the cycle
@@ -38,10 +47,14 @@ Unit tests
        refill in flight, a stop just after a boundary, epochs, late start, full dump FIFOs, a smoke
        test at 8 slices of 13 contexts, and one 20 ms dump of full-scale input whose sums must be
        exact
+   * - ``corr_refill_max``
+     - The correlator's refill maximum at the limits of its field: a refill that wraps the slice's
+       cycle count and one that saturates at 0xFFFF
    * - ``host``, ``host_nb1``
      - Register reset values and access types, strobes, latching reads, counters with a clearing
-       read in the same cycle, W1C against a new set, interrupts, the command FIFO, and every
-       dispatcher check and rejection against stubbed units
+       read in the same cycle, W1C against a new set, interrupts, the command FIFO, write address
+       and data offered independently, and every dispatcher check and rejection against stubbed
+       units
    * - ``dma``
      - Every record layout, ring wrap, full and recovery, dropped dump copies, SLVERR and DECERR in
        mid-record, the events ring failing without an event, publication order under backpressure,
@@ -110,12 +123,22 @@ Unit tests
 Top-level tests
 ===============
 
+The top-level modules run on ``az_tb`` in the rows of ``dv/tests.txt``. Row ``full`` runs the smoke,
+host, reset, refill and ring modules in the simulator, and row ``full_verilator`` runs the other
+long modules in Verilator. Rows ``nb1``, ``noweil`` and ``noloop`` run the smoke test on the reduced
+builds, ``noweil_codes`` runs ``test_top_codes`` without az_weil, and ``noloop_firmware`` runs
+``test_top_firmware`` without az_loop.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
 
    * - Module
      - What it checks
+   * - ``test_top_smoke``
+     - ``Smoke`` identifies the build from ``CONFIG``, tracks one channel on each band bit-exact
+       against the model and checks that every command that needs a unit or band the build leaves
+       out is rejected with ``UNIT_ABSENT``
    * - ``test_top_host``
      - Register reset values, the command FIFO filling (SLVERR on the 33rd push), rejected
        commands and their events, ring wrap, ring full and recovery, SLVERR and DECERR in mid-record
@@ -211,7 +234,27 @@ Top-level tests
 Cover points
 ============
 
-The RTL carries ``AZ_COVER`` properties for the cases that the tests must reach: a discontinuity, a
-full asynchronous FIFO, a full command FIFO push, a clearing read meeting an increment, a W1C write
-meeting a new set, an epoch token and a PPS edge. Coverage of these and of lines and branches is
-measured once the coverage target exists.
+The RTL carries ``AZ_COVER`` properties for the cases that the tests must reach. ``make coverage``
+reports the hits of every cover point in the RTL and fails when one is never hit. These seven belong
+to this plan:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Cover point
+   * - A sample discontinuity
+     - ``discontinuity_seen`` in ``az_fe.sv``
+   * - A full asynchronous FIFO
+     - ``write_side_full`` in ``az_async_fifo.sv``
+   * - A push into a full command FIFO
+     - ``push_refused_seen`` in ``az_regs.sv``
+   * - A clearing read meeting an increment
+     - ``clear_meets_increment`` in ``az_regs.sv``
+   * - A W1C write meeting a new set
+     - ``w1c_meets_set`` in ``az_regs.sv``
+   * - An epoch token
+     - ``epoch_marked`` in ``az_time.sv``
+   * - A PPS edge
+     - ``pps_edge`` in ``az_time.sv``
