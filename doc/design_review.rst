@@ -32,7 +32,7 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - ``dma`` test_dump_copy_dropped, ``test_top_host`` RingFullAndRecovery, ``corr_2x2``
        test_dump_fifo_full; ``loop_directed`` every_dump_taken_at_full_rate, ``bsync_directed``
        dump_every_cycle (each branch takes aligned bursts of 104 dumps and one every cycle);
-       ``test_top_full`` EverythingAtOnce (every ring full in turn while the units run)
+       ``test_top_full`` RingsUnderFault (every ring full in turn while the units run)
    * - DR-02
      - Record 40 of the dump ring gets SLVERR while 41 to 47 get OKAY. The index stalls, or a torn
        record looks valid. With the events ring full nothing says which slot failed, and a rejected
@@ -98,7 +98,8 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - Peak, second peak and noise are updated during the last segment's write.
      - ``acq_directed`` segment_and_bin_timing, ``acq_directed_budget`` (41 bins, coh 1, noncoh
        10 in 3,391,617 cycles at unit level); ``test_top_acq_time`` AcqBand1Session;
-       ``make acq-time`` (3,383,677 cycles at the top level under the full tracking load)
+       ``make acq-time`` (3,383,677 cycles at the top level under the full tracking load, measured
+       on earlier RTL and not run again since)
    * - DR-10
      - The delay from a sample to its slot varies by 13 or more cycles after each reset, so PPS and
        time marks cannot be placed to one cycle.
