@@ -21,7 +21,7 @@ MACRO_MODELS = $(shell grep -v '^\s*\(#\|//\)' $(MACROS))
 LINT_FLAGS := --top-module $(TOP) lint/verilator.vlt -Wall
 SLANG_FLAGS := --top $(TOP) -f lint/slang.f --error-limit=0 -Wextra -Werror
 
-.PHONY: ci lint test test-times elab synth synth-unit clean $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
+.PHONY: ci lint lint-docs test test-times elab synth synth-unit clean $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
 # Run every check, even after one fails, and report the wall time and the processor time of each
 # stage; the shell's children times include every process that the stage waited for
@@ -43,8 +43,8 @@ ci:
 	echo "stage times:"; cat $(CI_TIMES); \
 	if [ -n "$$failed" ]; then echo "make ci: failed:$$failed"; exit 1; fi
 
-# Lint every shipped build with Verilator and slang
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+# Lint every shipped build with Verilator and slang, and check the reference documents
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) lint-docs
 
 $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%: $(DESIGN) $(MACROS)
 	@echo "lint $*: Verilator"
@@ -53,6 +53,12 @@ $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%: $(DESIGN) $(MACROS)
 $(addprefix lint-slang-,$(BUILDS)): lint-slang-%: $(DESIGN) $(MACROS)
 	@echo "lint $*: slang"
 	slang $(SLANG_FLAGS) $(addprefix -G ,$(PARAMS_$*)) -f $(MACROS) -f $(DESIGN)
+
+# Check the interface specification, the register header, the test plan and the design review
+# against the RTL and the tests, and every make target that a document names
+lint-docs: $(DESIGN) $(MACROS)
+	@echo "lint: reference documents"
+	$(PYTHON) dv/check_docs.py --build build/check_docs
 
 # Rows that run in Verilator, because the simulator takes about six times as long on the full
 # top level (tools/README.rst)
