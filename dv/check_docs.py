@@ -189,6 +189,16 @@ def bits_of(fields):
     return {bit for low, high in fields for bit in range(low, high + 1)}
 
 
+def bit_spans(bits):
+    spans = []
+    for bit in sorted(bits):
+        if spans and spans[-1][1] == bit - 1:
+            spans[-1] = (spans[-1][0], bit)
+        else:
+            spans.append((bit, bit))
+    return set(spans)
+
+
 # Read the register header
 class Header:
     def __init__(self, check):
@@ -315,8 +325,10 @@ class Rtl:
         self.params = self.localparams(self.package)
         self.enums = {}
         self.enum_widths = {}
+        packages = "".join(read(os.path.relpath(path, ROOT)) for path in
+                           sorted(glob.glob(os.path.join(ROOT, "rtl", "*_pkg.sv"))))
         for match in re.finditer(r"typedef enum (?:logic \[(\d+):0\]|int unsigned) \{(.*?)\} (\w+);",
-                                 self.package, re.S):
+                                 packages, re.S):
             values = {}
             for name, value in re.findall(r"(\w+)\s*=\s*([^,\n]+)", match.group(2)):
                 values[name] = sv_number(value.strip())
@@ -341,10 +353,14 @@ class Rtl:
     def elaborate(self, build):
         os.makedirs(build, exist_ok=True)
         out = os.path.join(build, "ast.json")
+        scopes = ["u_regs", "u_dma", "u_fe", "u_time", "gen_loop.u_loop", "u_bsync", "u_corr",
+                  "u_acq", "u_dispatch"]
         command = ["slang", "--top", "az_top", "-f", "rtl/az_macros_sim.f", "-f", "rtl/az_top.f",
-                   "--ast-json", out, "--ast-json-scope", "az_top.u_regs",
-                   "--ast-json-scope", "az_top.u_dma", "-q"]
-        print("elaborating the register file and the ring writer with slang", flush=True)
+                   "--ast-json", out, "-q"]
+        for scope in scopes:
+            command += ["--ast-json-scope", f"az_top.{scope}"]
+        print("elaborating the register file, the ring writer and the event sources with slang",
+              flush=True)
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
         if result.returncode != 0:
             self.check.fail("slang", f"elaboration failed: {result.stdout}{result.stderr}")
@@ -360,9 +376,9 @@ class Rtl:
             return abs(int(match.group(1)) - int(match.group(2))) + 1
         if type_name in ("logic", "bit", "reg", "logic signed", "bit signed"):
             return 1
-        if type_name in ("int", "int unsigned"):
+        if type_name in ("int", "int unsigned", "integer"):
             return 32
-        match = re.fullmatch(r"\d+ az_pkg::(\w+)", type_name)
+        match = re.fullmatch(r"\d+ \w+::(\w+)", type_name)
         if match and match.group(1) in self.enum_widths:
             return self.enum_widths[match.group(1)]
         self.check.fail(where, f"width of type {type_name!r} not known")
@@ -409,6 +425,25 @@ class Rtl:
         if kind in ("IntegerLiteral", "UnbasedUnsizedIntegerLiteral"):
             return set() if sv_number(node["value"]) == 0 else {(0, width - 1)}
         return {(0, width - 1)}
+
+    def bits(self, node, word=False):
+        """Bits that an expression can set. A field narrower than its word leaves the word's upper
+        bits at zero, and a field inside a concatenation counts at its own width."""
+        width = self.width(node["type"], "event word")
+        kind = node["kind"]
+        value = node.get("constant") or (node["value"] if "Literal" in kind else None)
+        if value is not None:
+            value = sv_number(value)
+            return {bit for bit in range(width) if value >> bit & 1}
+        if kind == "Concatenation":
+            bits, position = set(), 0
+            for operand in reversed(node["operands"]):
+                bits |= {bit + position for bit in self.bits(operand)}
+                position += self.width(operand["type"], "event word")
+            return bits
+        if kind == "Conversion" and word:
+            return {bit for bit in self.bits(node["operand"], True) if bit < width}
+        return set(range(width))
 
     def words(self, statements, target, where, variables=None):
         """Word fields written by a list of statements into an array of words."""
@@ -536,6 +571,48 @@ class Rtl:
                 register = "CHAN_STATUS" if name == "status_hit" else "CHAN_LOSS"
                 layouts[register] = self.layout(assignment["right"], REGS_CHAN)
         return layouts
+
+
+def symbol_name(node):
+    return (node.get("symbol") or "?").split()[-1]
+
+
+def event_sources(rtl):
+    """Bits of word 1 that each event type can set, over every place in the RTL that raises it."""
+    found = {}
+
+    def add(event, bits):
+        found.setdefault(event, set()).update(bits)
+
+    for pattern in find(rtl.ast, lambda n: n.get("kind") == "StructuredAssignmentPattern"):
+        setters = {m["member"].split()[-1]: m["expr"] for m in pattern.get("memberSetters", [])}
+        if "event_type" in setters and "word1" in setters:
+            add(symbol_name(setters["event_type"]), rtl.bits(setters["word1"], True))
+    for statements in find(rtl.ast, lambda n: n.get("kind") == "List"):
+        types = {}
+        for statement in statements["list"]:
+            expr = statement.get("expr", {})
+            left = expr.get("left", {})
+            if expr.get("kind") == "Assignment" and left.get("kind") == "MemberAccess" \
+                    and left["member"].split()[-1] == "event_type":
+                types[left["value"].get("symbol")] = symbol_name(expr["right"])
+        for variable, event in types.items():
+            for assignment in find(statements, lambda n: n.get("kind") == "Assignment"):
+                left, select = assignment["left"], None
+                if left["kind"] in ("RangeSelect", "ElementSelect"):
+                    left, select = left["value"], left
+                if left.get("kind") != "MemberAccess" or left["member"].split()[-1] != "word1" \
+                        or left["value"].get("symbol") != variable:
+                    continue
+                if select is None:
+                    add(event, rtl.bits(assignment["right"], True))
+                elif select["kind"] == "ElementSelect":
+                    add(event, {rtl.constant(select["selector"], {}, event)})
+                else:
+                    high = rtl.constant(select["left"], {}, event)
+                    low = rtl.constant(select["right"], {}, event)
+                    add(event, set(range(low, high + 1)))
+    return found
 
 
 def find(node, predicate):
@@ -1033,6 +1110,7 @@ def check_records(check, tables, text, header, rtl):
                      rtl.function_words("pack_event").get(0), fields)
     values = check_enumeration(check, table, ["Type", "Name"], "event_type_e", "EV_", "AZ_EV_",
                                rtl, header)
+    sources = event_sources(rtl)
     for row in table.rows[1:]:
         name = literal(row[1])
         if name not in values:
@@ -1042,9 +1120,14 @@ def check_records(check, tables, text, header, rtl):
         if name not in EVENT_FIELDS:
             check.fail(where, f"no header fields are named for event {name}")
             continue
+        fields = bit_ranges(word1, split_families=False)
         check.expect(where, f"{name} word 1 fields of the header's macros",
-                     header.fields([f"AZ_EV_{stem}" for stem in EVENT_FIELDS[name]], where),
-                     bit_ranges(word1, split_families=False))
+                     header.fields([f"AZ_EV_{stem}" for stem in EVENT_FIELDS[name]], where), fields)
+        if f"EV_{name}" not in sources:
+            check.fail(where, f"no place in the RTL raises EV_{name}")
+        else:
+            check.expect(where, f"{name} word 1 bits that the RTL sets",
+                         bit_spans(sources[f"EV_{name}"]), bit_spans(bits_of(fields)))
 
         # Status values, where the RTL names them
         status = re.search(r"status \(([^)]*)\)", word1)
