@@ -136,9 +136,9 @@ builds, ``noweil_codes`` runs ``test_top_codes`` without az_weil, and ``noloop_f
    * - Module
      - What it checks
    * - ``test_top_smoke``
-     - ``Smoke`` identifies the build from ``CONFIG``, tracks one channel on each band bit-exact
-       against the model and checks that every command that needs a unit or band the build leaves
-       out is rejected with ``UNIT_ABSENT``
+     - ``Smoke`` identifies the build from ``CONFIG`` and tracks one channel on each band
+       bit-exact against the model. In the one-band build a start on band 1 must be rejected with
+       ``UNIT_ABSENT``
    * - ``test_top_host``
      - Register reset values, the command FIFO filling (SLVERR on the 33rd push), rejected
        commands and their events, ring wrap, ring full and recovery, SLVERR and DECERR in mid-record
