@@ -955,8 +955,10 @@ def check_registers(check, tables, text, header, rtl):
     documented = {r.name for r in registers}
     for name in sorted(set(rtl_registers.addresses) - documented):
         check.fail(INTERFACE, f"register {name} of the RTL is not in the register map")
-    print(f"  {len(registers)} registers; reset values driven from outside the register file's "
-          f"own flops, left to the host unit test: {', '.join(unchecked_resets)}", flush=True)
+    print(f"  {len(registers)} registers; fields composed in the RTL: {', '.join(sorted(layouts))}; "
+          f"write masks: {', '.join(sorted(rtl_registers.masks))}", flush=True)
+    print(f"  reset values driven from outside the register file's own flops, left to the host "
+          f"unit test: {', '.join(unchecked_resets)}", flush=True)
     return registers
 
 
