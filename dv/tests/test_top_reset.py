@@ -79,7 +79,8 @@ class FrontEndResetAlone(ResetTest):
 
 @pyuvm.test(timeout_time=20000, timeout_unit="us")
 class CoreResetAlone(ResetTest):
-    """A core reset in mid-traffic resets everything, and the first access lands in cycle 3."""
+    """A core reset in mid-traffic resets everything, and the first access completes at the fifth
+    core clock edge after the release."""
 
     async def body(self):
         self.mem.seed(self.seed)
