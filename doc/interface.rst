@@ -228,7 +228,8 @@ Global registers
      - ``FE_CTRL``
      - RW
      - 0x0000_0C00
-     - [0] DC removal band 0, [1] DC removal band 1, [11:8] AGC_LOG2 (8 to 15, default 12)
+     - [0] DC removal band 0, [1] DC removal band 1, [11:8] AGC_LOG2 (8 to 15, default 12; 0 to 7
+       are accepted and not specified)
    * - 0x00C
      - ``STATUS``
      - RO
