@@ -114,16 +114,21 @@ You can reproduce each row with the command in it. Every unit but ``az_acq`` was
 with the parameters that it has inside the full design. One correlator slice stands for all eight,
 and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of every unit
 is routed, with no router DRC violation. Slacks are the worst over all paths of the corner,
-including the reset's recovery and removal checks. The wall time is that of the whole target with 3
-cores, on a machine shared with other jobs, so it can differ by a factor of two between runs of the
-same size.
+including the reset's recovery and removal checks. The wall time is that of the whole target on a
+machine shared with other jobs, so it can differ by a factor of two between runs of the same size.
+The rows of ``az_codeng``, ``az_regs``, ``az_dispatch`` and of ``az_acq`` with its parts ran on 4
+cores (``PNR_CORES=4``), the others on 3.
 
-Every row is from ``syn/unit.sdc``. The rows of ``az_weil``, ``az_corr_slice``, ``az_loop`` and the
-top level of ``az_acq`` are from the current RTL and the current ``syn/config.mk``, which keeps a
-halo of 4 um round each macro. The other rows were laid out with the former halo of 2 um and were
-not run again since. At 2 um the macro placer set two of the four register files of the loop
-engine's dump queue 2.3 um apart with their pin edges facing, and the router ended ``az_loop`` with
-367 violations, all at those pins. The same RTL at 4 um routes with none.
+Every row is from the current RTL and ``syn/unit.sdc``. Every row but those of ``az_fe``,
+``az_time``, ``az_dma`` and ``az_bsync`` is also from the current ``syn/config.mk``, which keeps a
+halo of 4 um round each macro. Those four units were laid out with the former halo of 2 um, and
+their RTL has not changed since. ``az_fe``, ``az_time`` and ``az_dma`` have no macros, and the flow
+reads the halo only when a unit has macros, so their rows hold for the current configuration too
+(``az_acq_peak``, which has none either, gave the same cells and slacks at both halos). The row of
+``az_bsync`` (126 macros) is from the 2 um halo, and the unit was not laid out again at 4 um. At
+2 um the macro placer set two of the four register files of the loop engine's dump queue 2.3 um
+apart with their pin edges facing, and the router ended ``az_loop`` with 367 violations, all at
+those pins. The same RTL at 4 um routes with none.
 
 .. list-table::
    :header-rows: 1
@@ -138,11 +143,11 @@ engine's dump queue 2.3 um apart with their pin edges facing, and the router end
      - Wall time
    * - ``make pnr UNIT=az_codeng``
      - 21,711
-     - 25,987 (5)
-     - +163.9, +729.9
-     - +64.6, +19.4
-     - proved, 66 s
-     - 489 s
+     - 26,436 (5)
+     - +107.6, +686.2
+     - +63.6, +17.2
+     - proved, 59 s
+     - 231 s
    * - ``make pnr UNIT=az_fe``
      - 4,662
      - 5,738 (0)
@@ -166,68 +171,68 @@ engine's dump queue 2.3 um apart with their pin edges facing, and the router end
      - 492 s
    * - ``make pnr UNIT=az_regs``
      - 26,092
-     - 35,170 (7)
-     - +289.5, +570.1
-     - +59.3, +20.4
-     - proved, 90 s
-     - 471 s
+     - 35,398 (7)
+     - +290.3, +537.9
+     - +58.1, +18.8
+     - proved, 59 s
+     - 411 s
    * - ``make pnr UNIT=az_dispatch``
      - 15,082
-     - 20,628 (3)
-     - +294.1, +540.0
-     - +32.7, +17.0
-     - proved, 31 s
-     - 355 s
+     - 20,555 (3)
+     - +275.2, +564.5
+     - +43.8, +19.0
+     - proved, 16 s
+     - 181 s
    * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=0"``
-     - 62,439
-     - 68,420 (29)
-     - +147.1, +803.4
-     - +50.9, +20.4
-     - proved, 350 s
-     - 1,206 s
+     - 62,778
+     - 69,784 (29)
+     - +153.9, +795.6
+     - +46.8, +15.6
+     - proved, 207 s
+     - 1,116 s
    * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=1"``
-     - 65,686
-     - 71,553 (29)
-     - +151.3, +804.4
-     - +60.9, +14.0
-     - proved, 123 s
-     - 502 s
+     - 65,741
+     - 71,706 (29)
+     - +167.7, +793.6
+     - +60.1, +10.3
+     - proved, 95 s
+     - 606 s
    * - ``make pnr UNIT=az_acq_feed``
      - 5,552
-     - 11,961 (16)
-     - +87.4, +485.1
-     - +60.6, +22.6
-     - proved, 13 s
-     - 368 s
+     - 10,292 (16)
+     - +76.5, +510.4
+     - +33.7, +19.2
+     - proved, 18 s
+     - 352 s
    * - ``make pnr UNIT=az_acq_accum``
      - 5,421
-     - 7,175 (12)
-     - +268.5, +532.4
-     - +49.7, +17.0
-     - proved, 6 s
-     - 140 s
+     - 7,149 (12)
+     - +169.2, +504.9
+     - +47.0, +13.6
+     - proved, 9 s
+     - 159 s
    * - ``make pnr UNIT=az_acq_product``
      - 4,154
-     - 5,432 (8)
-     - +179.5, +530.1
-     - +53.4, +19.4
-     - proved, 37 s
-     - 303 s
+     - 5,438 (8)
+     - +187.0, +475.0
+     - +48.1, +19.3
+     - proved, 14 s
+     - 120 s
    * - ``make pnr UNIT=az_acq_peak``
      - 13,886
      - 15,732 (0)
      - +438.2, +976.8
      - +36.1, +22.0
-     - proved, 11 s
-     - 206 s
+     - proved, 15 s
+     - 172 s
    * - ``make pnr UNIT=az_acq PNR_BOXES="az_acq_feed az_acqfft az_acq_product az_acq_accum
        az_acq_peak"``
-     - 14,241
-     - 19,601 (0)
-     - +402.9, +647.4
-     - +29.3, +22.2
-     - proved, 22 s
-     - 201 s
+     - 14,255
+     - 19,452 (0)
+     - +459.2, +634.9
+     - +28.5, +22.1
+     - proved, 33 s
+     - 240 s
    * - ``make pnr UNIT=az_bsync``
      - 135,130
      - 161,797 (126)
@@ -268,14 +273,14 @@ the word of the sample FIFO, as in ``syn/constraints.sdc``. The timer finds no c
 the unit passes ``make pnr``.
 
 Every row passes ``make pnr``. The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373
-um and a clock tree of about 360 ps at the slow corner and 240 ps at the fast corner, while the
-minimum input delay (94 ps) is taken from the clock at the port. The repair therefore buffers every
-input path for hold at the fast corner, and those buffers also lie on the paths at the slow corner.
+um and a clock tree of about 300 ps at the slow corner and 180 ps at the fast corner, while the
+minimum input delay (94 ps) is taken from the clock at the port. The repair therefore buffers the
+input paths for hold at the fast corner, and those buffers also lie on the paths at the slow corner.
 When the input ``capture_abort_i`` reached the enables of the capture counter directly, that path
 missed setup at the slow corner by 62.4 ps. The feed now registers the abort at its port and stops
 the capture a cycle later, which is safe because the front end sends no sample after its abort. The
-worst setup path at the slow corner now runs from the input ``snap_valid_i`` through the increment
-of the capture index, also behind hold buffers, with 87.4 ps to spare.
+worst setup path at the slow corner now runs between registers, from the Doppler bin
+(``bin_hz_q``) through a carry chain into ``multiply_bits_q``, with 76.5 ps to spare.
 
 Hold at the fast corner
 =======================
@@ -290,6 +295,8 @@ former constraints, with 40 ps of uncertainty on hold as well as setup, and the 
 unit grew from 42,326 to 85,186 cells with 36,735 hold buffers. The flow's own hold repair stops
 at 20% more instances (10,436 buffers in ``az_dma``), so ``pnr/hold.tcl`` repeats the repair with
 a larger budget after the clock tree, and the flow repairs again after global routing.
+The extracted slack at the fast corner still ends below 20 ps in most units, down to 10.3 ps in
+the inverse transform, but none is negative.
 
 Large units
 ===========
@@ -300,7 +307,7 @@ former constraints and an earlier RTL (``make pnr UNIT=az_corr_slice PARAMS="SLI
 CONTEXTS=5 NUM_BANDS=2"``, setup +170.7 ps and +768.7 ps, hold +37.2 ps and +12.0 ps).
 
 ``az_acq`` is laid out as its parts and its own top level. With both transforms inside it
-synthesizes to 162,525 cells (``make synth-unit UNIT=az_acq``), and it was not laid out whole,
+synthesizes to 163,256 cells (``make synth-unit UNIT=az_acq``), and it was not laid out whole,
 because the flow places only the platform's RAM macros and cannot take a laid-out transform as a
 macro. These parts have rows in the table:
 
