@@ -98,8 +98,7 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - Peak, second peak and noise are updated during the last segment's write.
      - ``acq_directed`` segment_and_bin_timing, ``acq_directed_budget`` (41 bins, coh 1, noncoh
        10 in 3,391,617 cycles at unit level); ``test_top_acq_time`` AcqBand1Session;
-       ``make acq-time`` (3,383,677 cycles at the top level under the full tracking load, measured
-       on earlier RTL and not run again since)
+       ``make acq-time`` (3,383,698 cycles at the top level under the full tracking load)
    * - DR-10
      - The delay from a sample to its slot varies by 13 or more cycles after each reset, so PPS and
        time marks cannot be placed to one cycle.

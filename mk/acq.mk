@@ -5,7 +5,7 @@ ACQ_TIME_OUT := build/acq-time
 .PHONY: acq-time
 
 # Run the 41-bin search of the time target alone in Verilator, as make test runs the long top-level
-# tests; it takes about three and a half hours in the simulator
+# tests; it takes about an hour there
 acq-time: $(DESIGN) $(MACROS) dv/tb/tb.f
 	@mkdir -p $(ACQ_TIME_OUT)
 	@echo "full_verilator az_tb rtl/az_macros_sim.f,rtl/az_top.f,dv/tb/tb.f dv/tests/test_top_acq_time.py -" > $(ACQ_TIME_OUT)/tests.txt
