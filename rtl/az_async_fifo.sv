@@ -62,7 +62,9 @@ module az_async_fifo #(
   logic rd_empty_q;
   logic [LEVEL_WIDTH-1:0] wr_gray_synced;
 
-  // Hold both sides in reset while either reset is asserted
+  // Hold both sides in reset while either reset is asserted. Both resets must come from ports,
+  // never from another synchronizer, whose output can start low and then never fall, which in
+  // simulation would leave a side without a reset edge.
   assign both_rst_n = wr_rst_ni && rd_rst_ni;
 
   az_reset_sync #(

@@ -13,6 +13,7 @@ module az_fe
     input  logic          [  NUM_BANDS*8-1:0]       fe_sample_i,
     input  logic                                    core_clk_i,
     input  logic                                    core_rst_ni,
+    input  logic                                    core_port_rst_ni,
     input  logic          [NUM_BANDS_MAX-1:0]       dc_enable_i,
     input  logic          [              3:0]       agc_log2_i,
     input  logic          [      COUNT_W-1:0]       sample_count_i,
@@ -104,7 +105,8 @@ module az_fe
     end
   end
 
-  // Cross into the core clock
+  // Cross into the core clock. The FIFO synchronizes both resets into each of its sides, so it
+  // takes them as they arrive at the ports.
   logic core_pop;
   fe_entry_t core_entry;
   logic core_empty;
@@ -116,13 +118,13 @@ module az_fe
       .DEPTH_LOG2(FE_FIFO_DEPTH_LOG2)
   ) u_fifo (
       .wr_clk_i  (fe_clk_i),
-      .wr_rst_ni (fe_rst_n),
+      .wr_rst_ni (fe_rst_ni),
       .wr_push_i (!fe_full),
       .wr_data_i (fe_entry),
       .wr_full_o (fe_full),
       .wr_level_o(fe_level),
       .rd_clk_i  (core_clk_i),
-      .rd_rst_ni (core_rst_ni),
+      .rd_rst_ni (core_port_rst_ni),
       .rd_pop_i  (core_pop),
       .rd_data_o (core_entry),
       .rd_empty_o(core_empty),

@@ -38,7 +38,9 @@ if {[llength $fe_clock_port] > 0} {
   set_input_delay -max [expr {0.30 * $fe_period}] -clock fe_clk $fe_inputs
   set_input_delay -min [expr {0.05 * $fe_period}] -clock fe_clk $fe_inputs
 
-  # Cross between the clocks only into the synchronizer wrappers (instances named u_*_sync)
+  # Cross between the clocks only into the synchronizer wrappers (instances named u_*_sync). Both
+  # reset ports reach the reset synchronizers of the two sides of the sample FIFO directly, so
+  # these exceptions also cover the reset crossings.
   set_false_path -from [get_clocks fe_clk] -to [get_cells -hierarchical *_sync.*]
   set_false_path -from [get_clocks core_clk] -to [get_cells -hierarchical *_sync.*]
 

@@ -48,6 +48,7 @@ async def test_agc_windows(dut):
     rng = random.Random(77)
     dut.fe_rst_ni.value = 1
     dut.core_rst_ni.value = 1
+    dut.core_port_rst_ni.value = 1
     dut.fe_valid_i.value = 0
     dut.fe_sample_i.value = 0
     dut.dc_enable_i.value = 0
@@ -61,6 +62,7 @@ async def test_agc_windows(dut):
     await Timer(1, unit="ns")
     dut.fe_rst_ni.value = 0
     dut.core_rst_ni.value = 0
+    dut.core_port_rst_ni.value = 0
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.core_clk_i, CORE_PERIOD_PS, unit="ps").start())
     cocotb.start_soon(Clock(dut.fe_clk_i, FE_PERIOD_PS, unit="ps").start())
@@ -68,6 +70,7 @@ async def test_agc_windows(dut):
     dut.fe_rst_ni.value = 1
     await ClockCycles(dut.core_clk_i, 3)
     dut.core_rst_ni.value = 1
+    dut.core_port_rst_ni.value = 1
 
     # Send invalid entries until the sequencer runs, then a stream with some invalid entries
     await ClockCycles(dut.fe_clk_i, 20)
