@@ -9,6 +9,7 @@ import random
 
 import cocotb
 import numpy as np
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
@@ -48,8 +49,8 @@ class CaptureBench:
         dut.fe_fast.value = 0
 
         # Give both resets a falling edge before the testbench's first clock edge at 940 ps
-        dut.core_rst_n.value = 1
-        dut.fe_rst_n.value = 1
+        dut.core_rst_n.value = Immediate(1)
+        dut.fe_rst_n.value = Immediate(1)
         await Timer(1, unit="ps")
         dut.core_rst_n.value = 0
         dut.fe_rst_n.value = 0

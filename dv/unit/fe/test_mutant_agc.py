@@ -4,6 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 CORE_PERIOD_PS = 1880
@@ -46,9 +47,11 @@ def random_word(rng):
 async def test_agc_windows(dut):
     """Each complete window of 2^AGC_LOG2 valid samples gives its sums, invalid samples excluded."""
     rng = random.Random(77)
-    dut.fe_rst_ni.value = 1
-    dut.core_rst_ni.value = 1
-    dut.core_port_rst_ni.value = 1
+    dut.fe_clk_i.value = Immediate(0)
+    dut.core_clk_i.value = Immediate(0)
+    dut.fe_rst_ni.value = Immediate(1)
+    dut.core_rst_ni.value = Immediate(1)
+    dut.core_port_rst_ni.value = Immediate(1)
     dut.fe_valid_i.value = 0
     dut.fe_sample_i.value = 0
     dut.dc_enable_i.value = 0
@@ -58,7 +61,9 @@ async def test_agc_windows(dut):
     dut.capture_valid_i.value = 0
     dut.capture_i.value = 0
 
-    # Give both resets a falling edge before the first clock, whatever the start state
+    # Give every reset a falling edge before the first clock, whatever the start state. The
+    # clocks and resets above are written before the first evaluation, so that no copy of a port
+    # sees an edge at time zero.
     await Timer(1, unit="ns")
     dut.fe_rst_ni.value = 0
     dut.core_rst_ni.value = 0

@@ -4,6 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 CLOCK_PERIOD_PS = 1880
@@ -44,7 +45,8 @@ class TimeBench:
 
     async def start(self):
         dut = self.dut
-        dut.core_rst_ni.value = 1
+        dut.core_clk_i.value = Immediate(0)
+        dut.core_rst_ni.value = Immediate(1)
         dut.slot_start_i.value = 0
         dut.slot_phase_i.value = 0
         dut.slot_i.value = 0
@@ -56,7 +58,9 @@ class TimeBench:
         dut.time_mark_i.value = 0
         dut.ev_ready_i.value = 1
 
-        # Give the reset a falling edge before the first clock, whatever the start state
+        # Give the reset a falling edge before the first clock, whatever the start state. The
+        # clock and reset above are written before the first evaluation, so that no copy of a port
+        # sees an edge at time zero.
         await Timer(1, unit="ns")
         dut.core_rst_ni.value = 0
         await Timer(1, unit="ns")

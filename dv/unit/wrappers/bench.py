@@ -55,12 +55,14 @@ class StreamBench:
         dut.clk_i.value = Immediate(0)
         dut.rst_ni.value = Immediate(1)
 
-        # Pulse the reset before the clock starts, so the random start state is cleared
+        # Assert the reset a nanosecond before the clock's first edge, so that the random start
+        # state is cleared before any edge samples it
         await Timer(1, unit="ns")
         dut.rst_ni.value = 0
         dut.in_valid_i.value = 0
         dut.in_data_i.value = 0
         dut.out_ready_i.value = 0
+        await Timer(1, unit="ns")
         start_clock(dut)
         cocotb.start_soon(self.driver())
         await self.cycles(3)

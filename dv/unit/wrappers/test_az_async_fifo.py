@@ -5,6 +5,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 FAST_PERIOD_PS = 1880
@@ -59,15 +60,20 @@ class Bench:
     async def start(self):
         dut = self.dut
 
-        # Pulse both resets before the clocks start, so the random start state is cleared
-        dut.wr_rst_ni.value = 1
-        dut.rd_rst_ni.value = 1
+        # Hold the clocks low and the resets high from before the first evaluation, then assert
+        # both resets a nanosecond before the first clock edge, so that the random start state is
+        # cleared before any edge samples it
+        dut.wr_clk_i.value = Immediate(0)
+        dut.rd_clk_i.value = Immediate(0)
+        dut.wr_rst_ni.value = Immediate(1)
+        dut.rd_rst_ni.value = Immediate(1)
         await Timer(1, unit="ns")
         dut.wr_rst_ni.value = 0
         dut.rd_rst_ni.value = 0
         dut.wr_push_i.value = 0
         dut.wr_data_i.value = 0
         dut.rd_pop_i.value = 0
+        await Timer(1, unit="ns")
 
         # Offset the clocks so that no edge of one meets an edge of the other
         half_grid = FAST_PERIOD_PS // 2

@@ -4,6 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, Timer
 
 FAST_PERIOD_PS = 1880
@@ -19,12 +20,18 @@ async def count_pulses(dut, counts):
 
 async def run(dut, source_period, destination_period, seed):
     rng = random.Random(seed)
-    dut.src_rst_ni.value = 1
-    dut.dst_rst_ni.value = 1
+
+    # Hold the clocks low and the resets high from before the first evaluation, then assert both
+    # resets a nanosecond before the first clock edge
+    dut.src_clk_i.value = Immediate(0)
+    dut.dst_clk_i.value = Immediate(0)
+    dut.src_rst_ni.value = Immediate(1)
+    dut.dst_rst_ni.value = Immediate(1)
     dut.pulse_i.value = 0
     await Timer(1, unit="ns")
     dut.src_rst_ni.value = 0
     dut.dst_rst_ni.value = 0
+    await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.src_clk_i, source_period, unit="ps").start())
     await Timer(rng.randrange(3, FAST_PERIOD_PS // 2 - 3), unit="ps")
     cocotb.start_soon(Clock(dut.dst_clk_i, destination_period, unit="ps").start())
