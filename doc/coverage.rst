@@ -252,11 +252,14 @@ the FIFO-empty and lost-sample paths of the slot sequencer in ``az_fe.sv``.
 Differences from the simulator
 ==============================
 
-Every testbench releases each reset at time zero, asserts it before the first clock edge and then
-releases it as before. The cocotb testbenches assert it 1 ns after time zero, before they start
-the clock, and the SystemVerilog testbenches a quarter of a core period after it. A design that
-starts from random values therefore sees a real reset edge, and its reset synchronizers are cleared
-before the first clock edge.
+Every testbench holds each reset deasserted at time zero, asserts it before the first clock edge and
+then releases it. The cocotb testbenches assert it 1 ns after time zero, before they start the clock
+(the capture bench 1 ps after it, before its own clock's first edge), and the SystemVerilog
+testbenches a quarter of a core period after it. A design that starts from random values therefore
+sees a real reset edge, and its reset synchronizers are cleared before the first clock edge. The
+wrapper and front-end benches also write their clocks low and their resets high before the model's
+first evaluation, and the wrapper benches start their clocks 1 ns after the resets assert, for the
+reasons given below.
 
 ``make test`` runs the unit rows, and ``test_top_smoke``, ``test_top_host`` and ``test_top_reset``
 of the top-level rows, a second time as rows named ``<row>:rand``. It leaves out ``loop_model``,
@@ -283,18 +286,28 @@ split a module into one job per test.
        ``test_top_reset`` of ``full``
      - simulator, seed 1
      - 18 passed
-   * - ``dma``, ``corr_2x2`` and ``weil`` with the new tests, and the nine wrapper and front-end
-       rows of the Verilator runs below, with ``make test TESTS="..."``
+   * - ``dma``, ``corr_2x2`` and ``weil`` with the new tests, and nine wrapper and front-end
+       rows, with ``make test TESTS="..."``, before the reset changes
      - simulator, seed 1
      - 61 passed, and the same 61 from X
-   * - ``wrap_fifo_depth5``, ``wrap_fifo_depth4``, ``wrap_fifo_ram_flops``,
-       ``wrap_fifo_ram_macro``, ``wrap_skid``
+   * - ``wrap_skid``
      - Verilator, seed 1
-     - 5 passed, with no assertion report
-   * - ``fe_phase0``, ``fe_phase_mid``, ``fe_phase_end``, ``fe_jitter``
-     - Verilator, seed 1
-     - the testbench's own checks passed, and every row failed on two assertion reports at the
-       first core clock edge
+     - 1 passed, with no assertion report
+   * - the 13 front-end and FIFO rows below, before the reset changes
+     - Verilator, seeds 1 to 5
+     - 23 tests a seed, with 4, 12, 2, 10 and 11 failures on seeds 1 to 5, each an assertion
+       report at a first edge
+   * - the same rows on the current RTL and testbenches
+     - Verilator, seeds 1 to 5
+     - 23 passed on every seed, with no assertion report
+   * - the same rows, each with its own ``:rand`` copy
+     - simulator, seeds 1 to 5
+     - 15 passed on every seed (``fe_capture`` by its shortest test), and the 9 tests of
+       ``fe_capture`` passed on every seed when run together
+   * - the same rows, ``test_top_smoke`` of the four builds and ``test_top_reset``, with
+       ``make test TESTS="..."``, from X and in the ``:rand`` rows that it adds
+     - simulator, seed 1
+     - 42 passed
    * - ``dma``, ``corr_2x2``, ``weil``
      - Verilator, seed 1
      - 52 passed, with no assertion report
@@ -308,27 +321,43 @@ failed in the run of its whole module and passed when it was run alone, from X a
 start.
 
 The Verilator rows ran with ``make coverage COVERAGE_ROWS="..." COVERAGE_JOBS=1``, whose initial
-state is random by default. The wrapper benches write the clock low and the reset high as immediate
-values, before the model's first evaluation. Verilator keeps a copy of each port in every module,
-each with its own random start value, and a value written the usual way lands only after that
-evaluation, so a copy of the clock that started low saw a rising edge at time zero. The assertions
-of ``az_fifo_ram.sv`` and of its output stage reported at that edge until the benches wrote the
-values this way.
+state is random by default. The front-end and FIFO rows (``fe_phase0``, ``fe_phase_mid``,
+``fe_phase_end``, ``fe_jitter``, ``fe_agc``, ``fe_capture``, ``time_epoch``, ``wrap_async_fifo``,
+``wrap_fifo_depth5``, ``wrap_fifo_depth4``, ``wrap_fifo_ram_flops``, ``wrap_fifo_ram_macro`` and
+``wrap_pulse_sync``) ran the way that target runs them, with ``VERILATOR_COVERAGE=1 python3
+dv/run_tests.py --hook dv/verilator.py --seed N``, where the seed also seeds Verilator's random
+start. Their coverage data was not merged or reported.
 
-In the four ``fe_*`` rows, on seed 1 only, Verilator still gives assertion reports, although the
-testbench's checks pass. The cause is in the RTL, and the testbench cannot remove it. The front
-end's reset synchronizer (``u_fe_reset_sync`` in ``az_fe.sv``) starts low, and its output is the
-write-side reset of the sample FIFO. The FIFO resets both of its own synchronizers from the AND of
-its two side resets, which is therefore low from time zero and never falls when the port resets
-do. The read-side synchronizer keeps its random high output until the first core clock edge
-(0.94 ns), where ``read_level_in_range`` and ``empty_matches_level`` of ``az_async_fifo.sv`` sample
-the random read side. The write-side synchronizer is left the same way until the first front-end
-clock edge. The testbench could make that reset fall only by clocking the front end out of reset
-before asserting it, which would run the front end from its random state. Seeds 2 to 4 and the
-zero start give no report.
+Those runs found three causes of assertion reports at the first edges, one in the RTL and two in
+the testbenches:
 
-Not run from a random start: the other top-level modules, the reduced top levels in Verilator,
-and the unit rows in Verilator apart from the twelve listed above.
+- The sample FIFO resets the synchronizers of each side from the AND of its two reset inputs. The
+  front end used to feed it the output of its own reset synchronizer and the synchronized core
+  reset. A synchronizer output that starts low never falls when the reset ports assert, so the
+  AND gave no edge, and the FIFO's side synchronizers kept their random outputs until their first
+  clock edge, where the FIFO's assertions sampled the random side. The read side reported at the
+  first core edge on seed 1 (``fe_*`` rows), and the write side at the first front-end edge on
+  seeds 2, 4 and 5 (``fe_capture``, ``fe_agc``). The front end now gives the FIFO the reset ports
+  themselves (``fe_rst_ni``, and the block's ``core_rst_ni`` on its port ``core_port_rst_ni``),
+  so every reset synchronizer takes its reset from ports, never from another synchronizer.
+  Silicon resets either form, because a flop's asynchronous reset acts on its level, but an
+  ``always_ff`` block reacts only to the edge. With the former wiring put back in a copy of the RTL,
+  the current benches still report on seed 1 (``fe_phase0``) and seed 2 (every test of
+  ``fe_capture``). The simulator's random start gave no report with the former wiring on seed 1,
+  so only these Verilator runs, which CI does not make, would see it come back.
+- A bench that started its clock in the same instant as it asserted the reset gave the design a
+  rising edge there, at which the state from before the reset was sampled. The address checks of
+  the register file in ``az_fifo_ram``, which has no reset, reported at that edge on seeds 2 and 3.
+  The wrapper benches now start their clocks 1 ns after the resets assert.
+- Verilator keeps a copy of each port in every module, each with its own random start value, and a
+  value written the usual way lands only after the model's first evaluation, so a copy of a clock
+  that started low saw a rising edge at time zero (``wrap_async_fifo`` on seeds 4 and 5,
+  ``fe_agc`` on seed 2). The benches now write their clocks low and their resets high as immediate
+  values, before that evaluation.
+
+Not run from a random start: the other top-level modules, the reduced top levels in Verilator, and
+the unit rows in Verilator other than the 13 rows above, ``wrap_skid``, ``dma``, ``corr_2x2`` and
+``weil``.
 
 Verilator 5.052 counts no hit on a ``case`` arm that ends in ``return`` inside a function, although
 it counts the function's body on every call. The arms of ``carrier_cos`` and ``carrier_sin`` in
@@ -381,6 +410,7 @@ which has no RTL. The full and reduced top levels were not run from a random sta
 ``test_top_smoke``.
 
 Since that run, ``make coverage`` has run only the rows named in the cover-point and random-start
-tables above: ``dma``, ``corr_2x2`` and ``weil`` with the new tests (52 passed), the five wrapper
-rows that share the changed reset sequence, and the four front-end rows. The full run was not
-repeated, so the figures per unit predate the new tests and the removed cover point.
+tables above: ``dma``, ``corr_2x2`` and ``weil`` with the new tests (52 passed), ``wrap_skid``, and
+the 13 front-end and FIFO rows on seeds 1 to 5, whose data was not merged. The full run was not
+repeated, so the figures per unit predate the new tests, the removed cover point and the reset
+changes of the front end.

@@ -118,12 +118,13 @@ including the reset's recovery and removal checks. The wall time is that of the 
 cores, on a machine shared with other jobs, so it can differ by a factor of two between runs of the
 same size.
 
-Every row is from ``syn/unit.sdc``. The rows of ``az_weil``, ``az_corr_slice``, ``az_loop`` and the
-top level of ``az_acq`` are from the current RTL and the current ``syn/config.mk``, which keeps a
-halo of 4 um round each macro. The other rows were laid out with the former halo of 2 um and were
-not run again since. At 2 um the macro placer set two of the four register files of the loop
-engine's dump queue 2.3 um apart with their pin edges facing, and the router ended ``az_loop`` with
-367 violations, all at those pins. The same RTL at 4 um routes with none.
+Every row is from ``syn/unit.sdc``. The rows of ``az_fe``, ``az_weil``, ``az_corr_slice``,
+``az_loop`` and the top level of ``az_acq`` are from the current RTL and the current
+``syn/config.mk``, which keeps a halo of 4 um round each macro. ``az_fe`` ran on 2 cores. The other
+rows were laid out with the former halo of 2 um and were not run again since. At 2 um the macro
+placer set two of the four register files of the loop engine's dump queue 2.3 um apart with their
+pin edges facing, and the router ended ``az_loop`` with 367 violations, all at those pins. The same
+RTL at 4 um routes with none.
 
 .. list-table::
    :header-rows: 1
@@ -143,13 +144,13 @@ engine's dump queue 2.3 um apart with their pin edges facing, and the router end
      - +64.6, +19.4
      - proved, 66 s
      - 489 s
-   * - ``make pnr UNIT=az_fe``
-     - 4,662
-     - 5,738 (0)
-     - +356.3, +673.9
-     - +27.7, +14.2
-     - proved, 9 s
-     - 113 s
+   * - ``make pnr UNIT=az_fe PNR_CORES=2``
+     - 4,666
+     - 5,739 (0)
+     - +333.4, +673.9
+     - +28.4, +15.1
+     - proved, 6 s
+     - 86 s
    * - ``make pnr UNIT=az_time``
      - 3,345
      - 4,497 (0)
@@ -264,8 +265,10 @@ clocks and leaves out the guard against glitches.
 
 ``az_fe`` is timed in both of its clocks. Its front-end side (``fe_clk_i``) is clocked at 13 core
 periods, and the paths between the two clocks are cut only into the synchronizer wrappers and from
-the word of the sample FIFO, as in ``syn/constraints.sdc``. The timer finds no constraint gap, and
-the unit passes ``make pnr``.
+the word of the sample FIFO, as in ``syn/constraints.sdc``. Both reset ports (``fe_rst_ni`` and
+``core_port_rst_ni``) reach the reset synchronizers of both sides of the sample FIFO, and those
+exceptions cut these paths too. The timer finds no constraint gap, and the unit passes ``make
+pnr``.
 
 Every row passes ``make pnr``. The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373
 um and a clock tree of about 360 ps at the slow corner and 240 ps at the fast corner, while the
