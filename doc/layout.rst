@@ -119,16 +119,16 @@ machine shared with other jobs, so it can differ by a factor of two between runs
 The rows of ``az_codeng``, ``az_regs``, ``az_dispatch`` and of ``az_acq`` with its parts ran on 4
 cores (``PNR_CORES=4``), the others on 3.
 
-Every row is from the current RTL and ``syn/unit.sdc``. Every row but those of ``az_fe``,
-``az_time``, ``az_dma`` and ``az_bsync`` is also from the current ``syn/config.mk``, which keeps a
-halo of 4 um round each macro. Those four units were laid out with the former halo of 2 um, and
-their RTL has not changed since. ``az_fe``, ``az_time`` and ``az_dma`` have no macros, and the flow
-reads the halo only when a unit has macros, so their rows hold for the current configuration too
-(``az_acq_peak``, which has none either, gave the same cells and slacks at both halos). The row of
-``az_bsync`` (126 macros) is from the 2 um halo, and the unit was not laid out again at 4 um. At
-2 um the macro placer set two of the four register files of the loop engine's dump queue 2.3 um
-apart with their pin edges facing, and the router ended ``az_loop`` with 367 violations, all at
-those pins. The same RTL at 4 um routes with none.
+Every row is from the current RTL and ``syn/unit.sdc``. Every row but those of ``az_time``,
+``az_dma`` and ``az_bsync`` is also from the current ``syn/config.mk``, which keeps a halo of 4 um
+round each macro. Those three units were laid out with the former halo of 2 um, and their RTL has not
+changed since. ``az_time`` and ``az_dma`` have no macros, and the flow reads the halo only when a
+unit has macros, so their rows hold for the current configuration too (``az_acq_peak``, which has
+none either, gave the same cells and slacks at both halos). The row of ``az_bsync`` (126 macros) is
+from the 2 um halo, and the unit was not laid out again at 4 um. ``az_fe`` ran on 2 cores. At 2 um
+the macro placer set two of the four register files of the loop engine's dump queue 2.3 um apart
+with their pin edges facing, and the router ended ``az_loop`` with 367 violations, all at those
+pins. The same RTL at 4 um routes with none.
 
 .. list-table::
    :header-rows: 1
@@ -148,13 +148,13 @@ those pins. The same RTL at 4 um routes with none.
      - +63.6, +17.2
      - proved, 59 s
      - 231 s
-   * - ``make pnr UNIT=az_fe``
-     - 4,662
-     - 5,738 (0)
-     - +356.3, +673.9
-     - +27.7, +14.2
-     - proved, 9 s
-     - 113 s
+   * - ``make pnr UNIT=az_fe PNR_CORES=2``
+     - 4,666
+     - 5,739 (0)
+     - +333.4, +673.9
+     - +28.4, +15.1
+     - proved, 6 s
+     - 86 s
    * - ``make pnr UNIT=az_time``
      - 3,345
      - 4,497 (0)
@@ -269,8 +269,10 @@ clocks and leaves out the guard against glitches.
 
 ``az_fe`` is timed in both of its clocks. Its front-end side (``fe_clk_i``) is clocked at 13 core
 periods, and the paths between the two clocks are cut only into the synchronizer wrappers and from
-the word of the sample FIFO, as in ``syn/constraints.sdc``. The timer finds no constraint gap, and
-the unit passes ``make pnr``.
+the word of the sample FIFO, as in ``syn/constraints.sdc``. Both reset ports (``fe_rst_ni`` and
+``core_port_rst_ni``) reach the reset synchronizers of both sides of the sample FIFO, and those
+exceptions cut these paths too. The timer finds no constraint gap, and the unit passes ``make
+pnr``.
 
 Every row passes ``make pnr``. The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373
 um and a clock tree of about 300 ps at the slow corner and 180 ps at the fast corner, while the
