@@ -61,10 +61,11 @@ lint-docs: $(DESIGN) $(MACROS)
 	$(PYTHON) dv/check_docs.py --build build/check_docs
 
 # Rows that run in Verilator: the long top-level tests, because the simulator takes about six
-# times as long on the full top level (tools/README.rst), and the register tests whose assertions
-# sit in generate loops, so that both simulators check them
+# times as long on the full top level (tools/README.rst); the register tests whose assertions sit in
+# generate loops, so that both simulators check them; and a front-end and a sample FIFO test from
+# Verilator's random initial state, which gives every synchronizer a random start value
 VERILATOR_HOOK := dv/verilator.py
-VERILATOR_ROWS := full_verilator host_verilator
+VERILATOR_ROWS := full_verilator host_verilator fe_phase0_verilator wrap_async_fifo_verilator
 ROW_HOOKS := $(foreach r,$(VERILATOR_ROWS),--row-hook $(r)=$(VERILATOR_HOOK))
 
 # Run every unit and top-level test, the longest jobs first, with the formal proofs beside them

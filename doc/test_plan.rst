@@ -26,6 +26,10 @@ Unit tests
      - Front end and time base: every sample reaches its slot in order, the sample-to-slot delay at
        three clock phases and under 150 ps of front-end jitter, random invalid samples, DC removal
        against the specified recurrence, sample counts and the PPS edge
+   * - ``fe_phase0_verilator``, ``wrap_async_fifo_verilator``
+     - The same front-end and asynchronous FIFO tests in Verilator, from its random initial state,
+       which shows a synchronizer that its reset leaves without an edge; the simulator's random
+       two-state start did not show it
    * - ``fe_agc``
      - AGC statistics: the magnitude sum and the saturated count of every complete window of valid
        samples, with invalid samples left out
