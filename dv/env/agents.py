@@ -82,10 +82,15 @@ class AxilAgent(uvm_component):
         return resp
 
     async def push_when_room(self, command, poll=32):
-        """Push once the FIFO has room, as firmware does."""
-        while (await self.read(regs.CMD_STATUS)) & 0x3F >= regs.CMD_FIFO_DEPTH - 1:
+        """Push once the FIFO has room, as firmware does. Returns CMD_STATUS as read before the
+        push, whose upper half is the command's number."""
+        while True:
+            status = await self.read(regs.CMD_STATUS)
+            if status & 0x3F < regs.CMD_FIFO_DEPTH - 1:
+                break
             await ClockCycles(self.dut.core_clk, poll)
         await self.push_ok(command)
+        return status
 
     async def push_ok(self, command):
         resp = await self.push(command)

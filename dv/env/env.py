@@ -173,7 +173,7 @@ class AzTest(uvm_test):
     # Commands
 
     async def command(self, command):
-        await self.axil.push_when_room(command)
+        return await self.axil.push_when_room(command)
 
     async def wait_event(self, predicate, timeout_cycles=50_000, poll=64):
         ring = self.events
@@ -212,11 +212,23 @@ class AzTest(uvm_test):
         self.secondaries[slot] = np.asarray(chips, dtype=np.uint8)
         return done
 
-    async def start_channel(self, channel, code, start_count, band=0, code_rate=0, chip=0,
-                            fraction=0, carrier_rate=0, carrier_phase=0, spacing=15,
-                            dump_periods=1, sec_index=0):
+    async def start_channel(self, channel, code, start_count, **settings):
         """CHAN_CODE and CHAN_START for one channel, mirrored in the scoreboard's model."""
         await self.command(commands.chan_code(channel, code))
+        return await self.start_coded(channel, code, start_count, **settings)
+
+    async def start_all(self, plan, start_count):
+        """Every CHAN_CODE of a plan of (channel, code, settings), then every CHAN_START, so that
+        few arguments change from one push to the next."""
+        for channel, code, _ in plan:
+            await self.command(commands.chan_code(channel, code))
+        for channel, code, settings in plan:
+            await self.start_coded(channel, code, start_count, **settings)
+
+    async def start_coded(self, channel, code, start_count, band=0, code_rate=0, chip=0,
+                          fraction=0, carrier_rate=0, carrier_phase=0, spacing=15, dump_periods=1,
+                          sec_index=0):
+        """CHAN_START for a channel whose code is staged, mirrored in the scoreboard's model."""
         await self.command(commands.chan_start(channel, band, carrier_rate, code_rate, fraction,
                                                chip, start_count, carrier_phase, spacing,
                                                sec_index=sec_index, dump_periods=dump_periods))
@@ -237,13 +249,28 @@ class AzTest(uvm_test):
         return model.next_count + steps
 
     async def check_dumps(self, margin_samples=2000):
-        """Drain the dump ring and compare every dump that closed before the current count."""
+        """Compare every dump that closed before the current count, once all of them have
+        arrived or margin_samples have passed, and every later one that has arrived."""
         now = await self.sample_count()
-        await self.wait_samples(margin_samples)
+        self.scoreboard.advance(now)
+        count = now
+        while self.scoreboard.missing(now) and count < now + margin_samples:
+            await self.wait_samples(16)
+            await self.dumps.poll_once()
+            count = await self.sample_count()
         await self.dumps.drain()
         end = await self.sample_count()
         self.scoreboard.advance(end + 1)
         compared = self.scoreboard.compare(now)
         self.scoreboard.check()
         self.progress("%d dumps bit-exact against the model up to sample %d", compared, now)
+        return compared
+
+    async def check_measurements(self, upto):
+        """Drain the measurement ring and compare every measurement taken before upto. Run the
+        model up to the current count first, so that it holds every measurement drained."""
+        await self.rings[regs.RING_MEAS].drain()
+        self.scoreboard.advance(await self.sample_count() + 1)
+        compared = self.scoreboard.compare_measurements(upto)
+        self.scoreboard.check()
         return compared

@@ -93,6 +93,16 @@ class Scoreboard(uvm_subscriber):
             wrong = {n: (s, w) for n, s, w in zip(names, seen.key(), want.key()) if s != w}
             self.errors.append(f"channel {number} dump {expected.seq}: (seen, model) {wrong}")
 
+    def missing(self, upto):
+        """Model dumps whose boundary lies before upto that have not arrived."""
+        count = 0
+        for model in self.retired + list(self.models.values()):
+            number = model.number
+            seen = {r.seq for r in self.dumps[(number, model.gen)]}
+            count += sum(1 for d in model.dumps if d.boundary_count < upto and d.seq not in seen
+                         and (number, d.seq) not in self.excused)
+        return count
+
     def compare(self, upto):
         """Every model dump whose boundary lies before upto must have arrived, equal and in order."""
         count = 0

@@ -234,9 +234,7 @@ class FirmwareLoops(FirmwareTest):
             tags = [d.tag for d in self.scoreboard.dumps[(steered.channel, 1)]]
             assert tags[2:STEERED_DUMPS] == [k & 0xFF for k in range(1, STEERED_DUMPS - 1)], \
                 f"channel {steered.channel}: tags {tags[:8]} ..., expected one more per dump from dump 2"
-        await self.rings[regs.RING_MEAS].drain()
-        measured = self.scoreboard.compare_measurements(await self.sample_count() - PERIOD)
-        self.scoreboard.check()
+        measured = await self.check_measurements(await self.sample_count() - PERIOD)
         assert measured >= 2 * (STEERED_DUMPS - 20) // 10, f"only {measured} measurements compared"
         self.progress("%d dumps and %d measurements bit-exact with the updates at their boundaries",
                       compared, measured)

@@ -170,9 +170,7 @@ class UpdateOnCoincidence(TrackTest):
         assert self.next_boundary(30, after) == wrap, "model boundary differs from the wrap sample"
         await self.wait_count(wrap + 2000)
         await self.check_dumps()
-        await self.rings[regs.RING_MEAS].drain()
-        assert self.scoreboard.compare_measurements(wrap + 1) == 1
-        self.scoreboard.check()
+        assert await self.check_measurements(wrap + 1) == 1
         event = await self.wait_event(lambda r: r.event_type == records.EV_EPOCH)
         assert event.fields() == dict(number=0, count=wrap), f"epoch event {event.fields()}"
         dumps = self.scoreboard.dumps[(30, 1)]
@@ -236,9 +234,7 @@ class EpochMeasurements(TrackTest):
         await self.wait_count(first + 5 * period + 10)
         end = await self.sample_count()
         await self.check_dumps()
-        await self.rings[regs.RING_MEAS].drain()
-        count = self.scoreboard.compare_measurements(end)
-        self.scoreboard.check()
+        count = await self.check_measurements(end)
         assert count >= 15, f"only {count} measurements compared"
         epoch_count = await self.axil.read64(regs.EPOCH_COUNT_LO)
         now = await self.sample_count()
