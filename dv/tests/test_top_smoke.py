@@ -30,11 +30,11 @@ class Smoke(AzTest):
 
         # Track one channel on each band
         now = await self.sample_count()
-        start = now + 2048
+        start = now + 256
         await self.start_channel(3, SHORT_CODE, start, band=0, code_rate=FAST_RATE)
         if self.num_bands > 1:
             await self.start_channel(70, GOLD_31, start, band=1, code_rate=FAST_RATE, spacing=7)
-        await self.wait_count(start + 1500)
+        await self.wait_count(start + 1600)
         compared = await self.check_dumps()
         assert compared >= 20, f"only {compared} dumps compared"
 
