@@ -62,7 +62,7 @@ class LfsrCodes(TrackTest):
         await self.load_secondary(0, [1, 0, 0, 1, 1, 1, 0, 1, 0, 0, 0, 0, 1, 0, 1, 1, 0, 0, 1, 0])
         await self.load_secondary(1, [0, 1, 1, 0, 1, 0, 0])
         now = await self.sample_count()
-        start = now + 2048
+        start = now + 512
         plan = [
             (0, codes.lfsr(5, TAPS5, 0x1F), 0, dict(code_rate=rate(0.4))),
             (1, gold31, band1, dict(code_rate=rate(0.4), carrier_rate=rate(0.01), spacing=7)),
@@ -78,12 +78,13 @@ class LfsrCodes(TrackTest):
             (53, codes.gold(TAPS5, TAPS5B, 0x1F, 0x03, len=31, stages_a=5, stages_b=5, boc=2,
                             sec_slot=1), band1,
              dict(code_rate=rate(0.1), sec_index=6, chip=30, fraction=0xF000_0000, spacing=15)),
-            (103, codes.lfsr(9, TAPS9, 0x0F3, length=511), 0, dict(code_rate=rate(0.45), dump_periods=3)),
+            (103, codes.lfsr(9, TAPS9, 0x0F3, length=511), 0,
+             dict(code_rate=rate(0.45), chip=400, dump_periods=3)),
         ]
         for channel, code, band, kwargs in plan:
             await self.start_channel(channel, code, start, band=band, **kwargs)
         self.progress("%d channels start at sample %d", len(plan), start)
-        await self.wait_count(start + 9000)
+        await self.wait_count(start + 3800)
         compared = await self.check_dumps()
         per_channel = {c: len(self.scoreboard.dumps[(c, 1)]) for c, _, _, _ in plan}
         self.progress("dumps per channel: %s", per_channel)
@@ -103,11 +104,11 @@ class ChanUpdateAtBoundary(TrackTest):
                           stages_a=7, stages_b=7)
         await self.bring_up()
         now = await self.sample_count()
-        await self.start_channel(7, code, now + 2048, code_rate=rate(0.3), carrier_rate=rate(0.003))
-        await self.start_channel(8, code, now + 2048, code_rate=rate(0.3), dump_periods=4)
+        await self.start_channel(7, code, now + 256, code_rate=rate(0.45), carrier_rate=rate(0.003))
+        await self.start_channel(8, code, now + 256, code_rate=rate(0.45), dump_periods=4)
 
         # One-period dumps change rates and spacing at the boundary
-        await self.update_between_boundaries(7, carrier_rate=rate(-0.004), code_rate=rate(0.31),
+        await self.update_between_boundaries(7, carrier_rate=rate(-0.004), code_rate=rate(0.46),
                                              spacing=4)
         self.progress("update of channel 7 placed")
 
@@ -130,7 +131,7 @@ class ChanUpdateAtBoundary(TrackTest):
         assert after + 16 < boundary
         self.scoreboard.update(7, after, spacing=9, carrier_rate=rate(0.002))
         self.scoreboard.update(7, after, spacing=12)
-        await self.wait_count(boundary + 3 * 430)
+        await self.wait_count(boundary + 3 * 290)
         await self.check_dumps()
         shorts = [r.seq for r in self.scoreboard.dumps[(8, 1)] if r.short]
         assert shorts, "no short dump on channel 8"
@@ -149,7 +150,7 @@ class UpdateOnCoincidence(TrackTest):
         await self.load_secondary(2, [1, 1, 0, 1])
         code = codes.lfsr(5, TAPS5, 0x1F, length=100, short=25, sec_slot=2)
         now = await self.sample_count()
-        start = now + 2048
+        start = now + 256
         code_rate = rate(0.2)
         await self.start_channel(30, code, start, code_rate=code_rate, sec_index=1,
                                  carrier_rate=rate(0.0123), dump_periods=2)
@@ -168,7 +169,7 @@ class UpdateOnCoincidence(TrackTest):
         self.scoreboard.update(30, applied, carrier_rate=rate(-0.01), dump_periods=1, spacing=5,
                                code_rate=rate(0.21))
         assert self.next_boundary(30, after) == wrap, "model boundary differs from the wrap sample"
-        await self.wait_count(wrap + 2000)
+        await self.wait_count(wrap + 1000)
         await self.check_dumps()
         assert await self.check_measurements(wrap + 1) == 1
         event = await self.wait_event(lambda r: r.event_type == records.EV_EPOCH)
@@ -189,8 +190,8 @@ class StopAndRestart(TrackTest):
         first = codes.lfsr(7, TAPS7, 0x21, length=127)
         second = codes.gold(TAPS5, TAPS5B, 0x1F, 0x19, len=31, stages_a=5, stages_b=5, boc=1)
         now = await self.sample_count()
-        await self.start_channel(66, first, now + 2048, code_rate=rate(0.25), dump_periods=2)
-        await self.start_channel(67, first, now + 2048, code_rate=rate(0.25), band=1 if self.num_bands > 1 else 0)
+        await self.start_channel(66, first, now + 256, code_rate=rate(0.25), dump_periods=2)
+        await self.start_channel(67, first, now + 256, code_rate=rate(0.25), band=1 if self.num_bands > 1 else 0)
         await self.wait_after_boundary(66)
         before, boundary = await self.wait_after_boundary(66)
         await self.command(commands.chan_stop(66))
@@ -200,9 +201,9 @@ class StopAndRestart(TrackTest):
         self.scoreboard.stop(66, stopped)
         status = await self.axil.read(regs.chan_status(66))
         assert status & 1 == 0 and (status >> 1) & 0xF == 1, f"CHAN_STATUS 0x{status:x} after stop"
-        restart = stopped + 2048
+        restart = stopped + 256
         await self.start_channel(66, second, restart, code_rate=rate(0.4), chip=17, spacing=6)
-        await self.wait_count(restart + 1500)
+        await self.wait_count(restart + 600)
         await self.check_dumps()
         gens = [r.gen for r in self.dumps.records if r.channel == 66]
         assert gens == sorted(gens) and set(gens) == {1, 2}, f"generations {gens}"
@@ -220,7 +221,7 @@ class EpochMeasurements(TrackTest):
     async def body(self):
         await self.bring_up()
         now = await self.sample_count()
-        start = now + 2048
+        start = now + 256
         plan = [(4, codes.lfsr(5, TAPS5, 0x1F), dict(code_rate=rate(0.4), carrier_rate=rate(0.013))),
                 (17, codes.gps_ca(7), dict(code_rate=rate(0.45), chip=511, carrier_rate=rate(-0.2),
                                            carrier_phase=0xC000_0000)),
@@ -228,7 +229,7 @@ class EpochMeasurements(TrackTest):
                                                                      fraction=0xFFFF_0000))]
         for channel, code, kwargs in plan:
             await self.start_channel(channel, code, start, **kwargs)
-        period, first = 1111, start + 777
+        period, first = 555, start + 333
         await self.command(commands.epoch(period, first))
         self.scoreboard.epoch(first, period, 64)
         await self.wait_count(first + 5 * period + 10)
