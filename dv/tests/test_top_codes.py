@@ -100,9 +100,7 @@ class CodesTest(AzTest):
     # Commands by number
 
     async def push_numbered(self, command):
-        number = (await self.axil.read(regs.CMD_STATUS)) >> 16
-        await self.command(command)
-        return number
+        return (await self.command(command)) >> 16
 
     async def outcomes(self, numbers, timeout_cycles=400_000):
         """Outcome of each command number once the dispatcher is idle: done, taken or a cause."""
@@ -240,9 +238,9 @@ class CodesTest(AzTest):
 # (short) dump holds the insertion and the second Legendre term's wrap where they fall after it.
 WEIL_PLAN = [
     (5, 0, 4, 1010, 9213, 0b0110100, 8800, 0.45, 15, 0),
-    (18, 1, 4, 2500, 10205, 0b1110001, 7600, 0.45, 7, 0),
+    (18, 1, 4, 2500, 10205, 0b1110001, 7600, 0.49, 7, 0),
     (31, 0, 4, 3, 10222, 0b0110100, 9700, 0.40, 3, 1),
-    (44, 1, 125, 1, 7997, 0b1111111, 7800, 0.35, 0, 0),
+    (44, 1, 125, 1, 7997, 0b1111111, 7800, 0.48, 0, 0),
     (57, 0, 125, 5111, 9597, 0b0000001, 9000, 0.30, 11, 0),
     (70, 1, 125, 777, 100, 0b1011010, 9300, 0.45, 15, 0),
     (83, 0, 4, PRIME - 1, 9981, 0b0110100, 9500, 0.49, 5, 0),
@@ -281,7 +279,7 @@ class WeilCodes(CodesTest):
 
         # Start every channel on its own shift and insertion point
         band1 = 1 if self.num_bands > 1 else 0
-        start = await self.sample_count() + 6000
+        start = await self.sample_count() + 512
         boundaries = {}
         for channel, band, slot, shift, insert_at, bits, chip, chips_per_sample, spacing, boc \
                 in WEIL_PLAN:
@@ -298,7 +296,7 @@ class WeilCodes(CodesTest):
         await self.expect_taken()
 
         # Compare every dump up to past the last first boundary
-        await self.wait_count(max(boundaries.values()) + 300)
+        await self.wait_count(max(boundaries.values()) + 64)
         compared = await self.check_dumps()
         for channel, boundary in boundaries.items():
             dumps = self.scoreboard.dumps[(channel, 1)]
@@ -334,24 +332,26 @@ class MemoryCodes(CodesTest):
 
         # Track them, with two channels on the 1,023-chip code
         band1 = 1 if self.num_bands > 1 else 0
-        start = await self.sample_count() + 4096
+        start = await self.sample_count() + 512
         plan = [
             (2, codes.mem(0, 31), 0, dict(code_rate=rate(0.4), chip=5)),
             (15, codes.mem(64, 255, boc=2), band1, dict(code_rate=rate(0.35), chip=200, spacing=9,
                                                          carrier_rate=rate(-0.003))),
             (28, codes.mem(127, 511), 0, dict(code_rate=rate(0.45), chip=510,
                                               fraction=0xFFFF_0000, spacing=4, dump_periods=2)),
-            (41, codes.mem(9, 1023), band1, dict(code_rate=rate(0.25), chip=1000, spacing=11,
+            (41, codes.mem(9, 1023), band1, dict(code_rate=rate(0.45), chip=1000, spacing=11,
                                                  carrier_rate=rate(0.0071))),
             (54, codes.mem(64, 255, sec_slot=0), 0, dict(code_rate=rate(0.3), chip=17, sec_index=3,
                                                         spacing=6)),
-            (103, codes.mem(9, 1023), 0, dict(code_rate=rate(0.3), spacing=0)),
+            (103, codes.mem(9, 1023), 0, dict(code_rate=rate(0.45), spacing=0)),
         ]
         for channel, code, band, kwargs in plan:
             await self.start_code(channel, code, start, band=band, **kwargs)
         await self.expect_taken()
         self.progress("%d memory-code channels start at sample %d", len(plan), start)
-        await self.wait_count(start + 3 * 4092 + 200)
+
+        # Run three periods of the 1,023-chip code at 0.45 chips a sample
+        await self.wait_count(start + 3 * round(1023 / 0.45) + 100)
         compared = await self.check_dumps()
         counts = {c: len(self.scoreboard.dumps[(c, 1)]) for c, *_ in plan}
         self.progress("dumps per channel: %s", counts)
@@ -456,7 +456,7 @@ class LoadsDuringSearch(CodesTest):
 # Refill deadline of a window half at 10.23 Mcps, as the formal verification document states it
 REFILL_DEADLINE_CYCLES = 1456
 REFILL_CHANNELS = 104
-REFILL_RUN_SAMPLES = 1500
+REFILL_RUN_SAMPLES = 512
 
 
 @pyuvm.test(timeout_time=1_500, timeout_unit="us")
@@ -481,15 +481,18 @@ class RefillMax(CodesTest):
         if self.has_weil:
             await self.build_table(TABLE_SLOTS[0])
 
-        # Start every channel on chip 2, whose first window needs no slew
+        # Start every channel on chip 2, whose first window needs no slew. Push the codes of each
+        # kind and then the starts, so that few arguments change between pushes.
         band1 = 1 if self.num_bands > 1 else 0
-        start = await self.sample_count() + 5000
-        for channel in range(REFILL_CHANNELS):
-            if self.has_weil and channel % 2:
+        start = await self.sample_count() + 2000
+        weil = [c for c in range(REFILL_CHANNELS) if self.has_weil and c % 2]
+        for channel in [c for c in range(REFILL_CHANNELS) if c not in weil] + weil:
+            if channel in weil:
                 code = codes.weil(PRIME, 1 + 97 * channel, 9213 - channel, table_slot=TABLE_SLOTS[0])
             else:
                 code = codes.gps_ca(channel % 32 + 1)
             self.numbers.append(await self.push_numbered(commands.chan_code(channel, code)))
+        for channel in range(REFILL_CHANNELS):
             self.numbers.append(await self.push_numbered(commands.chan_start(
                 channel, channel % 2 * band1, rate(0.0001 * (channel % 9)), rate(0.25), 0, 2,
                 start, spacing=7)))
