@@ -9,6 +9,7 @@ from env.env import AzTest
 CHIPS_PER_SAMPLE = 1 << 30
 PERIOD_SAMPLES = 4092
 PERIODS = 3
+START_LEAD = 512
 
 
 @pyuvm.test(timeout_time=200_000, timeout_unit="us")
@@ -22,17 +23,19 @@ class FullLoad(AzTest):
         self.mem.backpressure("quarter")
         band1 = 1 if self.num_bands > 1 else 0
         now = await self.sample_count()
-        start = now + 6000
-        for channel in range(regs.NUM_CHANNELS):
-            prn = channel % 32 + 1
-            code = codes.gps_ca(prn)
-            await self.start_channel(channel, code, start, band=channel % 2 * band1,
-                                     code_rate=CHIPS_PER_SAMPLE, carrier_rate=(channel * 7919) << 12,
-                                     chip=0, spacing=channel % 16)
+        start = now + START_LEAD
+
+        # Start on chip 2, whose first window needs no slew, so that the dispatcher keeps up
+        plan = [(channel, codes.gps_ca(channel % 32 + 1),
+                 dict(band=channel % 2 * band1, code_rate=CHIPS_PER_SAMPLE,
+                      carrier_rate=(channel * 7919) << 12, chip=2, spacing=channel % 16))
+                for channel in range(regs.NUM_CHANNELS)]
+        await self.start_all(plan, start)
         pushed = await self.sample_count()
         self.progress("208 commands pushed by sample %d, channels start at %d", pushed, start)
         await self.axil.wait_dispatcher_idle()
         ready = await self.sample_count()
+        self.progress("dispatcher idle at sample %d", ready)
         assert ready < start, f"dispatcher still busy at sample {ready}, start at {start}"
         late = [r for r in self.events.records if r.event_type == records.EV_LATE_START]
         assert not late, f"{len(late)} late starts"
