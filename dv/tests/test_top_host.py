@@ -13,6 +13,7 @@ UNBUILT = (commands.OP_CHAN_LOOP, commands.OP_CODE_LOAD, commands.OP_LEGENDRE_BU
            commands.OP_ACQ, commands.OP_BITSYNC, commands.OP_SECONDARY_SEARCH)
 SHORT_CODE = codes.lfsr(5, codes.taps_from_exponents(5, [3]), 0x1F)
 FAST_RATE = int(0.4 * 2**32)
+START_LEAD = 256
 
 
 def rejected(record):
@@ -32,7 +33,7 @@ class HostTest(AzTest):
 
     async def start_fast_channel(self, channel, band=0, dump_periods=1):
         now = await self.sample_count()
-        return await self.start_channel(channel, SHORT_CODE, now + 2048, band=band,
+        return await self.start_channel(channel, SHORT_CODE, now + START_LEAD, band=band,
                                         code_rate=FAST_RATE, dump_periods=dump_periods)
 
 
@@ -235,11 +236,12 @@ class RingWrap(HostTest):
         for channel in (0, 14, 27):
             await self.start_fast_channel(channel)
         start = await self.sample_count()
-        period = 1 << 9
-        await self.command(commands.epoch(period, start + 3000))
+        period = 1 << 7
+        first = start + START_LEAD + 64
+        await self.command(commands.epoch(period, first))
         for _ in range(12):
             await self.axil.push(commands.Command(0xEE))
-        await self.wait_count(start + 3000 + 4 * period)
+        await self.wait_count(first + 4 * period)
         for ring in self.rings:
             await ring.drain()
         counts = [len(ring.records) for ring in self.rings]
@@ -292,7 +294,7 @@ class RingFullAndRecovery(HostTest):
         assert err >> regs.ERR_DUMP_COPY_LOST & 1, f"ERR_STATUS 0x{err:x}"
         self.dumps.consume = True
         await self.dumps.poll_once()
-        await self.wait_samples(3000)
+        await self.wait_samples(500)
         await self.dumps.drain()
         status = await self.axil.read(regs.STATUS)
         assert not status >> (8 + regs.RING_DUMP) & 1, "ring full bit stays set after draining"
@@ -348,7 +350,7 @@ class RingErrorTest(HostTest):
         self.progress("record %d failed with %s, skipped and counted", failed_index, self.resp.name)
 
         # Keep the ring moving after the failure
-        await self.wait_samples(1500)
+        await self.wait_samples(500)
         await self.events.drain()
         errors = [r for r in self.events.records if r.event_type == records.EV_RING_ERROR]
         if self.ring_under_test == regs.RING_EVENT:
@@ -444,7 +446,7 @@ class WriteIndexOrder(HostTest):
         self.mem.backpressure("random")
         for channel in (0, 1, 13, 26, 39):
             await self.start_fast_channel(channel)
-        await self.wait_samples(4000)
+        await self.wait_samples(1500)
         await self.dumps.drain()
         copies = len(self.dumps.copy_values)
         assert copies > 4, f"only {copies} write-index copies written"
