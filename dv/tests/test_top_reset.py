@@ -29,12 +29,12 @@ class ResetTest(AzTest):
 
     async def start_channels(self):
         now = await self.sample_count()
-        await self.start_channel(0, SHORT_CODE, now + 2048, code_rate=FAST_RATE,
+        await self.start_channel(0, SHORT_CODE, now + 256, code_rate=FAST_RATE,
                                  carrier_rate=0x0123_4567)
         band = 1 if self.num_bands > 1 else 0
-        await self.start_channel(20, GOLD_127, now + 2100, band=band, code_rate=FAST_RATE // 2,
+        await self.start_channel(20, GOLD_127, now + 308, band=band, code_rate=FAST_RATE // 2,
                                  chip=50, fraction=0x8000_0000, dump_periods=2)
-        return now + 2100
+        return now + 308
 
 
 @pyuvm.test(timeout_time=20000, timeout_unit="us")
@@ -69,7 +69,7 @@ class FrontEndResetAlone(ResetTest):
         assert status & 1, "samples not flowing after the front-end reset"
 
         # Channels go on across the reset with the samples as numbered
-        await self.wait_samples(1500)
+        await self.wait_samples(800)
         self.stop_traffic = True
         await traffic
         assert self.reads > 20, "too few reads in flight"
