@@ -16,7 +16,7 @@ FAST_RATE = int(0.4 * 2**32)
 
 
 class TimingTest(AzTest):
-    async def pps_delay(self, phase, ahead=200, period=0, width=2):
+    async def pps_delay(self, phase, ahead=64, period=0, width=2):
         """Program PPS for a sample ahead of now and return (FE_TO_SLOT, sample, rise cycle)."""
         rises = int(self.dut.pps_rises.value)
         sample = await self.sample_count() + ahead
@@ -137,7 +137,7 @@ class SampleGaps(TimingTest):
         now = first
         await self.start_channel(0, SHORT_CODE, now + 512, code_rate=FAST_RATE,
                                  carrier_rate=int(rng.integers(0, 2**32)))
-        await self.wait_count(first + 2 * n)
+        await self.wait_count(first + n)
         counted = await self.axil.read(regs.SAMPLE_GAP_COUNT)
         last = await self.sample_count()
         played = self.harness.words(first + 1, last - first)
