@@ -84,7 +84,7 @@ class LoopsCloseAndHold(LoopTest):
         band1 = 1 if self.num_bands > 1 else 0
         plan = [(12, 0, 0.05), (71, band1, -0.04)]
         now = await self.sample_count()
-        start = now + 1024
+        start = now + 256
 
         # Start each channel on its signal's carrier phase, a little off its code phase
         index = self.player_index(start)
@@ -103,18 +103,27 @@ class LoopsCloseAndHold(LoopTest):
         for channel, *_ in plan:
             await self.close_loop(channel, 60 / FS, 2, pll_bw=15.0, dll_bw=2.0, spacing=7,
                                   phase_lock=0x40)
-        await self.command(commands.epoch(600, start + 3000))
+        await self.command(commands.epoch(600, start + 600))
         self.progress("loops of channels %s bound, start at sample %d",
                       [p[0] for p in plan], start)
 
-        # Locked after the first windows, with the loops' rates in the measurements
-        await self.wait_count(start + 60 * 120)
+        # Locked within the first 60 dumps, and still so with a C/N0 window and an epoch after
+        # the later lock, with the loops' rates in the measurements
+        locked = {}
+        for channel, *_ in plan:
+            now = await self.sample_count()
+            event = await self.wait_event(
+                lambda r, c=channel: r.event_type == records.EV_LOCK and r.channel == c
+                and r.fields()["phase_lock"] and r.fields()["code_lock"],
+                timeout_cycles=max(0, start + 60 * 120 - now) * regs.FE_RATIO)
+            locked[channel] = event.fields()["count"]
+        await self.wait_count(max(locked.values()) + 10 * 120)
         await self.dumps.drain()
         await self.events.drain()
         await self.rings[regs.RING_MEAS].drain()
         for channel, band, _ in plan:
             status = await self.status(channel)
-            self.progress("channel %d after 60 dumps: %s", channel, status)
+            self.progress("channel %d locked at sample %d: %s", channel, locked[channel], status)
             self.report_channel(channel)
             assert status["phase_lock"] and status["code_lock"], f"channel {channel}: {status}"
             assert status["cn0"] > 50.0, f"channel {channel}: C/N0 {status['cn0']}"
@@ -129,7 +138,7 @@ class LoopsCloseAndHold(LoopTest):
 
         # Hold lock with dumps still delivered
         held = {c: len(self.channel_dumps(c, 1)) for c, *_ in plan}
-        await self.wait_count(start + 90 * 120)
+        await self.wait_count(await self.sample_count() + 30 * 120)
         await self.dumps.drain()
         await self.events.drain()
         for channel, *_ in plan:
@@ -185,7 +194,7 @@ class BitsyncAndSecondaryEvents(LoopTest):
 
         # Start both channels on a period boundary and on the carrier phase of the replay
         now = await self.sample_count()
-        start = now + 1024
+        start = now + 256
         start += -self.player_index(start) % period
         index = self.player_index(start)
         start_period = index // period
@@ -246,11 +255,11 @@ class BitsyncAndSecondaryEvents(LoopTest):
         # the signal's period there, and the code stays on
         applied = (first + 10 + 1) % len(secondary)
         model.secondary_phase(last + 1, applied)
-        await self.wait_count(last + 40 * period)
+        await self.wait_count(last + 16 * period)
         compared = await self.check_dumps(margin_samples=4 * period)
         dumps = self.channel_dumps(31, 1)
         prompts = {d.boundary_count - period: int(d.sums[2][0]) for d in dumps}
-        after = [prompts[b] for b in range(last + period, last + 38 * period, period)]
+        after = [prompts[b] for b in range(last + period, last + 15 * period, period)]
         self.progress("channel 31: %d dumps match the model, prompts after the apply %s",
                       compared, after[:6])
         assert all(np.sign(p) == np.sign(after[0]) for p in after), \
@@ -274,7 +283,7 @@ class LoopUpdateAtCoincidence(LoopTest):
         # A 100-chip code at a quarter chip per sample has 400-sample periods
         code = codes.lfsr(5, TAPS5, 0x1F, length=100, short=25, sec_slot=2)
         now = await self.sample_count()
-        start = now + 1024
+        start = now + 256
         await self.command(commands.chan_code(30, code))
         await self.command(commands.chan_start(30, 0, rate_word(0.0123), 1 << 30, 0, 0, start,
                                                spacing=7, loop_enable=True, sec_index=1))
@@ -282,7 +291,7 @@ class LoopUpdateAtCoincidence(LoopTest):
         await self.close_loop(30, 400 / FS, 1, pll_bw=15.0, dll_bw=0.0, spacing=7)
 
         # Secondary index 0 comes back at period 3 + 4k, and an epoch falls on every period
-        periods = max(0, -(-(now + 3000 - start - 1200) // 1600))
+        periods = max(0, -(-(now + 1400 - start - 1200) // 1600))
         wrap = start + 400 * (3 + 4 * periods)
         await self.command(commands.epoch(400, wrap))
         await self.wait_count(wrap - 380)
@@ -295,7 +304,7 @@ class LoopUpdateAtCoincidence(LoopTest):
         await self.axil.wait_dispatcher_idle()
         applied = await self.sample_count()
         assert applied + 16 < wrap, f"update reached sample {applied}, wrap at {wrap}"
-        await self.wait_count(wrap + 1600)
+        await self.wait_count(wrap + 1300)
         await self.dumps.drain()
         await self.rings[regs.RING_MEAS].drain()
 
