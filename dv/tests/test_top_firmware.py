@@ -165,7 +165,7 @@ class FirmwareLoops(FirmwareTest):
         await self.check_build()
 
         # Start on a period of the signal, at chip 0 and on the wrong Doppler
-        start = await self.sample_count() + 2048
+        start = await self.sample_count() + 256
         start += -self.player_index(start) % PERIOD
         for steered in plan:
             await self.start_channel(steered.channel, steered.code, start, band=steered.band,
@@ -305,7 +305,7 @@ class LoopCommandsRefused(FirmwareTest):
                       has_loop=bool(self.has_loop))
         code = codes.lfsr(5, TAPS_A, 0x1F)
         words = loop.loop_coefficients(PLL_BW, DLL_BW, DUMP_S * 1e3, spacing=SPACING)
-        start = await self.sample_count() + 2048
+        start = await self.sample_count() + 256
 
         # A firmware channel, and a second start that asks for the loop engine
         await self.start_channel(9, code, start, code_rate=CODE_RATE, spacing=SPACING,
