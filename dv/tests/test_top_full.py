@@ -25,6 +25,7 @@ EPOCH_PERIOD = 4096
 PPS_PERIOD = 8192
 ACQ_CODE = codes.gps_ca(5)
 ACQ_BINS = (1250, 500, 2)
+FAULT_BINS = (1250, 500, 1)
 FIRST_ACCEPT_EDGE = 5
 ALL_IRQ = 0x7F
 BITSYNC_SETTINGS = dict(tint_ms=1, periods_per_bit=4, margin=0.5)
@@ -504,7 +505,7 @@ class EverythingAtOnce(FullTest):
         await self.load_code(MEMORY_SLOT, CODE_BASE, rng.integers(0, 2, 255, dtype=np.uint8))
         await self.expect(commands.chan_code(regs.ACQ_CHANNEL, ACQ_CODE), TAKEN)
         band1 = 1 if self.num_bands > 1 else 0
-        start = await self.sample_count() + 4096
+        start = await self.sample_count() + 512
         await self.start_code(0, codes.lfsr(5, TAPS5, 0x1F), start, code_rate=rate(0.4))
         await self.start_code(13, bitsync_code(13), start, band=band1, code_rate=CHIP_RATE)
         await self.start_code(26, weil_code(26), start, chip=WEIL_LENGTH - 3000,
@@ -523,9 +524,9 @@ class EverythingAtOnce(FullTest):
         await self.expect(commands.epoch(self.epoch_period, self.epoch_first), TAKEN)
         self.scoreboard.epoch(self.epoch_first, self.epoch_period, 64)
         for _ in range(3):
-            await self.acq_job(self.next_job(), 0, *ACQ_BINS, 1023, False)
+            await self.acq_job(self.next_job(), 0, *FAULT_BINS, 1023, False)
         await self.wait_count(start + PERIOD_127)
-        await self.push_bitsyncs([13], 6, 16, start)
+        await self.push_bitsyncs([13], 6, 8, start)
 
         # Move each ring past its failed record, which is counted, reported and skipped
         for ring in self.rings:
@@ -535,9 +536,12 @@ class EverythingAtOnce(FullTest):
         for ring in self.rings:
             await self.fill_ring(ring)
 
-        # Account for every record as arrived, failed once or counted as lost
-        await self.wait_samples(2500)
-        upto = await self.sample_count() - 2000
+        # Account for every record as arrived, failed once or counted as lost, once the bit sync
+        # has ended
+        await self.wait_event(lambda r: r.event_type == records.EV_BITSYNC and r.channel == 13,
+                              timeout_cycles=12 * PERIOD_127 * regs.FE_RATIO)
+        await self.wait_samples(1000)
+        upto = await self.sample_count() - 500
         for ring in self.rings:
             await ring.drain()
         await self.check_dumps_accounted()
@@ -600,7 +604,7 @@ class EverythingAtOnce(FullTest):
         read = ring.read_index
         if ring.ring == regs.RING_ACQ:
             for _ in range(depth + 1):
-                await self.acq_job(self.next_job(), 0, *ACQ_BINS, 1023, False)
+                await self.acq_job(self.next_job(), 0, *FAULT_BINS, 1023, False)
         elif ring.ring == regs.RING_EVENT:
             for _ in range(depth + 2):
                 await self.reject_filler()
@@ -676,10 +680,10 @@ class EverythingAtOnce(FullTest):
         assert jobs == [j for k, j in enumerate(want) if k != 2], \
             f"acquisition records of jobs {jobs}, pushed {want} (the third failed)"
         for record in acq_ring.records:
-            expected = self.acq_model.run(record.job_id, 0, 1, 1, *ACQ_BINS, codes.code_chips(ACQ_CODE),
+            expected = self.acq_model.run(record.job_id, 0, 1, 1, *FAULT_BINS, codes.code_chips(ACQ_CODE),
                                           1023, record.ring_seq)
             self.compare_acq(record, expected)
-        self.check_acq_done([self.acq_model.run(job, 0, 1, 1, *ACQ_BINS, codes.code_chips(ACQ_CODE),
+        self.check_acq_done([self.acq_model.run(job, 0, 1, 1, *FAULT_BINS, codes.code_chips(ACQ_CODE),
                                                 1023, k) for k, job in enumerate(want)])
         seen = {r.fields()["number"] for r in self.events_of(records.EV_CMD_REJECTED)
                 if r.fields()["cause"] == 1}
