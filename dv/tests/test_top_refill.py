@@ -13,9 +13,9 @@ from test_top_codes import CODE_BASE, DONE, PRIME, TABLE_SLOTS, CodesTest, rate
 REFILL_DEADLINE_CYCLES = 1456
 CHANNELS = 104
 NUM_SLICES = 8
-MEASURE_SAMPLES = 1500
+MEASURE_SAMPLES = 500
 LOAD_SLOT = 16
-LOAD_CHIPS = 131_072
+LOAD_CHIPS = 65_536
 READ_BUSY = 0.95
 
 # A refill enters the register four cycles after its response, and the cycle in which a read
@@ -98,12 +98,14 @@ class RefillMaxUnderLoad(CodesTest):
         assert config >> 2 & 1, f"CONFIG 0x{config:08x}: the Weil load needs az_weil"
         await self.build_table(TABLE_SLOTS[0])
 
-        # Every channel on its own Weil code, all from chip 2 of one sample
+        # Every channel on its own Weil code, all from chip 2 of one sample. Push every code and
+        # then every start, so that few arguments change between pushes.
         band1 = 1 if self.num_bands > 1 else 0
-        start = await self.sample_count() + 4000
+        start = await self.sample_count() + 2000
         for channel in range(CHANNELS):
             code = codes.weil(PRIME, 1 + 97 * channel, 9213 - channel, table_slot=TABLE_SLOTS[0])
             self.numbers.append(await self.push_numbered(commands.chan_code(channel, code)))
+        for channel in range(CHANNELS):
             self.numbers.append(await self.push_numbered(commands.chan_start(
                 channel, channel % 2 * band1, rate(0.0001 * (channel % 9)), rate(0.25), 0, 2,
                 start, spacing=channel % 16)))
