@@ -56,7 +56,7 @@ class AidingHoldsLock(LoopTest):
         model = Block(num_bands=self.num_bands, has_weil=bool(self.has_weil))
 
         # Start on a period boundary of the signal, on its carrier phase, with the loop bound
-        start = await self.sample_count() + 1024
+        start = await self.sample_count() + 256
         start += -self.player_index(start) % DUMP
         index = self.player_index(start)
         step = start + STEP_INDEX - index
