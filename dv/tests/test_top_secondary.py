@@ -47,7 +47,7 @@ class ApplyCountsFromTheSearch(CodesTest):
         await self.load_secondary(SLOT, SECONDARY)
 
         # Track without the secondary code on the slot that the code names
-        start = await self.sample_count() + 600
+        start = await self.sample_count() + 256
         self.numbers.append(await self.push_numbered(commands.chan_code(CHANNEL, NAMED)))
         self.numbers.append(await self.push_numbered(commands.chan_start(
             CHANNEL, 0, rate(0.001), CODE_RATE, 0, 0, start, spacing=15)))
