@@ -101,9 +101,9 @@ class RingTest(AzTest):
         await self.bring_up()
         cocotb.start_soon(self.watch())
         self.mem.backpressure("quarter")
-        start = await self.sample_count() + 1024
-        for channel in CHANNELS:
-            await self.start_channel(channel, CODE, start, code_rate=CODE_RATE, spacing=7)
+        start = await self.sample_count() + 384
+        await self.start_all([(channel, CODE, dict(code_rate=CODE_RATE, spacing=7))
+                              for channel in CHANNELS], start)
         await self.axil.wait_dispatcher_idle()
         self.progress("channels %s dump every %d samples from sample %d", CHANNELS, PERIOD, start)
         name, gap, new_base = self.case
