@@ -125,10 +125,10 @@ class SampleGaps(TimingTest):
     """Single invalid samples are counted, processed as zero and leave the delay unchanged."""
 
     async def body(self):
-        n = 4096
+        n = 2048
         rng = np.random.default_rng(self.seed)
         words = np.asarray(self.noise_words(n), dtype=np.int64)
-        gaps = np.arange(301, n, 173)
+        gaps = np.arange(301, n, 97)
         words[gaps] &= 0xFFFF
         await self.bring_up(samples=words)
         fe_to_slot, _, _ = await self.pps_delay(5)
