@@ -110,8 +110,8 @@ synthesis used two threads and the simulation one.
 These runs were made before the write path gated ``m_axi_wlast_o``, when the checker looked at
 that output only with ``m_axi_wvalid_o``. The simulator builds the netlist in about 4 minutes with a peak of 15.4 GB, then simulates in
 8.7 GB at about 0.8 core cycles per second. ``RegisterResetAndAccess`` takes 954 ns of simulated
-time, 507 core cycles. The smoke test needs about 73,000 core cycles, which is about a day at that
-speed. It was stopped after the front end had been reset and calibrated and ``ID`` and ``CONFIG``
+time, 507 core cycles. The smoke test needs about 25,000 core cycles, which is about nine hours at
+that speed. It was stopped after the front end had been reset and calibrated and ``ID`` and ``CONFIG``
 had read correctly, so the tracking part of the smoke test has not run on the netlist.
 
 What was not run

@@ -100,6 +100,13 @@ Unit tests
 Top-level tests
 ===============
 
+The full top level simulates slowly, so the top-level tests spend no core cycles that their checks
+do not need. A channel's start sample is named only as far ahead as its preparation in the interface
+specification (section CHAN_START) needs, and a test that starts many channels pushes all their codes
+before their starts, so that few argument registers change between pushes. A test waits for the
+records that it checks, such as the dumps that closed before a sample count or a lock event, rather
+than for a fixed time, and fails when they have not arrived within a set limit.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78

@@ -1,7 +1,7 @@
 # Gate-level test of the synthesized top
 
 GATES_OUT := build/gates
-# The smoke test needs about 73,000 core cycles, a day at the netlist's speed, so the default is
+# The smoke test needs about 25,000 core cycles, nine hours at the netlist's speed, so the default is
 # the register test of about 500 cycles
 GATES_TEST ?= test_top_host
 GATES_FILTER ?= RegisterResetAndAccess
