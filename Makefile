@@ -23,17 +23,23 @@ SLANG_FLAGS := --top $(TOP) -f lint/slang.f --error-limit=0 -Wextra -Werror
 
 .PHONY: ci lint test test-times elab synth synth-unit clean $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b) elab-$(b))
 
-# Run every check, even after one fails, and report the time of each stage
+# Run every check, even after one fails, and report the wall time and the processor time of each
+# stage; the shell's children times include every process that the stage waited for
+CPU_SECONDS = awk 'END { split($$0, t, /[ ms]+/); printf "%.0f", 60 * t[1] + t[2] + 60 * t[3] + t[4] }' \
+  build/ci_times.txt
+
 ci:
 	@mkdir -p build
 	@rm -f $(CI_TIMES)
-	@failed=""; \
+	@failed=""; total=0; \
 	for stage in lint test elab mutants; do \
-	  start=$$(date +%s); \
+	  start=$$(date +%s); times > build/ci_times.txt; before=$$($(CPU_SECONDS)); \
 	  case $$stage in lint|elab) parallel=-j$(JOBS);; *) parallel=;; esac; \
 	  $(MAKE) --no-print-directory -k $$parallel $$stage MUTANT_JOBS=$(JOBS) || failed="$$failed $$stage"; \
-	  echo "$$stage $$(( $$(date +%s) - start )) s" >> $(CI_TIMES); \
+	  times > build/ci_times.txt; cpu=$$(( $$($(CPU_SECONDS)) - before )); total=$$(( total + cpu )); \
+	  echo "$$stage $$(( $$(date +%s) - start )) s, CPU $$cpu s" >> $(CI_TIMES); \
 	done; \
+	echo "CPU of all stages $$total s" >> $(CI_TIMES); \
 	echo "stage times:"; cat $(CI_TIMES); \
 	if [ -n "$$failed" ]; then echo "make ci: failed:$$failed"; exit 1; fi
 
@@ -48,15 +54,23 @@ $(addprefix lint-slang-,$(BUILDS)): lint-slang-%: $(DESIGN) $(MACROS)
 	@echo "lint $*: slang"
 	slang $(SLANG_FLAGS) $(addprefix -G ,$(PARAMS_$*)) -f $(MACROS) -f $(DESIGN)
 
-# Run every unit and top-level test through the simulator, the longest jobs first. The unit rows
-# and three top-level modules run again from a random start state, unless RANDOM_START_SEED is empty
+# Rows that run in Verilator, because the simulator takes about six times as long on the full
+# top level (tools/README.rst)
+VERILATOR_HOOK := dv/verilator.py
+VERILATOR_ROWS := full_verilator
+ROW_HOOKS := $(foreach r,$(VERILATOR_ROWS),--row-hook $(r)=$(VERILATOR_HOOK))
+
+# Run every unit and top-level test, the longest jobs first, with the formal proofs beside them
+# unless TESTS names what to run. Each unit's shortest job and two top-level modules run again
+# from a random start state, unless RANDOM_START_SEED is empty
 test: $(DESIGN) $(MACROS) dv/tb/tb.f
-	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) --jobs $(JOBS) $(RANDOM_START) $(TEST_FLAGS) $(TESTS)
+	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) $(ROW_HOOKS) --jobs $(JOBS) $(RANDOM_START) \
+	  $(if $(TESTS),,$(FORMAL_ALSO)) $(TEST_FLAGS) $(TESTS)
 
 # Run the tests and write their times into dv/test_times.txt, which orders and splits the jobs
 test-times: $(DESIGN) $(MACROS) dv/tb/tb.f
-	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) --jobs $(JOBS) --record-times $(RANDOM_START) \
-	  $(TEST_FLAGS) $(TESTS)
+	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) $(ROW_HOOKS) --jobs $(JOBS) --record-times \
+	  $(RANDOM_START) $(TEST_FLAGS) $(TESTS)
 
 # Elaborate every shipped build for synthesis
 elab: $(addprefix elab-,$(BUILDS))

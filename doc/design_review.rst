@@ -7,7 +7,9 @@ the fix now in the design or the specification, and the test or run that covers 
 DR-13 come from the first review. Rows SR-1 to SR-6 come from a second reading of the plan, and each
 of them held against the plan as it then stood. Rows CR-1 to CR-10 come from a code review of the
 feature-complete block, and each of them held against the RTL as it then stood, except CR-7, which
-did not.
+did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled transforms, and both
+held. Rows KI-1 and KI-2 come from the known issues of the finished block, and each held against
+the RTL as it then stood.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -65,7 +67,7 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - medium
      - Every write into the code RAM invalidates the cached spectra of memory and Weil codes.
      - ``acq_directed`` cache_invalidation, ``acq_model``
-       test_code_ram_write_invalidates_spectrum; ``test_top_codes`` LoadsDuringSearch (a reload
+       test_code_ram_write_invalidates_spectrum; ``test_top_acq`` AcqBand0Session (a reload
        between two searches of one memory code)
    * - DR-06
      - A 1,023-chip code at 8 samples per chip, zero-padded from 8,184 to 8,192 points, splits the
@@ -95,7 +97,7 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - medium
      - Peak, second peak and noise are updated during the last segment's write.
      - ``acq_directed`` segment_and_bin_timing, ``acq_directed_budget`` (41 bins, coh 1, noncoh
-       10 in 3,391,617 cycles at unit level); ``test_top_acq_time`` AcqCyclesUnderLoad;
+       10 in 3,391,617 cycles at unit level); ``test_top_acq_time`` AcqBand1Session;
        ``make acq-time`` (3,383,677 cycles at the top level under the full tracking load)
    * - DR-10
      - The delay from a sample to its slot varies by 13 or more cycles after each reset, so PPS and
@@ -151,8 +153,9 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - medium
      - The acquisition record carries the snapshot's first sample count, and the bit-sync event the
        sequence number of the first summed dump.
-     - ``acq_model`` test_seeded_snapshots and ``test_top_acq`` AcqBand0Search and
-       AcqBand1SearchAndHeld (snapshot count in every record); ``bsync_directed`` first_dump_rule (first summed dump's sequence)
+     - ``acq_model`` test_seeded_snapshots and ``test_top_acq`` AcqBand0Session and
+       ``test_top_acq_time`` AcqBand1Session (snapshot count in every record); ``bsync_directed``
+       first_dump_rule (first summed dump's sequence)
    * - SR-5
      - A core reset in the middle of a write burst leaves the interconnect expecting beats, so later
        data lands at the wrong address.
@@ -198,14 +201,15 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - A front-end reset while a capture is requested or running ends the job with status 2 and its
        ``ACQ_DONE``. No snapshot is held afterwards, and the next job runs.
      - ``acq_directed`` front_end_reset_in_capture, front_end_held_in_reset; ``fe_capture``
-       test_front_end_reset_mid_capture, test_front_end_held_in_reset; ``test_top_acq_errors``
+       test_front_end_reset_mid_capture, test_front_end_held_in_reset; ``test_top_acq_errors``;
+       ``test_top_acq`` AcqBand0Session and ``test_top_acq_time`` AcqBand1Session
    * - CR-4
      - Samples with front-end valid low inside a capture entered the snapshot as zeros with no
        trace.
      - medium
      - The capture counts its invalid input samples, and record word 12 reports the count.
      - ``fe_capture`` test_capture_next_sample; ``acq_directed`` front_end_reset_in_capture;
-       ``test_top_acq_errors``
+       ``test_top_acq`` AcqBand0Session
    * - CR-5
      - At 511 chips per millisecond one chip is 16.03 points, but the peak suppression reached 15,
        so a cell one chip from the peak was reported as the second peak.
@@ -213,7 +217,8 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - The suppression reaches 31 points, and ``ACQ`` rejects chip rates below 256 per millisecond
        with ``BAD_ARGUMENT``.
      - ``acq_directed`` peak_window_at_511, stage_arithmetic_256; ``host_units`` test_acq;
-       ``test_top_acq_errors``
+       ``test_top_acq_errors``; ``test_top_acq`` AcqBand0Session (a 31-chip code at 279 chips
+       per millisecond)
    * - CR-6
      - A ring disabled for fewer cycles than it had queued records wrote the rest after it was
        enabled again, so the outcome depended on a length that firmware cannot see. A re-enabled
@@ -261,3 +266,46 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - The specification keeps the dispatcher's rule, and the model follows it.
      - ``host_units`` test_second_search_before_apply; ``model`` test_secondary_applies_from_the_accepted_search;
        ``test_top_secondary`` ApplyCountsFromTheSearch
+   * - CR-11
+     - The transform's ``in_exponent_i`` and ``in_bound_i`` had default values (15 and 17). An
+       instance that left either port open elaborated with the default, slang passed it, and
+       Verilator named no missing pin.
+     - low
+     - Neither port has a default, and both instances in az_acq connect them by name. Lint now
+       fails an instance that leaves either port open, in Verilator and in slang.
+     - ``make lint`` on the four builds (a copy of az_acq with ``in_bound_i`` left open, or
+       connected to nothing, failed in both linters); ``acqfft_forward``, ``acqfft_inverse``
+       (both ports driven on every frame)
+   * - CR-12
+     - The transform, its butterfly stage and its twiddle rotation each had saturation functions
+       of their own at their own widths, and the output words were saturated by comparisons of
+       their own. Four copies of one rule could drift apart, and none was tested at its limits.
+     - low
+     - One parameterized module, az_saturate, does every saturation of the transform: the raised
+       input (37 to 20 bits), the butterfly results (22 to 20), the twiddle sums (23 to 20) and the
+       output words (20 to 18). Its flag drives the frame and cover flags that the old functions
+       fed. No result changes.
+     - ``saturate`` (every pair of widths at its edge values, against Python arithmetic);
+       ``acqfft_forward``, ``acqfft_inverse``, ``acq_model``, ``acq_directed`` (bit-exact as
+       before); the equivalence checker proved the synthesized transform equal to the RTL from
+       before and after the change, in both directions
+   * - KI-1
+     - A capture that met a sample discontinuity (the front-end FIFO empty at a slot or full at a
+       push) joined the samples from both sides of the gap into one snapshot, and the job searched
+       it as if it were whole.
+     - high
+     - A discontinuity of the FIFO while a capture is requested or running ends the job with the
+       new status 3 and its ``ACQ_DONE``, as a front-end reset does with status 2. No snapshot is
+       held afterwards, and the next job runs. A discontinuity outside a capture changes nothing.
+     - ``acq_directed`` discontinuity_in_capture (records against the model); ``fe_capture``
+       test_discontinuity_mid_capture, test_discontinuity_fifo_full,
+       test_discontinuity_outside_capture; ``model`` test_sample_discontinuity_in_capture
+   * - KI-2
+     - ``make pnr UNIT=az_acq_feed`` missed setup by 62.4 ps at the slow corner, from the input
+       ``capture_abort_i`` into the capture count's enables, because the hold buffers that the fast
+       corner needs on that input also lie on the slow path.
+     - medium
+     - The feed registers the abort and stops the capture a cycle later. The front end sends no
+       sample after its abort, which an assertion in the feed checks.
+     - ``make pnr UNIT=az_acq_feed`` (passes at both corners, proved equal); ``acq_directed``
+       front_end_reset_in_capture, discontinuity_in_capture

@@ -1,7 +1,7 @@
 Layout
 ######
 
-The design is laid out unit by unit on ASAP7, because the full build synthesizes to 1,131,255
+The design is laid out unit by unit on ASAP7, because the full build synthesizes to 1,072,974
 cells. ``make pnr`` takes one unit at a time from its RTL to a routed layout with GDS, checks its
 timing at the slow and the fast corner, and proves the routed netlist equal to the RTL. Every unit uses the same layout configuration (``syn/config.mk``) and the same
 constraints (``syn/unit.sdc``). The tools that run each step and their versions are listed in
@@ -45,6 +45,9 @@ The target then prints the summary and the wall time. It fails unless every chec
      - The folder that holds one folder for each unit, ``build/pnr`` by default.
    * - ``PNR_CORES``
      - Threads of the layout steps, 3 by default.
+   * - ``PNR_BOXES``
+     - Modules inside the unit that are kept out of its layout as black boxes (see Large units).
+       Empty by default.
 
 Checks
 ======
@@ -72,12 +75,12 @@ Checks
      - Reported only. Fillers and tap cells are not counted.
 
 The constraints put a clock of 1,880 ps on the unit's core clock port and, where the unit has one
-(``az_fe``), a clock of 13 core periods on its front-end clock port, with the crossing exceptions
-of ``syn/constraints.sdc``. Setup is checked with 40 ps of clock uncertainty and hold with 10 ps,
+(``az_fe``), a clock of 13 core periods on its front-end clock port, with the crossing exceptions of
+``syn/constraints.sdc``. Setup is checked with 40 ps of clock uncertainty and hold with 10 ps,
 because once the clock tree is built and propagated a hold check needs only a margin for skew and
-variation, not the jitter. Every other input has a maximum delay of 30% and a minimum delay of 5% of the period, and every
-output a maximum of 30% and a minimum of -5%, so that 5% is left to the logic around the unit for
-hold.
+variation, not the jitter. Every other input has a maximum delay of 30% and a minimum delay of 5% of
+the period, and every output a maximum of 30% and a minimum of -5%, so that 5% is left to the logic
+around the unit for hold.
 
 The proof lets registers be merged, copied or moved, and takes the RTL to power up in whatever
 state serves. Macros are compared at their pins. Where the RTL leaves a value open (the default of
@@ -107,17 +110,20 @@ The folder of each unit holds these results, below ``build/pnr/<unit>/``:
    * - ``equivalence/run.log``
      - the proof
 
-You can reproduce each row with the command in it. Every unit was laid out whole, with the
-parameters that it has inside the full design. One correlator slice stands for all eight, and
-``az_acq`` is laid out as its parts (see Large units). Every net of every unit is routed, with no
-router DRC violation. Slacks are the worst over all paths of the corner, including the reset's
-recovery and removal checks. The wall time is that of the whole target with 3 cores, on a machine
-shared with other jobs, so it can differ by a factor of two between runs of the same size.
+You can reproduce each row with the command in it. Every unit but ``az_acq`` was laid out whole,
+with the parameters that it has inside the full design. One correlator slice stands for all eight,
+and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of every unit
+is routed, with no router DRC violation. Slacks are the worst over all paths of the corner,
+including the reset's recovery and removal checks. The wall time is that of the whole target with 3
+cores, on a machine shared with other jobs, so it can differ by a factor of two between runs of the
+same size.
 
-The rows of ``az_weil``, ``az_corr_slice`` and ``az_loop`` are from an earlier RTL and from the
-former constraints, which clocked only the core clock and put 40 ps of uncertainty on hold as well
-as setup. They were not run again on the current RTL. Every other row is from the current RTL and
-``syn/unit.sdc``.
+Every row is from ``syn/unit.sdc``. The rows of ``az_weil``, ``az_corr_slice``, ``az_loop`` and the
+top level of ``az_acq`` are from the current RTL and the current ``syn/config.mk``, which keeps a
+halo of 4 um round each macro. The other rows were laid out with the former halo of 2 um and were
+not run again since. At 2 um the macro placer set two of the four register files of the loop
+engine's dump queue 2.3 um apart with their pin edges facing, and the router ended ``az_loop`` with
+367 violations, all at those pins. The same RTL at 4 um routes with none.
 
 .. list-table::
    :header-rows: 1
@@ -138,12 +144,12 @@ as setup. They were not run again on the current RTL. Every other row is from th
      - proved, 66 s
      - 489 s
    * - ``make pnr UNIT=az_fe``
-     - 4,633
-     - 5,672 (0)
-     - +345.2, +674.3
-     - +27.4, +14.7
-     - proved, 18 s
-     - 227 s
+     - 4,662
+     - 5,738 (0)
+     - +356.3, +673.9
+     - +27.7, +14.2
+     - proved, 9 s
+     - 113 s
    * - ``make pnr UNIT=az_time``
      - 3,345
      - 4,497 (0)
@@ -187,12 +193,12 @@ as setup. They were not run again on the current RTL. Every other row is from th
      - proved, 123 s
      - 502 s
    * - ``make pnr UNIT=az_acq_feed``
-     - 5,567
-     - 13,916 (16)
-     - -62.4, +400.2
-     - +56.2, +12.9
-     - proved, 4 s
-     - 160 s
+     - 5,552
+     - 11,961 (16)
+     - +87.4, +485.1
+     - +60.6, +22.6
+     - proved, 13 s
+     - 368 s
    * - ``make pnr UNIT=az_acq_accum``
      - 5,421
      - 7,175 (12)
@@ -214,6 +220,14 @@ as setup. They were not run again on the current RTL. Every other row is from th
      - +36.1, +22.0
      - proved, 11 s
      - 206 s
+   * - ``make pnr UNIT=az_acq PNR_BOXES="az_acq_feed az_acqfft az_acq_product az_acq_accum
+       az_acq_peak"``
+     - 14,241
+     - 19,601 (0)
+     - +402.9, +647.4
+     - +29.3, +22.2
+     - proved, 22 s
+     - 201 s
    * - ``make pnr UNIT=az_bsync``
      - 135,130
      - 161,797 (126)
@@ -222,46 +236,46 @@ as setup. They were not run again on the current RTL. Every other row is from th
      - proved, 120 s
      - 1,031 s
    * - ``make pnr UNIT=az_weil``
-     - 28,201
-     - 43,062 (64)
-     - +282.0, +836.9
-     - +75.1, +15.9
-     - proved, 18 s
-     - 221 s
+     - 26,931
+     - 33,738 (64)
+     - +416.6, +859.9
+     - +57.8, +19.4
+     - proved, 38 s
+     - 354 s
    * - ``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
-     - 69,795
-     - 106,175 (9)
-     - +167.1, +753.6
-     - +76.2, +16.3
-     - proved, 42 s
-     - 338 s
+     - 70,868
+     - 81,625 (9)
+     - +135.8, +746.8
+     - +48.2, +15.4
+     - proved, 77 s
+     - 559 s
    * - ``make pnr UNIT=az_loop``
-     - 69,229
-     - 116,804 (23)
-     - +78.0, +467.3
-     - +33.6, +1.7
-     - proved, 51 s
-     - 414 s
+     - 70,678
+     - 95,045 (25)
+     - +161.4, +467.4
+     - +39.0, +15.8
+     - proved, 45 s
+     - 587 s
 
 Every routed netlist was proved equal to its RTL. The RTL of ``az_dma``, ``az_regs``,
-``az_dispatch`` and ``az_bsync``, and that of the earlier rows, leaves values open, so those proofs
-let the netlist take any value there. The proof of ``az_fe`` has two clocks and leaves out the guard
-against glitches.
+``az_dispatch``, ``az_bsync``, ``az_weil``, ``az_corr_slice``, ``az_loop`` and ``az_acq`` leaves
+values open, so those proofs let the netlist take any value there. The proof of ``az_fe`` has two
+clocks and leaves out the guard against glitches.
 
 ``az_fe`` is timed in both of its clocks. Its front-end side (``fe_clk_i``) is clocked at 13 core
 periods, and the paths between the two clocks are cut only into the synchronizer wrappers and from
 the word of the sample FIFO, as in ``syn/constraints.sdc``. The timer finds no constraint gap, and
 the unit passes ``make pnr``.
 
-Every row but ``az_acq_feed`` passes ``make pnr``. The feed misses setup at the slow corner by 62.4
-ps, on a path from the input ``capture_abort_i`` to the capture counter (``capture_count_q[41]``).
-The logic on the path is short (an OR, an AND and an AO32, with a fan-out of 34), and most of its
-delay is hold buffers. The 16 macros of the snapshot RAM give the unit a die of 373 um and a clock
-tree of about 360 ps at the slow corner and 240 ps at the fast corner, while the minimum input delay
-(94 ps) is taken from the clock at the port. The repair then buffers the input paths for hold at the
-fast corner, and those buffers also lie on the paths at the slow corner. The repair adds 6,589 hold
-buffers to the 5,567 cells of synthesis. The constraints were left as they are, because failing
-paths are fixed in the RTL.
+Every row passes ``make pnr``. The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373
+um and a clock tree of about 360 ps at the slow corner and 240 ps at the fast corner, while the
+minimum input delay (94 ps) is taken from the clock at the port. The repair therefore buffers every
+input path for hold at the fast corner, and those buffers also lie on the paths at the slow corner.
+When the input ``capture_abort_i`` reached the enables of the capture counter directly, that path
+missed setup at the slow corner by 62.4 ps. The feed now registers the abort at its port and stops
+the capture a cycle later, which is safe because the front end sends no sample after its abort. The
+worst setup path at the slow corner now runs from the input ``snap_valid_i`` through the increment
+of the capture index, also behind hold buffers, with 87.4 ps to spare.
 
 Hold at the fast corner
 =======================
@@ -285,16 +299,32 @@ also go at a reduced size: with 5 contexts it synthesized to 37,948 cells and pa
 former constraints and an earlier RTL (``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7
 CONTEXTS=5 NUM_BANDS=2"``, setup +170.7 ps and +768.7 ps, hold +37.2 ps and +12.0 ps).
 
-``az_acq`` is laid out as its parts. With both transforms inside it synthesizes to 162,525 cells
-(``make synth-unit UNIT=az_acq``), and it was not laid out whole. Its own top level (the job queue,
-the frame FIFOs between the parts and the job control) was not laid out either, because ``make
-pnr`` places only the platform's RAM macros and cannot take a laid-out transform as a black box.
-These parts have rows in the table:
+``az_acq`` is laid out as its parts and its own top level. With both transforms inside it
+synthesizes to 162,525 cells (``make synth-unit UNIT=az_acq``), and it was not laid out whole,
+because the flow places only the platform's RAM macros and cannot take a laid-out transform as a
+macro. These parts have rows in the table:
 
 - both transforms (``az_acqfft`` with ``INVERSE=0`` and ``INVERSE=1``),
 - the sample feed with the snapshot RAM (``az_acq_feed``),
 - the product with the code-spectrum cache (``az_acq_product``),
 - the accumulators with their RAMs (``az_acq_accum``),
 - the peak search (``az_acq_peak``).
+
+The top level (the job queue, the frame FIFOs between the parts, the spectrum-cache tags, the
+saturation count and the job control) is laid out with the six parts kept out as black boxes
+(``PNR_BOXES``). Synthesis leaves each part an instance with no body. ``pnr/boxes.py`` then takes
+the instances out of the netlist and gives each of their pins a port of the layout, through a buffer
+for each bit, so that ``syn/unit.sdc`` times the pins as it times every port of a unit. The clock
+pins stay on the clock, and the 215 nets that join two parts and nothing else (the sample stream
+between the transforms, the product and the accumulators, and the cell values into the peak search)
+leave the layout. For the proof the script puts the parts back on those ports, and the equivalence
+checker compares them at their pins with the RTL of ``az_acq``, in which the same modules are black
+boxes. The RTL has no switch or wrapper for this.
+
+The split leaves two things unchecked. Each part was laid out with 30% of the period left to the
+logic outside it, and the top level is laid out with the same 30% left to the parts, so a path
+that goes from logic in one to logic in the other is not timed whole. The nets between two parts
+are not laid out anywhere, and their length depends on where the parts are placed in a full
+layout.
 
 ``az_corr`` with its 8 slices and ``az_top`` were not laid out. They are made of the units above.

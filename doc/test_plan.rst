@@ -33,10 +33,11 @@ Unit tests
        in traffic
    * - ``corr_2x2``, ``corr_full``, ``corr_fullscale``
      - Correlator dumps and measurements bit-exact against the channel model: every spacing, BOC,
-       secondary codes, multi-period dumps, updates inside a dump, loop rate writes, secondary
-       phase writes, stop and restart with a refill in flight, a stop just after a boundary, epochs,
-       late start, full dump FIFOs, a smoke test at 8 slices of 13 contexts, and one 20 ms dump of
-       full-scale input whose sums must be exact
+       secondary codes, multi-period dumps, updates inside a dump, an update written in the cycle
+       of its boundary's apply, loop rate writes, secondary phase writes, stop and restart with a
+       refill in flight, a stop just after a boundary, epochs, late start, full dump FIFOs, a smoke
+       test at 8 slices of 13 contexts, and one 20 ms dump of full-scale input whose sums must be
+       exact
    * - ``host``, ``host_nb1``
      - Register reset values and access types, strobes, latching reads, counters with a clearing
        read in the same cycle, W1C against a new set, interrupts, the command FIFO, and every
@@ -44,8 +45,9 @@ Unit tests
    * - ``dma``
      - Every record layout, ring wrap, full and recovery, dropped dump copies, SLVERR and DECERR in
        mid-record, the events ring failing without an event, publication order under backpressure,
-       8 writes outstanding, 4 KB boundaries, coalescing, the read path, lost events, throughput at
-       25% write-ready, reset in mid-burst, disabled rings
+       8 writes outstanding, 4 KB boundaries, coalescing, the read path, lost events, the block's
+       own ring errors lost at a full events ring, throughput at 25% write-ready, reset in
+       mid-burst, disabled rings
    * - ``model``
      - The model against galois, Golomb's properties, Gold correlation, Legendre symbols, Weil
        windows at the insertion and the Legendre wrap, the bit-sync worked sequence, the all-ones
@@ -58,6 +60,10 @@ Unit tests
        frame after reset, idle cycles between points, random bounds on the steps that must ignore
        them, and a reset in mid-frame. Every frame's exponent and saturation flag are checked, and
        the quantization SNR of every frame that keeps its bounds is printed and must reach 55 dB
+   * - ``saturate``
+     - The transforms' saturation at each pair of widths that they use (37, 22 and 23 bits to 20,
+       and 20 to 18): the largest value that fits, one above, the most negative, one below, the
+       input's own ends and random values, against Python arithmetic
    * - ``acq_model``
      - 20 captured snapshots searched bit-exact against the model in every record field, a 1,023-chip
        code at 8 samples per chip, coh 2 at -9,500 Hz, coh x noncoh = 16, a peak at the circular
@@ -66,13 +72,15 @@ Unit tests
        code RAM write
    * - ``acq_directed``, ``acq_directed_budget``
      - Queue level and ``QUEUE_FULL``, rejection at start, segments and bins exactly 8,192 cycles
-       apart, back-to-back jobs, cache hit and invalidation, reset in mid-job, each stage's arithmetic,
-       a full-scale input whose product clips and the record's count of saturated frames, and the
-       41-bin, coh 1, noncoh 10 search time in an SV harness
+       apart, back-to-back jobs, cache hit and invalidation, reset in mid-job, captures ended by a
+       front-end reset or a sample discontinuity with jobs queued behind them, each stage's
+       arithmetic, a full-scale input whose product clips and the record's count of saturated
+       frames, and the 41-bin, coh 1, noncoh 10 search time in an SV harness
    * - ``weil``
      - Legendre tables against galois at the lowest and highest slots (10,223 and 16,381 among
        them), Weil windows of prime 10,223 across the insertion, both Legendre wraps and the code
-       wrap, memory codes under load backpressure, read errors, the acquisition code port for LFSR,
+       wrap, windows that read five code RAM words at the Legendre wrap of primes 67, 131 and 4,099,
+       memory codes under load backpressure, read errors, the acquisition code port for LFSR,
        Weil and memory codes, a restart with a Weil refill in flight, 104 Weil channels at 10.23 Mcps
        during a build and a load with the worst refill latency, and a reset in mid-build
    * - ``loop_directed``
@@ -95,7 +103,9 @@ Unit tests
        mid-command
    * - ``fe_capture``
      - The snapshot capture bit-exact against the model from the next sample, a future start, a past
-       start, two requests back to back and a reset in mid-capture
+       start, two requests back to back, a reset in mid-capture, front-end resets and sample
+       discontinuities (FIFO empty and FIFO full) in mid-capture and while a request waits, and
+       discontinuities outside a capture
 
 Top-level tests
 ===============
@@ -132,19 +142,33 @@ than for a fixed time, and fails when they have not arrived within a set limit.
      - 104 channels on 1,023-chip codes at 10.23 Mcps with a dump every period and AXI write-ready
        held at 25%: no sample skipped and every dump delivered
    * - ``test_top_acq``
-     - Two captures through the front end and three searches end to end against the model, a core
-       reset in mid-job, and rejected ACQ commands. Every record has exactly one ``ACQ_DONE``
-       event with its job identifier, status and ring sequence, a job cut by the reset has none,
+     - ``AcqBand0Session`` pays for one capture of band 0 and runs on it every case that can
+       follow. A front-end reset first cuts a capture while a search of the held snapshot waits
+       behind it. Band 0 is then captured, with invalid samples in it, while memory codes are
+       loaded, with ``SLOT_IN_USE`` for a running channel and a queued job and ``LOAD_ERROR`` on
+       SLVERR and DECERR. The held snapshot is searched after the searched slot is reloaded (the
+       spectrum cache invalidation), for a C/A code, for a 31-chip code at 279 chips per ms, and by
+       a job rejected at start. A core reset in the third bin of a search, with a job queued
+       behind it, ends the session. ``AcqRejected`` checks rejected ``ACQ`` commands. Every
+       record is compared with the model in every field and has exactly one ``ACQ_DONE`` event
+       with its job identifier, status and ring sequence, a job cut by the core reset has none,
        and queued or refused jobs have none
+   * - ``test_top_acq_errors``
+     - Jobs that wait for a capture, or start one, while the front end is held in reset end with
+       status 2, and ``ACQ`` takes chip rates from 256 per millisecond. Neither test captures
    * - ``test_top_acq_time``
-     - A short search while 104 channels track 10.23 Mcps codes at 25% write-ready, checking the
-       cycles per segment and per bin. Under ``make acq-time``, a 10 ms capture, then 104 channels
-       and a 41-bin search of the held snapshot timed against 3.5 M cycles, with its record and
-       every dump checked against the model
+     - ``AcqBand1Session`` pays for one capture of band 1, taken with the LO at the IF, and a
+       front-end reset after its last sample leaves the job alone. Two searches of the held
+       snapshot are then timed while 104 channels track 10.23 Mcps codes at 25% write-ready,
+       checking the cycles per segment and per bin and every dump. A front-end reset in a capture
+       with a search queued behind it ends the session, and the search finds the held snapshot
+       dropped. Under ``make acq-time``, a 10 ms capture, then 104 channels and a 41-bin search
+       of the held snapshot timed against 3.5 M cycles, with its record and every dump checked
+       against the model
    * - ``test_top_codes``
      - Weil codes built by ``LEGENDRE_BUILD`` on both bands with the insertion across a window
-       boundary and the Legendre wrap, memory codes loaded under read backpressure, a read error,
-       slots in use, a reload between two searches, and ``UNIT_ABSENT`` without az_weil.
+       boundary and the Legendre wrap, memory codes loaded under read backpressure, and
+       ``UNIT_ABSENT`` without az_weil, for the acquisition pseudo-channel too.
        ``CODE_REFILL_MAX`` with 104 channels refilling at 10.23 Mcps (half on Weil codes where
        az_weil is built) is 0 before any channel runs, between 1 and the 1,456-cycle refill
        deadline while they run and after they stop, and 0 on the read after that

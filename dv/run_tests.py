@@ -26,11 +26,8 @@ USES_COCOTB = re.compile(r"^\s*(import|from) (cocotb|pyuvm)\b", re.MULTILINE)
 SOURCE_FOLDERS = ("rtl", "dv", "tools", "formal")
 MODULE = re.compile(r"^\s*module\s+(\w+)", re.MULTILINE)
 INSTANCE = re.compile(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", re.MULTILINE)
-RANDOM_TOP_MODULES = ("test_top_smoke", "test_top_host", "test_top_reset")
-
-# Leave out of the random start the long rows that measure arithmetic and statistics, because each
-# shares its design and reset sequence with a directed row of the same unit that does run from it
-RANDOM_SKIPPED_ROWS = ("loop_model", "bsync_model", "acq_model", "corr_full")
+RANDOM_TOP_ROW = "full"
+RANDOM_TOP_MODULES = ("test_top_smoke", "test_top_reset")
 COCOTB = {}
 PRINTING = threading.Lock()
 RUNNING_GROUPS = set()
@@ -438,9 +435,10 @@ class Pool:
 class Run:
     """The jobs of one invocation: builds, test listings, test modules or single tests."""
 
-    def __init__(self, args, hook, known, times):
+    def __init__(self, args, hook, known, times, row_hooks=None):
         self.args = args
         self.hook = hook
+        self.row_hooks = row_hooks or {}
         self.known = known
         self.times = times
         self.pool = Pool(args.jobs)
@@ -453,6 +451,9 @@ class Run:
         self.jobs_total = 0
         self.measured = {}
         self.results = {}
+
+    def hook_for(self, row):
+        return self.row_hooks.get(row["name"], self.hook)
 
     def estimate(self, row, job):
         return self.times.get((row, job))
@@ -491,7 +492,8 @@ class Run:
                 say(f"[{name}] FAIL {error}")
                 self.failures += [(f"{name} {os.path.basename(m)}", error) for m in modules]
 
-        build = self.pool.add(f"{name} (build)", lambda: build_row(row, self.hook, self.args),
+        build = self.pool.add(f"{name} (build)",
+                              lambda: build_row(row, self.hook_for(row), self.args),
                               build_estimate + longest, then=built)
         for module in modules:
             self.add_module(row, module, sources, build)
@@ -508,7 +510,8 @@ class Run:
                           self.module_estimate(row["name"], name), after=[build],
                           then=lambda result: self.report(row, name, None, result))
 
-        if module == "-" or row["top"] == "-" or not self.split(row["name"], name):
+        if module == "-" or row["top"] == "-" or row.get("random_job") == name \
+                or not self.split(row["name"], name):
             add_whole()
             return
 
@@ -519,6 +522,8 @@ class Run:
                 add_whole()
                 return
             for full_name, test, skip in tests:
+                if row.get("random_job") and row["random_job"] != f"{name}::{test}":
+                    continue
                 if self.user_filter is not None:
                     if not re.search(self.user_filter, full_name):
                         continue
@@ -573,8 +578,8 @@ class Run:
     def run_job(self, row, sources, module, run_dir, test, test_filter):
         if row["top"] != "-" and not sources.get("list"):
             return None
-        return run_module(self.hook, row, sources.get("list"), module, run_dir, self.args, test,
-                          test_filter)
+        return run_module(self.hook_for(row), row, sources.get("list"), module, run_dir, self.args,
+                          test, test_filter)
 
     def report(self, row, name, test, result):
         if result is None:
@@ -646,6 +651,34 @@ def record_times(path, run, every_row):
     print(f"recorded {len(run.measured)} job times in {os.path.relpath(path, ROOT)}")
 
 
+def load_hook(path):
+    spec = importlib.util.spec_from_file_location(os.path.splitext(os.path.basename(path))[0], path)
+    hook = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(hook)
+    return hook
+
+
+def random_rows(rows, times):
+    """Random-start copies of the rows: for every unit top level, the row and job that the timing
+    table gives as its shortest, since a random start shows itself in the reset and the first
+    cycles after it; of the top-level rows, the full build's smoke and reset modules."""
+    shortest = {}
+    for row in rows:
+        if row["top"] == "-":
+            continue
+        if row["top"] == "az_tb":
+            if row["name"] == RANDOM_TOP_ROW:
+                shortest[row["top"]] = (0.0, row, None)
+            continue
+        jobs = [(seconds, job) for (name, job), seconds in times.items() if name == row["name"]]
+        seconds, job = min(jobs) if jobs else (float(UNKNOWN_JOB_SECONDS), None)
+        if row["top"] not in shortest or seconds < shortest[row["top"]][0]:
+            shortest[row["top"]] = (seconds, row, job)
+    return [dict(row, name=row["name"] + ":rand", random_start="design",
+                 top_level=row["top"] == "az_tb", random_job=job)
+            for _, row, job in shortest.values()]
+
+
 def main():
     parser = argparse.ArgumentParser(description="Build and run the registered tests.")
     parser.add_argument("only", nargs="*", help="table rows or test modules to run (default all)")
@@ -655,6 +688,8 @@ def main():
     parser.add_argument("--out", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--row-hook", action="append", default=[], metavar="ROW=HOOK",
+                        help="run the named row in another simulator hook module")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per job")
     parser.add_argument("--times", default=TIMES, help="timing table that orders the jobs")
     parser.add_argument("--record-times", action="store_true",
@@ -665,18 +700,22 @@ def main():
     parser.add_argument("--also", action="append", default=[], metavar="NAME: COMMAND",
                         help="a shell command to run in the same pool, passing on exit 0")
     parser.add_argument("--random-start", type=int, metavar="SEED",
-                        help="also run the unit rows but " + ", ".join(RANDOM_SKIPPED_ROWS) +
-                        ", and " + ", ".join(RANDOM_TOP_MODULES) +
-                        " of the top-level rows, with the design started from random two-state"
-                        " values drawn from SEED, as rows named ROW:rand")
+                        help="also run each unit's shortest job by the timing table, and "
+                        + " and ".join(RANDOM_TOP_MODULES) + " of the " + RANDOM_TOP_ROW +
+                        " row, with the design started from random two-state values drawn from"
+                        " SEED, as rows named ROW:rand")
     args = parser.parse_args()
     started = time.time()
     for number in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
         signal.signal(number, stop)
 
-    spec = importlib.util.spec_from_file_location("simulator", args.hook)
-    hook = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(hook)
+    hook = load_hook(args.hook)
+    row_hooks = {}
+    for word in args.row_hook:
+        name, _, path = word.partition("=")
+        if not name or not path:
+            sys.exit(f"--row-hook takes ROW=HOOK, not '{word}'")
+        row_hooks[name] = load_hook(path)
     takes_start = "random_start" in inspect.signature(hook.run).parameters
     if args.random_start is not None and not takes_start:
         sys.exit(f"{args.hook} cannot start the design from random values")
@@ -685,13 +724,14 @@ def main():
     digest = source_digest()
     rows = load_table(args.table)
 
-    # Add a random-start copy of each row that has a design top level
+    # Add the random-start rows: each unit's shortest job, and the full build's smoke and reset
+    times = load_times(args.times)
     if args.random_start is not None:
-        for row in list(rows):
-            if row["top"] != "-" and row["name"] not in RANDOM_SKIPPED_ROWS:
-                rows.append(dict(row, name=row["name"] + ":rand", random_start="design",
-                                 top_level=row["top"] == "az_tb"))
-    run = Run(args, hook, load_known(args.known), load_times(args.times))
+        rows += random_rows(rows, times)
+    unknown = set(row_hooks) - {row["name"] for row in rows}
+    if unknown:
+        sys.exit(f"--row-hook names rows that the table lacks: {', '.join(sorted(unknown))}")
+    run = Run(args, hook, load_known(args.known), times, row_hooks)
 
     # Refuse test modules that no row runs
     registered = {m for row in rows for m in row_modules(row)}
@@ -709,6 +749,9 @@ def main():
             modules = [m for m in modules if module_name(m) in RANDOM_TOP_MODULES]
             if not modules:
                 continue
+        elif row.get("random_job"):
+            modules = [m for m in modules
+                       if module_name(m) == row["random_job"].split("::")[0]] or modules[:1]
         base = row["name"].split(":")[0]
         if args.only and row["name"] not in args.only and base not in args.only:
             modules = [m for m in modules if module_name(m) in args.only]
