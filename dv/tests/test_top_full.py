@@ -26,6 +26,7 @@ PPS_PERIOD = 8192
 ACQ_CODE = codes.gps_ca(5)
 ACQ_BINS = (1250, 500, 2)
 FAULT_BINS = (1250, 500, 1)
+FAULT_BITSYNC_SUMS = (6, 16)
 FIRST_ACCEPT_EDGE = 5
 ALL_IRQ = 0x7F
 BITSYNC_SETTINGS = dict(tint_ms=1, periods_per_bit=4, margin=0.5)
@@ -159,6 +160,8 @@ class FullTest(CodesTest):
                 ("status", "edge", "first_seq", "signs")
             wrong = {k: (seen[k], expected[k]) for k in keys if seen[k] != expected[k]}
             assert not wrong, f"channel {job['channel']} BITSYNC (seen, model): {wrong}"
+            self.progress("channel %d BITSYNC as the model: %s", job["channel"],
+                          {k: seen[k] for k in keys if k != "signs"})
             done += 1
         return done
 
@@ -526,7 +529,7 @@ class EverythingAtOnce(FullTest):
         for _ in range(3):
             await self.acq_job(self.next_job(), 0, *FAULT_BINS, 1023, False)
         await self.wait_count(start + PERIOD_127)
-        await self.push_bitsyncs([13], 6, 8, start)
+        await self.push_bitsyncs([13], *FAULT_BITSYNC_SUMS, start)
 
         # Move each ring past its failed record, which is counted, reported and skipped
         for ring in self.rings:
@@ -539,7 +542,7 @@ class EverythingAtOnce(FullTest):
         # Account for every record as arrived, failed once or counted as lost, once the bit sync
         # has ended
         await self.wait_event(lambda r: r.event_type == records.EV_BITSYNC and r.channel == 13,
-                              timeout_cycles=12 * PERIOD_127 * regs.FE_RATIO)
+                              timeout_cycles=(FAULT_BITSYNC_SUMS[1] + 4) * PERIOD_127 * regs.FE_RATIO)
         await self.wait_samples(1000)
         upto = await self.sample_count() - 500
         for ring in self.rings:
