@@ -110,13 +110,16 @@ class LoopsCloseAndHold(LoopTest):
         # Locked within the first 60 dumps, and still so with a C/N0 window and an epoch after
         # the later lock, with the loops' rates in the measurements
         locked = {}
+        deadline = start + 60 * 120
         for channel, *_ in plan:
             now = await self.sample_count()
             event = await self.wait_event(
                 lambda r, c=channel: r.event_type == records.EV_LOCK and r.channel == c
                 and r.fields()["phase_lock"] and r.fields()["code_lock"],
-                timeout_cycles=max(0, start + 60 * 120 - now) * regs.FE_RATIO)
+                timeout_cycles=max(deadline - now + 120, 64) * regs.FE_RATIO)
             locked[channel] = event.fields()["count"]
+            assert locked[channel] <= deadline, \
+                f"channel {channel} locked at sample {locked[channel]}, after 60 dumps ({deadline})"
         await self.wait_count(max(locked.values()) + 10 * 120)
         await self.dumps.drain()
         await self.events.drain()
