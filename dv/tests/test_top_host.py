@@ -446,7 +446,7 @@ class WriteIndexOrder(HostTest):
         self.mem.backpressure("random")
         for channel in (0, 1, 13, 26, 39):
             await self.start_fast_channel(channel)
-        await self.wait_samples(1500)
+        await self.wait_samples(START_LEAD + 450)
         await self.dumps.drain()
         copies = len(self.dumps.copy_values)
         assert copies > 4, f"only {copies} write-index copies written"
