@@ -131,10 +131,17 @@ Top-level tests
 ===============
 
 The top-level modules run on ``az_tb`` in the rows of ``dv/tests.txt``. Row ``full`` runs the smoke,
-host, reset, refill and ring modules in the simulator, and row ``full_verilator`` runs the other
+host, reset and refill modules in the simulator, and row ``full_verilator`` runs the other
 long modules in Verilator. Rows ``nb1``, ``noweil`` and ``noloop`` run the smoke test on the reduced
 builds, ``noweil_codes`` runs ``test_top_codes`` without az_weil, and ``noloop_firmware`` runs
 ``test_top_firmware`` without az_loop.
+
+The full top level simulates slowly, so the top-level tests spend no core cycles that their checks
+do not need. A channel's start sample is named only as far ahead as its preparation in the interface
+specification (section CHAN_START) needs, and a test that starts many channels pushes all their codes
+before their starts, so that few argument registers change between pushes. A test waits for the
+records that it checks, such as the dumps that closed before a sample count or a lock event, rather
+than for a fixed time, and fails when they have not arrived within a set limit.
 
 .. list-table::
    :header-rows: 1

@@ -165,7 +165,7 @@ class FirmwareLoops(FirmwareTest):
         await self.check_build()
 
         # Start on a period of the signal, at chip 0 and on the wrong Doppler
-        start = await self.sample_count() + 2048
+        start = await self.sample_count() + 256
         start += -self.player_index(start) % PERIOD
         for steered in plan:
             await self.start_channel(steered.channel, steered.code, start, band=steered.band,
@@ -234,9 +234,7 @@ class FirmwareLoops(FirmwareTest):
             tags = [d.tag for d in self.scoreboard.dumps[(steered.channel, 1)]]
             assert tags[2:STEERED_DUMPS] == [k & 0xFF for k in range(1, STEERED_DUMPS - 1)], \
                 f"channel {steered.channel}: tags {tags[:8]} ..., expected one more per dump from dump 2"
-        await self.rings[regs.RING_MEAS].drain()
-        measured = self.scoreboard.compare_measurements(await self.sample_count() - PERIOD)
-        self.scoreboard.check()
+        measured = await self.check_measurements(await self.sample_count() - PERIOD)
         assert measured >= 2 * (STEERED_DUMPS - 20) // 10, f"only {measured} measurements compared"
         self.progress("%d dumps and %d measurements bit-exact with the updates at their boundaries",
                       compared, measured)
@@ -307,7 +305,7 @@ class LoopCommandsRefused(FirmwareTest):
                       has_loop=bool(self.has_loop))
         code = codes.lfsr(5, TAPS_A, 0x1F)
         words = loop.loop_coefficients(PLL_BW, DLL_BW, DUMP_S * 1e3, spacing=SPACING)
-        start = await self.sample_count() + 2048
+        start = await self.sample_count() + 256
 
         # A firmware channel, and a second start that asks for the loop engine
         await self.start_channel(9, code, start, code_rate=CODE_RATE, spacing=SPACING,
