@@ -113,11 +113,10 @@ module az_bsync_trellis
     c_six_q   <= (BRANCH_W'(y) <<< 2) + (BRANCH_W'(y) <<< 1);
   end
 
-  // Branch costs 256 T^2 - 2 T y, and read the slot's alignments
-  logic                         d_valid_q;
-  logic        [    SLOT_W-1:0] d_slot_q;
-  logic signed [  BRANCH_W-1:0] d_cost_q     [4];
-  alignment_t  [ALIGNMENTS-1:0] e_alignments;
+  // Branch costs 256 T^2 - 2 T y
+  logic                       d_valid_q;
+  logic        [  SLOT_W-1:0] d_slot_q;
+  logic signed [BRANCH_W-1:0] d_cost_q  [4];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,6 +135,11 @@ module az_bsync_trellis
     d_cost_q[3] <= BRANCH_W'(2304) + c_six_q;
   end
 
+  // Read the slot's alignments a stage early and register them, so that the RAM's output select
+  // does not feed the path-metric adders. The read is three stages ahead of the write back, so a
+  // slot's next sum must not enter before the result of its previous step is out.
+  alignment_t [ALIGNMENTS-1:0] c_alignments;
+  alignment_t d_old_q[ALIGNMENTS];
   logic e_write;
   logic [SLOT_W-1:0] e_write_slot;
   alignment_t [ALIGNMENTS-1:0] f_alignments;
@@ -148,9 +152,9 @@ module az_bsync_trellis
       .we_i   (e_write),
       .waddr_i(e_write_slot),
       .wdata_i(f_alignments),
-      .re_i   (c_valid_q),
-      .raddr_i(c_slot_q),
-      .rdata_o(e_alignments)
+      .re_i   (y_valid),
+      .raddr_i(y_slot),
+      .rdata_o(c_alignments)
   );
 
   // Offer each alignment its four paths
@@ -173,7 +177,6 @@ module az_bsync_trellis
   logic c_first;
   logic [1:0] c_tint;
   logic d_tint3_q;
-  logic d_first_q;
   logic [ALIGNMENTS-1:0] d_edge_q;
   logic [ALIGNMENTS-1:0] d_used_q;
   logic [1:0] d_plus_index_q[ALIGNMENTS];
@@ -187,7 +190,6 @@ module az_bsync_trellis
 
   always_ff @(posedge clk_i) begin
     d_tint3_q <= c_tint3;
-    d_first_q <= c_first;
   end
 
   for (genvar a = 0; a < ALIGNMENTS; a++) begin : gen_decode
@@ -237,19 +239,21 @@ module az_bsync_trellis
     end
   end
 
+  // The first step starts from metric 0 and the single bit of the state's sign
+  localparam alignment_t FIRST_STATE = '{
+      count: BIT_COUNT_W'(1),
+      bits_minus: REPORTED_BITS'(1),
+      default: '0
+  };
+
   for (genvar a = 0; a < ALIGNMENTS; a++) begin : gen_paths
     alignment_t old;
 
-    // The first step starts from metric 0 and the single bit of the state's sign
-    always_comb begin
-      if (d_first_q) begin
-        old = '0;
-        old.bits_minus = REPORTED_BITS'(1);
-        old.count = BIT_COUNT_W'(1);
-      end else begin
-        old = e_alignments[a];
-      end
+    always_ff @(posedge clk_i) begin
+      d_old_q[a] <= c_first ? FIRST_STATE : c_alignments[a];
     end
+
+    assign old = d_old_q[a];
 
     always_ff @(posedge clk_i) begin
       e_edge_q[a] <= d_edge_q[a];
@@ -450,6 +454,30 @@ module az_bsync_trellis
   assign result_o = result_q;
 
   `AZ_ASSERT(known_input, clk_i, rst_ni, !$isunknown(in_valid_i))
+
+  `AZ_ASSERT(
+      state_written_before_read, clk_i, rst_ni,
+      y_valid |-> !(c_valid_q && c_slot_q == y_slot) && !(d_valid_q && d_slot_q == y_slot) && !(e_valid_q && e_slot_q == y_slot))
+
+`ifndef SYNTHESIS
+  // Track the slots with a step between input and result
+  logic [BSYNC_SLOTS-1:0] stepping_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stepping_q <= '0;
+    end else begin
+      if (result_valid_o) begin
+        stepping_q[result_o.slot] <= 1'b0;
+      end
+      if (in_valid_i) begin
+        stepping_q[in_slot_i] <= 1'b1;
+      end
+    end
+  end
+
+  `AZ_ASSERT(one_step_per_slot, clk_i, rst_ni, in_valid_i |-> !stepping_q[in_slot_i])
+`endif
 
   `AZ_ASSERT(runner_up_not_better, clk_i, rst_ni, h_valid_q |-> h_best_q.value <= h_best_q.second)
 
