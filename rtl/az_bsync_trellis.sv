@@ -113,10 +113,15 @@ module az_bsync_trellis
     c_six_q   <= (BRANCH_W'(y) <<< 2) + (BRANCH_W'(y) <<< 1);
   end
 
-  // Branch costs 256 T^2 - 2 T y
+  // Branch costs 256 T^2 - 2 T y, index 0 for T = +3, 1 for +1, 2 for -1, 3 for -3
   logic                       d_valid_q;
   logic        [  SLOT_W-1:0] d_slot_q;
-  logic signed [BRANCH_W-1:0] d_cost_q  [4];
+  logic signed [BRANCH_W-1:0] c_cost    [4];
+
+  assign c_cost[0] = BRANCH_W'(2304) - c_six_q;
+  assign c_cost[1] = BRANCH_W'(256) - c_twice_q;
+  assign c_cost[2] = BRANCH_W'(256) + c_twice_q;
+  assign c_cost[3] = BRANCH_W'(2304) + c_six_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,13 +131,8 @@ module az_bsync_trellis
     end
   end
 
-  // Cost index 0 for T = +3, 1 for +1, 2 for -1, 3 for -3
   always_ff @(posedge clk_i) begin
     d_slot_q <= c_slot_q;
-    d_cost_q[0] <= BRANCH_W'(2304) - c_six_q;
-    d_cost_q[1] <= BRANCH_W'(256) - c_twice_q;
-    d_cost_q[2] <= BRANCH_W'(256) + c_twice_q;
-    d_cost_q[3] <= BRANCH_W'(2304) + c_six_q;
   end
 
   // Read the slot's alignments a stage early and register them, so that the RAM's output select
@@ -170,17 +170,19 @@ module az_bsync_trellis
   logic [REPORTED_BITS-1:0] e_bits_minus_q[ALIGNMENTS];
   logic [BIT_COUNT_W-1:0] e_count_q[ALIGNMENTS];
 
-  // Decode each alignment's bit edge a step ahead of the adders
+  // Decode each alignment's bit edge and select its branch costs a step ahead of the adders, so
+  // that the adders take their costs straight from registers
   logic c_tint3;
   logic [ALIGN_W-1:0] c_ppb;
   logic [ALIGN_W-1:0] c_phase;
   logic c_first;
   logic [1:0] c_tint;
-  logic d_tint3_q;
+  logic signed [BRANCH_W-1:0] d_stay_plus_cost_q;
+  logic signed [BRANCH_W-1:0] d_stay_minus_cost_q;
   logic [ALIGNMENTS-1:0] d_edge_q;
   logic [ALIGNMENTS-1:0] d_used_q;
-  logic [1:0] d_plus_index_q[ALIGNMENTS];
-  logic [1:0] d_minus_index_q[ALIGNMENTS];
+  logic signed [BRANCH_W-1:0] d_to_plus_cost_q[ALIGNMENTS];
+  logic signed [BRANCH_W-1:0] d_to_minus_cost_q[ALIGNMENTS];
 
   assign c_tint3 = view_i[c_slot_q].tint3;
   assign c_ppb   = view_i[c_slot_q].ppb;
@@ -189,7 +191,8 @@ module az_bsync_trellis
   assign c_tint  = c_tint3 ? 2'd3 : 2'd1;
 
   always_ff @(posedge clk_i) begin
-    d_tint3_q <= c_tint3;
+    d_stay_plus_cost_q  <= c_tint3 ? c_cost[0] : c_cost[1];
+    d_stay_minus_cost_q <= c_tint3 ? c_cost[3] : c_cost[2];
   end
 
   for (genvar a = 0; a < ALIGNMENTS; a++) begin : gen_decode
@@ -226,8 +229,8 @@ module az_bsync_trellis
     always_ff @(posedge clk_i) begin
       d_edge_q[a] <= ({3'b000, first_new} < {6'b0, c_tint}) && !(c_first && first_new == '0);
       d_used_q[a] <= ALIGN_W'(a) < c_ppb;
-      d_plus_index_q[a] <= plus_index;
-      d_minus_index_q[a] <= minus_index;
+      d_to_plus_cost_q[a] <= c_cost[plus_index];
+      d_to_minus_cost_q[a] <= c_cost[minus_index];
     end
   end
 
@@ -258,10 +261,10 @@ module az_bsync_trellis
     always_ff @(posedge clk_i) begin
       e_edge_q[a] <= d_edge_q[a];
       e_used_q[a] <= d_used_q[a];
-      e_plus_plus_q[a] <= old.metric_plus + METRIC_W'(d_cost_q[d_tint3_q?0 : 1]);
-      e_minus_minus_q[a] <= old.metric_minus + METRIC_W'(d_cost_q[d_tint3_q?3 : 2]);
-      e_minus_plus_q[a] <= old.metric_minus + METRIC_W'(d_cost_q[d_plus_index_q[a]]);
-      e_plus_minus_q[a] <= old.metric_plus + METRIC_W'(d_cost_q[d_minus_index_q[a]]);
+      e_plus_plus_q[a] <= old.metric_plus + METRIC_W'(d_stay_plus_cost_q);
+      e_minus_minus_q[a] <= old.metric_minus + METRIC_W'(d_stay_minus_cost_q);
+      e_minus_plus_q[a] <= old.metric_minus + METRIC_W'(d_to_plus_cost_q[a]);
+      e_plus_minus_q[a] <= old.metric_plus + METRIC_W'(d_to_minus_cost_q[a]);
       e_bits_plus_q[a] <= old.bits_plus;
       e_bits_minus_q[a] <= old.bits_minus;
       e_count_q[a] <= old.count;
