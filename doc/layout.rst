@@ -1,7 +1,7 @@
 Layout
 ######
 
-The design is laid out unit by unit on ASAP7, because the full build synthesizes to 1,072,974
+The design is laid out unit by unit on ASAP7, because the full build synthesizes to 1,079,513
 cells. ``make pnr`` takes one unit at a time from its RTL to a routed layout with GDS, checks its
 timing at the slow and the fast corner, and proves the routed netlist equal to the RTL. Every unit uses the same layout configuration (``syn/config.mk``) and the same
 constraints (``syn/unit.sdc``). The tools that run each step and their versions are listed in
@@ -118,12 +118,13 @@ including the reset's recovery and removal checks. The wall time is that of the 
 cores, on a machine shared with other jobs, so it can differ by a factor of two between runs of the
 same size.
 
-Every row is from ``syn/unit.sdc``. The rows of ``az_weil``, ``az_corr_slice``, ``az_loop`` and the
-top level of ``az_acq`` are from the current RTL and the current ``syn/config.mk``, which keeps a
-halo of 4 um round each macro. The other rows were laid out with the former halo of 2 um and were
-not run again since. At 2 um the macro placer set two of the four register files of the loop
-engine's dump queue 2.3 um apart with their pin edges facing, and the router ended ``az_loop`` with
-367 violations, all at those pins. The same RTL at 4 um routes with none.
+Every row is from ``syn/unit.sdc``. The rows of ``az_weil``, ``az_corr_slice``, ``az_loop``,
+``az_bsync`` and the top level of ``az_acq`` are from the current RTL and the current
+``syn/config.mk``, which keeps a halo of 4 um round each macro. The other rows were laid out with
+the former halo of 2 um and were not run again since. At 2 um the macro placer set two of the four
+register files of the loop engine's dump queue 2.3 um apart with their pin edges facing, and the
+router ended ``az_loop`` with 367 violations, all at those pins. The same RTL at 4 um routes with
+none.
 
 .. list-table::
    :header-rows: 1
@@ -229,12 +230,12 @@ engine's dump queue 2.3 um apart with their pin edges facing, and the router end
      - proved, 22 s
      - 201 s
    * - ``make pnr UNIT=az_bsync``
-     - 135,130
-     - 161,797 (126)
-     - +228.9, +815.8
-     - +39.1, +15.3
-     - proved, 120 s
-     - 1,031 s
+     - 143,118
+     - 170,295 (126)
+     - +237.0, +842.3
+     - +24.0, +16.2
+     - proved, 311 s
+     - 1,511 s
    * - ``make pnr UNIT=az_weil``
      - 26,931
      - 33,738 (64)

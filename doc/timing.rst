@@ -99,9 +99,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - 70,678 (22,042)
    * - ``az_bsync``
      - ``make synth-unit UNIT=az_bsync``
-     - -936 ps
-     - +22 ps
-     - 135,130 (30,745)
+     - -924 ps
+     - +25 ps
+     - 143,118 (35,411)
 
 The ``az_acq`` row was measured while the product still had 13-bit parts. Its product stage alone
 was measured again with the 18-bit parts (the ``az_acq_product`` row).
@@ -114,8 +114,10 @@ The figures show that every path fits the period, not how much margin the logic 
 the closest paths are the 32-bit adds of the carrier phase and the carrier cycle count, and the 28-bit
 accumulate. In the code engine they are the restart counters of the 32-step LFSR jump. In the
 transform it is a twiddle multiply, in the loop engine the lock monitor's 24 by 24 square, and in the
-bit synchronizer the path-metric adds behind the trellis RAM and a 29 by 7 multiply, each in a stage
-of its own. The bit synchronizer's 38-bit margin subtraction is split over two stages.
+bit synchronizer the empty flag of the input queue, the path-metric adds and a 29 by 7 multiply, each
+in a stage of its own. The path-metric adds take the trellis state and the branch costs straight from
+registers, because the state is read from the RAM and each alignment's costs are selected a stage
+earlier. The bit synchronizer's 38-bit margin subtraction is split over two stages.
 
 The macros of the acquisition units and the bit synchronizer are large. The transform scales each
 frame inside the pipeline, so its delay lines hold 20-bit parts, 327,640 bits in each direction and
@@ -131,21 +133,28 @@ Full design
 ===========
 
 ``make synth`` synthesizes the full build flat at the slow corner against ``syn/constraints.sdc``.
-On the current RTL the feature-complete build gives 1,072,974 cells, 276,300 of them registers. The
-run took 5 minutes 36 seconds of wall time and peaked at 3.2 GB. Its netlist is 962 ps short before
-repair, on the 32-step LFSR jump of the code engine. After the estimated repair
-(``build/synth/estimate.txt``) it is still 735 ps short, so the full build does not meet the core
-clock.
+On the current RTL the feature-complete build gives 1,079,513 cells, 280,972 of them registers. The
+run took 11 minutes of wall time on a loaded machine and peaked at 3.2 GB. Its netlist is 952 ps
+short before repair, where one register of the secondary search drives the address of its 30
+accumulator macros unbuffered. After the estimated repair (``build/synth/estimate.txt``) it is still
+851 ps short, so the full build does not meet the core clock.
 
-The worst path after the estimated repair runs from the row select of the bit synchronizer's
-trellis RAM (``u_bsync.u_trellis.u_states.gen_macros.read_row_q``) through the 36-bit path-metric
-add into ``u_bsync.u_trellis.e_plus_plus_q[2][35]``. It is 39 cells deep behind the register, with
-the select fanned out to about 230 loads and the add built as a ripple chain of 30 full adders.
-Synthesis reported the clock out of reach and then let other paths miss by as much as the worst.
-The same path in ``az_bsync`` alone meets the clock after the estimated repair with 22 ps to spare
-(``make synth-unit UNIT=az_bsync``, 135,130 cells), with a faster carry on the upper bits, and it
-starts 52 ps earlier there, because the estimated clock tree of the unit is shallower. The path
-has too little margin in the RTL for the full build.
+The worst path after the estimated repair runs from a branch-cost register of the bit
+synchronizer's trellis (``u_bsync.u_trellis.d_stay_minus_cost_q[2]``) through the 36-bit
+path-metric add into ``u_bsync.u_trellis.e_minus_minus_q[10][35]``. Both operands of the add come
+from registers, yet synthesis built it as a ripple chain of 33 full adders. It reported the clock
+out of reach and then let other paths miss by as much as the worst. The same add in ``az_bsync``
+alone meets the clock after the estimated repair with 35 ps to spare (``make synth-unit
+UNIT=az_bsync``).
+
+The figure does not follow the depth of the logic on the named path. Before the two changes to the
+trellis, the worst path ran from the row select of the trellis RAM through the same add and missed
+by 735 ps. With the state read a stage earlier but the costs still selected in front of the add,
+``make synth`` gave 1,079,270 cells, 948 ps short before repair and 652 ps after, on the same add.
+Selecting the costs a stage earlier took the last gates off the add and gave the 851 ps above. The
+full build's miss therefore comes from the way synthesis builds the whole design once it gives up on
+the clock, not from one path of the RTL, and further pipeline registers on the named path are not
+expected to close it.
 
 An earlier RTL gave 1,131,255 cells and met the clock by 6 ps after the estimated repair. These are
 estimates from synthesis only. Place and route, hold timing and the fast corner were not run on the
