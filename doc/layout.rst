@@ -1,7 +1,7 @@
 Layout
 ######
 
-The design is laid out unit by unit on ASAP7, because the full build synthesizes to 1,072,974
+The design is laid out unit by unit on ASAP7, because the full build synthesizes to 1,079,513
 cells. ``make pnr`` takes one unit at a time from its RTL to a routed layout with GDS, checks its
 timing at the slow and the fast corner, and proves the routed netlist equal to the RTL. Every unit uses the same layout configuration (``syn/config.mk``) and the same
 constraints (``syn/unit.sdc``). The tools that run each step and their versions are listed in
@@ -119,16 +119,15 @@ machine shared with other jobs, so it can differ by a factor of two between runs
 The rows of ``az_codeng``, ``az_regs``, ``az_dispatch`` and of ``az_acq`` with its parts ran on 4
 cores (``PNR_CORES=4``), the others on 3.
 
-Every row is from the current RTL and ``syn/unit.sdc``. Every row but those of ``az_time``,
-``az_dma`` and ``az_bsync`` is also from the current ``syn/config.mk``, which keeps a halo of 4 um
-round each macro. Those three units were laid out with the former halo of 2 um, and their RTL has not
-changed since. ``az_time`` and ``az_dma`` have no macros, and the flow reads the halo only when a
-unit has macros, so their rows hold for the current configuration too (``az_acq_peak``, which has
-none either, gave the same cells and slacks at both halos). The row of ``az_bsync`` (126 macros) is
-from the 2 um halo, and the unit was not laid out again at 4 um. ``az_fe`` ran on 2 cores. At 2 um
-the macro placer set two of the four register files of the loop engine's dump queue 2.3 um apart
-with their pin edges facing, and the router ended ``az_loop`` with 367 violations, all at those
-pins. The same RTL at 4 um routes with none.
+Every row is from the current RTL and ``syn/unit.sdc``. Every row but those of ``az_time`` and
+``az_dma`` is also from the current ``syn/config.mk``, which keeps a halo of 4 um round each macro.
+Those two units were laid out with the former halo of 2 um, and their RTL has not changed since.
+They have no macros, and the flow reads the halo only when a unit has macros, so their rows hold for
+the current configuration too (``az_acq_peak``, which has none either, gave the same cells and
+slacks at both halos). ``az_fe`` ran on 2 cores. At 2 um the macro placer set two of the four
+register files of the loop engine's dump queue 2.3 um apart with their pin edges facing, and the
+router ended ``az_loop`` with 367 violations, all at those pins. The same RTL at 4 um routes with
+none.
 
 .. list-table::
    :header-rows: 1
@@ -234,12 +233,12 @@ pins. The same RTL at 4 um routes with none.
      - proved, 33 s
      - 240 s
    * - ``make pnr UNIT=az_bsync``
-     - 135,130
-     - 161,797 (126)
-     - +228.9, +815.8
-     - +39.1, +15.3
-     - proved, 120 s
-     - 1,031 s
+     - 143,118
+     - 170,295 (126)
+     - +237.0, +842.3
+     - +24.0, +16.2
+     - proved, 311 s
+     - 1,511 s
    * - ``make pnr UNIT=az_weil``
      - 26,931
      - 33,738 (64)
