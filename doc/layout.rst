@@ -2,9 +2,10 @@ Layout
 ######
 
 The design is laid out unit by unit on ASAP7, because the full build synthesizes to 1,079,513
-cells. ``make pnr`` takes one unit at a time from its RTL to a routed layout with GDS, checks its
-timing at the slow and the fast corner, and proves the routed netlist equal to the RTL. Every unit uses the same layout configuration (``syn/config.mk``) and the same
-constraints (``syn/unit.sdc``). The tools that run each step and their versions are listed in
+cells (``make synth``). ``make pnr`` takes one unit at a time from its RTL to a routed layout with
+GDS, checks its timing at the slow and the fast corner, and proves the routed netlist equal to the
+RTL. Every unit uses the same layout configuration (``syn/config.mk``) and the same constraints
+(``syn/unit.sdc``). The tools that run each step and their versions are listed in
 ``tools/README.rst``. The target runs outside CI.
 
 Running a layout
@@ -110,21 +111,23 @@ The folder of each unit holds these results, below ``build/pnr/<unit>/``:
    * - ``equivalence/run.log``
      - the proof
 
-You can reproduce each row with the command in it. Every unit but ``az_acq`` was laid out whole,
-with the parameters that it has inside the full design. One correlator slice stands for all eight,
-and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of every unit
-is routed, with no router DRC violation. Slacks are the worst over all paths of the corner,
-including the reset's recovery and removal checks. The wall time is that of the whole target on a
-machine shared with other jobs, so it can differ by a factor of two between runs of the same size.
-The rows of ``az_codeng``, ``az_regs``, ``az_dispatch`` and of ``az_acq`` with its parts ran on 4
-cores (``PNR_CORES=4``), the others on 3.
+You can reproduce each row with the command in it. The rows of ``az_codeng``, ``az_regs``,
+``az_dispatch`` and of ``az_acq`` with its parts ran with ``PNR_CORES=4`` added, ``az_fe`` on the 2
+cores that its command names, and the others on the default 3. Every unit but ``az_acq`` was laid
+out whole, with the parameters that it has inside the full design. One correlator slice stands for
+all eight, and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of
+every unit is routed, with no router DRC violation. Slacks are the worst over all paths of the
+corner, including the reset's recovery and removal checks. The wall time is that of the whole
+target on a machine shared with other jobs, so it can differ by a factor of two between runs of the
+same size.
 
-Every row is from the current RTL and ``syn/unit.sdc``. Every row but those of ``az_time`` and
-``az_dma`` is also from the current ``syn/config.mk``, which keeps a halo of 4 um round each macro.
-Those two units were laid out with the former halo of 2 um, and their RTL has not changed since.
-They have no macros, and the flow reads the halo only when a unit has macros, so their rows hold for
-the current configuration too (``az_acq_peak``, which has none either, gave the same cells and
-slacks at both halos). ``az_fe`` ran on 2 cores. At 2 um the macro placer set two of the four
+Every row is from the current RTL and ``syn/unit.sdc``, with one exception that changes no logic.
+``az_regs`` was laid out before its drop-count assertion took signals indexed by ring. Every row but
+those of ``az_time`` and ``az_dma`` is also from the current ``syn/config.mk``, which keeps a halo
+of 4 um round each macro. Those two units were laid out with the former halo of 2 um, and their RTL
+has not changed since. They have no macros, and the flow reads the halo only when a unit has
+macros, so their rows hold for the current configuration too (``az_acq_peak``, which has none
+either, gave the same cells and slacks at both halos). At 2 um the macro placer set two of the four
 register files of the loop engine's dump queue 2.3 um apart with their pin edges facing, and the
 router ended ``az_loop`` with 367 violations, all at those pins. The same RTL at 4 um routes with
 none.
@@ -290,22 +293,23 @@ Hold is checked with 10 ps of clock uncertainty and repaired to a slack of 20 ps
 (``HOLD_SLACK_MARGIN``), because the hold slack moves by several picoseconds between the
 global-route estimate and the extracted layout. At the fast corner a register's clock-to-output
 delay is about 40 ps, so register-to-register paths with little logic between them still start
-short of that aim, and the repair adds buffers to each. In ``az_dma`` 8,992 endpoints start short,
-and the repair adds 14,752 hold buffers, most of the growth from 43,898 to 64,731 cells. Under the
-former constraints, with 40 ps of uncertainty on hold as well as setup, and the former RTL, the
-unit grew from 42,326 to 85,186 cells with 36,735 hold buffers. The flow's own hold repair stops
-at 20% more instances (10,436 buffers in ``az_dma``), so ``pnr/hold.tcl`` repeats the repair with
-a larger budget after the clock tree, and the flow repairs again after global routing.
-The extracted slack at the fast corner still ends below 20 ps in most units, down to 10.3 ps in
-the inverse transform, but none is negative.
+short of that aim, and the repair adds buffers to each. In ``az_dma`` (``make pnr UNIT=az_dma``)
+8,992 endpoints start short, and the repair adds 14,752 hold buffers, most of the growth from
+43,898 to 64,731 cells. Under the former constraints, with 40 ps of uncertainty on hold as well as
+setup, and the former RTL, the unit grew from 42,326 to 85,186 cells with 36,735 hold buffers. The
+flow's own hold repair stops at 20% more instances (10,436 buffers in ``az_dma``), so
+``pnr/hold.tcl`` repeats the repair with a larger budget after the clock tree, and the flow repairs
+again after global routing. The extracted slack at the fast corner still ends below 20 ps in most
+units, down to 10.3 ps in the inverse transform, but none is negative.
 
 Large units
 ===========
 
-Units past 40,000 cells were laid out whole, because the flow took them in minutes. A slice can
-also go at a reduced size: with 5 contexts it synthesized to 37,948 cells and passed under the
-former constraints and an earlier RTL (``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7
-CONTEXTS=5 NUM_BANDS=2"``, setup +170.7 ps and +768.7 ps, hold +37.2 ps and +12.0 ps).
+Every unit past 40,000 cells but ``az_acq`` was laid out whole, because the flow took each of
+them in 1,511 s at most (``az_bsync``). A slice can also go at a reduced size. With 5 contexts it
+synthesized to 37,948 cells and passed under the former constraints and an earlier RTL (``make pnr
+UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=5 NUM_BANDS=2"``, setup +170.7 ps and +768.7 ps,
+hold +37.2 ps and +12.0 ps).
 
 ``az_acq`` is laid out as its parts and its own top level. With both transforms inside it
 synthesizes to 163,256 cells (``make synth-unit UNIT=az_acq``), and it was not laid out whole,
