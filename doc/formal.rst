@@ -11,10 +11,10 @@ passes. A failed property, an error, an undecided proof and a time-out all fail 
 each task stops after 600 seconds. ``make -j2 formal`` runs two tasks at a time. You can run one
 task with ``make formal-az_corr_refill.taps`` or ``make formal-az_corr_rotation``.
 
-``mk/formal.mk`` also gives the test runner one job per task. ``FORMAL_JOBS`` lists the tasks as
-shell words of the form ``'formal-FILE.TASK: COMMAND'``, and ``FORMAL_ALSO`` gives the same words
-behind ``--also``, ready for ``dv/run_tests.py``. Each command runs from the top of the tree and
-exits non-zero unless its task passes.
+``make test`` runs the same eight tasks as jobs of its own pool, beside the simulations, so CI runs
+the proofs as part of its test stage. ``FORMAL_ALSO`` in ``mk/formal.mk`` hands each task's command
+to ``dv/run_tests.py``, which runs it from the top of the tree and passes it only on exit 0. When
+``TESTS`` names rows or modules, ``make test`` leaves the proofs out.
 
 Harness
 =======
@@ -62,10 +62,10 @@ holds for the design.
 
 The checkers in ``formal/`` state each property twice. The proofs read the immediate assertion,
 and the simulator runs the concurrent assertion. ``formal/az_corr_check_bind.sv`` binds them to
-every slice and to the correlator, and the ``corr_2x2`` unit test and its random-start row run
-with them bound. The link checker reads both slices' checkers by name, so it is bound for 2
-slices. The simulation uses the refill deadline of 1,456 cycles for every time bound that depends
-on the memory.
+every slice and to the correlator, and the ``corr_2x2`` unit test and its random-start row (one
+test) run with them bound. The link checker reads both slices' checkers by name, so it is bound
+for 2 slices. The simulation uses the refill deadline of 1,456 cycles for every time bound that
+depends on the memory.
 
 .. list-table:: Time bounds of the refill checkers, with S = 2 slices
    :header-rows: 1
@@ -379,10 +379,10 @@ of the free, when the trailing tap is at most 7 chips into its half.
 Results
 =======
 
-Each task was run on this machine with its ``make formal-FILE.TASK`` target, two tasks at a time,
-while other work kept the load average between 10 and 16 on 8 cores. The table gives the
-verdict, the CPU time (user and system) and the wall-clock time. ``make -j2 formal`` then passed
-all 8 tasks in 156 seconds of wall-clock time and 90 seconds of CPU time.
+``make formal`` ran every task, one after another, on the current RTL and on a machine of 8 cores
+shared with other jobs. It passed all 8 tasks in 113 seconds of wall-clock time and 81 seconds of
+CPU time (user and system). The table gives each task's verdict and the CPU and wall-clock times
+that SymbiYosys reports for it.
 
 .. list-table::
    :header-rows: 1
@@ -396,45 +396,45 @@ all 8 tasks in 156 seconds of wall-clock time and 90 seconds of CPU time.
    * - ``make formal-az_corr_rotation``
      - ABC PDR
      - all 8 rotation properties proved in both slices
-     - 12 s
-     - 31 s
+     - 11 s
+     - 17 s
    * - ``make formal-az_corr_refill.slot``
      - ABC PDR
      - proved
-     - 11 s
-     - 36 s
+     - 12 s
+     - 14 s
    * - ``make formal-az_corr_refill.port``
      - ABC PDR
      - proved
-     - 17 s
-     - 62 s
+     - 15 s
+     - 18 s
    * - ``make formal-az_corr_refill.timing``
      - k-induction, k = 4
      - proved
      - 7 s
-     - 23 s
+     - 11 s
    * - ``make formal-az_corr_refill.window``
      - k-induction, k = 3
      - proved
-     - 7 s
-     - 24 s
+     - 6 s
+     - 9 s
    * - ``make formal-az_corr_refill.start``
      - k-induction, k = 3
      - proved
-     - 11 s
-     - 37 s
+     - 10 s
+     - 15 s
    * - ``make formal-az_corr_refill.age``
      - k-induction, k = 3
      - proved, ``refill_freed_half`` and ``refill_within_bound`` included
      - 7 s
-     - 25 s
+     - 11 s
    * - ``make formal-az_corr_refill.taps``
      - k-induction, k = 3
      - proved, ``refill_taps_loaded`` included
-     - 8 s
-     - 27 s
+     - 7 s
+     - 12 s
 
-No property failed, and no counterexample was found in these runs. Each concurrent assertion of
+No property failed, and no counterexample was found in this run. Each concurrent assertion of
 the checkers was also seen to fail in the ``corr_2x2`` test once its consequent was made false in
 a copy of the checkers, so the test reaches and checks every one of them.
 
