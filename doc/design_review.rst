@@ -1,15 +1,15 @@
 Design review
 #############
 
-The architecture was reviewed before design work by reviewers who had no part in it and were given
-only the requirements and the plan. Each row gives a case that failed against the plan, its severity,
-the fix now in the design or the specification, and the test or run that covers it. Rows DR-01 to
-DR-13 come from the first review. Rows SR-1 to SR-6 come from a second reading of the plan, and each
-of them held against the plan as it then stood. Rows CR-1 to CR-10 come from a code review of the
-feature-complete block, and each of them held against the RTL as it then stood, except CR-7, which
-did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled transforms, and both
-held. Rows KI-1 and KI-2 come from the known issues of the finished block, and each held against
-the RTL as it then stood.
+The architecture was reviewed before design work by reviewers who had no part in it and were
+given only the requirements and the plan. Each row gives a case that failed against the plan, its
+severity, the fix now in the design or the specification, and the test or run that covers it. Rows
+DR-01 to DR-13 come from the first review. Rows SR-1 to SR-6 come from a second reading of the
+plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-10 come from a code
+review of the feature-complete block, and each of them held against the RTL as it then stood,
+except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
+transforms, and both held. Rows KI-1 to KI-3 come from the known issues of the finished block, and
+each held against the RTL as it then stood.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -264,8 +264,9 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        the block model from the apply boundary, so they differed for a second search in between.
      - medium
      - The specification keeps the dispatcher's rule, and the model follows it.
-     - ``host_units`` test_second_search_before_apply; ``model`` test_secondary_applies_from_the_accepted_search;
-       ``test_top_secondary`` ApplyCountsFromTheSearch
+     - ``host_units`` test_second_search_before_apply; ``model``
+       test_secondary_applies_from_the_accepted_search; ``test_top_secondary``
+       ApplyCountsFromTheSearch
    * - CR-11
      - The transform's ``in_exponent_i`` and ``in_bound_i`` had default values (15 and 17). An
        instance that left either port open elaborated with the default, slang passed it, and
@@ -311,3 +312,20 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        sample after its abort, which an assertion in the feed checks.
      - ``make pnr UNIT=az_acq_feed`` (passes at both corners, proved equal); ``acq_directed``
        front_end_reset_in_capture, discontinuity_in_capture
+   * - KI-3
+     - From Verilator's random initial state the front-end rows reported assertions of the sample
+       FIFO at its first clock edges. The FIFO was reset from the front end's own reset
+       synchronizer and the synchronized core reset, and a synchronizer output that started low
+       gave the FIFO's ``always_ff`` blocks no reset edge. Silicon resets either form, because a
+       flop's asynchronous reset acts on its level. The simulator's random two-state start did not
+       show it.
+     - low
+     - The front end gives the FIFO the reset ports themselves (``fe_rst_ni``, and the block's
+       ``core_rst_ni`` on its port ``core_port_rst_ni``), so every reset synchronizer takes its
+       reset from ports. The front-end and wrapper testbenches write clocks low and resets high
+       before the first evaluation, and the wrapper testbenches start their clocks 1 ns after the
+       resets assert.
+     - ``fe_phase0_verilator`` (Verilator's random initial state on seed 1 in ``make test``,
+       which fails on the former wiring with an assertion of the sample FIFO);
+       ``wrap_async_fifo_verilator`` (the FIFO alone from the same start); ``make pnr UNIT=az_fe``
+       (the reset crossings fall under the synchronizer exceptions, no constraint gap)
