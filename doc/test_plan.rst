@@ -28,8 +28,9 @@ Unit tests
        against the specified recurrence, sample counts and the PPS edge
    * - ``fe_phase0_verilator``, ``wrap_async_fifo_verilator``
      - The same front-end and asynchronous FIFO tests in Verilator, from its random initial state,
-       which shows a synchronizer that its reset leaves without an edge; the simulator's random
-       two-state start did not show it
+       which gives every synchronizer a random start value. The front-end row fails on the former
+       reset wiring of the sample FIFO, which the simulator's random two-state start did not show.
+       The FIFO row tests the FIFO alone, so it cannot see how the front end wires its resets
    * - ``fe_agc``
      - AGC statistics: the magnitude sum and the saturated count of every complete window of valid
        samples, with invalid samples left out
