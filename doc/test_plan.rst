@@ -128,6 +128,14 @@ Unit tests
        discontinuities (FIFO empty and FIFO full) in mid-capture and while a request waits, and
        discontinuities outside a capture
 
+The two assertions that guard the trellis state of az_bsync_trellis were each seen to fire in row
+``bsync_directed`` on a copy of the RTL with a planted fault, while the unchanged RTL passes.
+``state_written_before_read`` fired when the copy of az_bsync released a slot as soon as its sum
+entered the trellis, so that the slot's next sum read its state two cycles before the previous step
+wrote it back. ``one_step_per_slot`` fired, and ``state_written_before_read`` did not, when the copy
+released the slot two cycles after its sum entered, so that the next sum read the written state but
+entered before the previous result was out.
+
 Top-level tests
 ===============
 
