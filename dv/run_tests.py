@@ -456,27 +456,31 @@ class Run:
         return self.row_hooks.get(row["name"], self.hook)
 
     def estimate(self, row, job):
-        return self.times.get((row, job))
+        """A job's time from the table, or for a random-start row its base row's time."""
+        seconds = self.times.get((row, job))
+        return self.times.get((base_row(row), job)) if seconds is None else seconds
 
     def unknown(self, row):
         """Estimate for a job missing from the table: the row's longest known job, since the
         tests of a top-level row are long, and never less than UNKNOWN_JOB_SECONDS."""
-        known = [s for (r, j), s in self.times.items() if r == row]
+        known = [s for (r, j), s in self.times.items() if r in (row, base_row(row))]
         return max(known + [UNKNOWN_JOB_SECONDS])
 
     def module_estimate(self, row, name):
         whole = self.estimate(row, name)
         if whole is not None:
             return whole
-        split = [s for (r, j), s in self.times.items() if r == row and j.startswith(name + "::")]
+        split = [s for (r, j), s in self.times.items()
+                 if r in (row, base_row(row)) and j.startswith(name + "::")]
         return max(split) if split else self.unknown(row)
 
     def split(self, row, name):
         """Run a module test by test unless the timing table lists it whole, because a module
-        that the table does not know yet may be long."""
+        that the table does not know yet may be long. A random-start row splits its modules as
+        its base row does, since its own entries may hold one chosen test under the module."""
         if self.args.split != "auto":
             return self.args.split == "all"
-        return (row, name) not in self.times
+        return (base_row(row), name) not in self.times
 
     def add_row(self, row, modules):
         name = row["name"]
@@ -658,6 +662,10 @@ def load_hook(path):
     return hook
 
 
+def base_row(name):
+    return name.split(":")[0]
+
+
 def random_rows(rows, times):
     """Random-start copies of the rows: for every unit top level, the row and job that the timing
     table gives as its shortest, since a random start shows itself in the reset and the first
@@ -752,7 +760,7 @@ def main():
         elif row.get("random_job"):
             modules = [m for m in modules
                        if module_name(m) == row["random_job"].split("::")[0]] or modules[:1]
-        base = row["name"].split(":")[0]
+        base = base_row(row["name"])
         if args.only and row["name"] not in args.only and base not in args.only:
             modules = [m for m in modules if module_name(m) in args.only]
             if not modules:
