@@ -69,8 +69,9 @@ VERILATOR_ROWS := full_verilator host_verilator fe_phase0_verilator wrap_async_f
 ROW_HOOKS := $(foreach r,$(VERILATOR_ROWS),--row-hook $(r)=$(VERILATOR_HOOK))
 
 # Run every unit and top-level test, the longest jobs first, with the formal proofs beside them
-# unless TESTS names what to run. Each unit's shortest job and two top-level modules run again
-# from a random start state, unless RANDOM_START_SEED is empty
+# unless TESTS names what to run. Each unit's shortest job, the cheapest further unit rows whole,
+# and the full build's smoke, host and reset modules run again from a random start state as rows
+# named ROW:rand, unless RANDOM_START_SEED is empty (dv/run_tests.py random_rows gives the rule)
 test: $(DESIGN) $(MACROS) dv/tb/tb.f
 	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) $(ROW_HOOKS) --jobs $(JOBS) $(RANDOM_START) \
 	  $(if $(TESTS),,$(FORMAL_ALSO)) $(TEST_FLAGS) $(TESTS)

@@ -27,7 +27,7 @@ SOURCE_FOLDERS = ("rtl", "dv", "tools", "formal")
 MODULE = re.compile(r"^\s*module\s+(\w+)", re.MULTILINE)
 INSTANCE = re.compile(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", re.MULTILINE)
 RANDOM_TOP_ROW = "full"
-RANDOM_TOP_MODULES = ("test_top_smoke", "test_top_reset")
+RANDOM_TOP_MODULES = ("test_top_smoke", "test_top_host", "test_top_reset")
 COCOTB = {}
 PRINTING = threading.Lock()
 RUNNING_GROUPS = set()
@@ -39,6 +39,13 @@ SPLIT_SECONDS = 120
 # Estimates of a build, and of a job missing from the timing table, which may be new and long
 UNKNOWN_BUILD_SECONDS = 20
 UNKNOWN_JOB_SECONDS = 600
+
+# Take further unit rows whole from the random start within this many CPU seconds by the timing
+# table, each build counted as RANDOM_BUILD_SECONDS, since a unit builds in under a second.
+# Together with the top-level host module (262 s) this adds at most 350 s to make test, which
+# keeps a CI run within its 2.5 processor-hours
+RANDOM_ROWS_SECONDS = 80
+RANDOM_BUILD_SECONDS = 2
 
 # Print each test module's tests as cocotb discovers them, with the skip flag
 LIST_TESTS = """
@@ -666,25 +673,54 @@ def base_row(name):
     return name.split(":")[0]
 
 
-def random_rows(rows, times):
-    """Random-start copies of the rows: for every unit top level, the row and job that the timing
-    table gives as its shortest, since a random start shows itself in the reset and the first
-    cycles after it; of the top-level rows, the full build's smoke and reset modules."""
+def row_seconds(row, times):
+    """A row's CPU seconds by the timing table with one build, or None if a module is missing."""
+    seconds = RANDOM_BUILD_SECONDS
+    for module in row_modules(row):
+        name = module_name(module)
+        jobs = [s for (r, j), s in times.items()
+                if r == row["name"] and (j == name or j.startswith(name + "::"))]
+        if not jobs:
+            return None
+        seconds += sum(jobs)
+    return seconds
+
+
+def random_rows(rows, times, skipped=()):
+    """Random-start copies of the rows, named ROW:rand.
+
+    For every unit top level, the row and job that the timing table gives as its shortest run,
+    since a random start shows itself in the reset and the first cycles after it. Then further unit
+    rows whole, so that more of the unit rows start from random values: the rows that no copy
+    holds yet, cheapest first by the timing table with RANDOM_BUILD_SECONDS for each build, for
+    as long as their sum stays within RANDOM_ROWS_SECONDS. A row missing from the table is not
+    taken. Of the top-level rows, the full build's RANDOM_TOP_MODULES run whole. Rows in skipped
+    (those that another simulator runs) get no copy, because the copy would run in this one."""
+    units = [row for row in rows if row["top"] not in ("-", "az_tb") and row["name"] not in skipped]
     shortest = {}
-    for row in rows:
-        if row["top"] == "-":
-            continue
-        if row["top"] == "az_tb":
-            if row["name"] == RANDOM_TOP_ROW:
-                shortest[row["top"]] = (0.0, row, None)
-            continue
+    for row in units:
         jobs = [(seconds, job) for (name, job), seconds in times.items() if name == row["name"]]
         seconds, job = min(jobs) if jobs else (float(UNKNOWN_JOB_SECONDS), None)
         if row["top"] not in shortest or seconds < shortest[row["top"]][0]:
             shortest[row["top"]] = (seconds, row, job)
-    return [dict(row, name=row["name"] + ":rand", random_start="design",
-                 top_level=row["top"] == "az_tb", random_job=job)
-            for _, row, job in shortest.values()]
+    chosen = [(row, job) for _, row, job in shortest.values()]
+
+    # Add whole rows, cheapest first, within the budget
+    held = {row["name"] for row, _ in chosen}
+    costs = [(row_seconds(row, times), index, row) for index, row in enumerate(units)
+             if row["name"] not in held]
+    spent = 0.0
+    for seconds, _, row in sorted((c for c in costs if c[0] is not None), key=lambda c: c[:2]):
+        if spent + seconds > RANDOM_ROWS_SECONDS:
+            break
+        spent += seconds
+        chosen.append((row, None))
+
+    top = [row for row in rows if row["name"] == RANDOM_TOP_ROW]
+    return [dict(row, name=row["name"] + ":rand", random_start="design", random_job=job)
+            for row, job in chosen] \
+        + [dict(row, name=row["name"] + ":rand", random_start="design", top_level=True)
+           for row in top]
 
 
 def main():
@@ -708,8 +744,9 @@ def main():
     parser.add_argument("--also", action="append", default=[], metavar="NAME: COMMAND",
                         help="a shell command to run in the same pool, passing on exit 0")
     parser.add_argument("--random-start", type=int, metavar="SEED",
-                        help="also run each unit's shortest job by the timing table, and "
-                        + " and ".join(RANDOM_TOP_MODULES) + " of the " + RANDOM_TOP_ROW +
+                        help="also run each unit's shortest job by the timing table, the cheapest "
+                        f"further unit rows whole within {RANDOM_ROWS_SECONDS} CPU seconds, and "
+                        + ", ".join(RANDOM_TOP_MODULES) + " of the " + RANDOM_TOP_ROW +
                         " row, with the design started from random two-state values drawn from"
                         " SEED, as rows named ROW:rand")
     args = parser.parse_args()
@@ -732,10 +769,11 @@ def main():
     digest = source_digest()
     rows = load_table(args.table)
 
-    # Add the random-start rows: each unit's shortest job, and the full build's smoke and reset
+    # Add the random-start rows: each unit's shortest job, the cheapest further unit rows, and
+    # the full build's smoke, host and reset modules
     times = load_times(args.times)
     if args.random_start is not None:
-        rows += random_rows(rows, times)
+        rows += random_rows(rows, times, set(row_hooks))
     unknown = set(row_hooks) - {row["name"] for row in rows}
     if unknown:
         sys.exit(f"--row-hook names rows that the table lacks: {', '.join(sorted(unknown))}")
