@@ -261,18 +261,65 @@ wrapper and front-end benches also write their clocks low and their resets high 
 first evaluation, and the wrapper benches start their clocks 1 ns after the resets assert, for the
 reasons given below.
 
-``make test`` runs the unit rows, and ``test_top_smoke``, ``test_top_host`` and ``test_top_reset``
-of the top-level rows, a second time as rows named ``<row>:rand``. It leaves out ``loop_model``,
-``bsync_model``, ``acq_model`` and ``corr_full``, the long rows that measure arithmetic and
-statistics, because each shares its design and reset sequence with a directed row of its unit that
-does run from a random start, and together they would add about an hour of processor time to CI. In these rows the design under
-test starts from random two-state values drawn from seed 1, while the testbench stays in four
+``make test`` runs some rows a second time, as rows named ``<row>:rand``, in which the design under
+test starts from random two-state values drawn from seed 1 while the testbench stays in four
 states. The design under test is the row's top level when it is a module of ``rtl/``, and otherwise
-the modules of ``rtl/`` that the testbench holds. Set ``RANDOM_START_SEED`` to another seed, or to
-nothing to leave these rows out. On two jobs they took 63 minutes, measured before the runner
-split a module into one job per test.
+the modules of ``rtl/`` that the testbench holds. The test runner chooses these rows by the timing
+table ``dv/test_times.txt``:
 
-.. list-table:: Runs from a random start
+- for each unit top level, the row and job with the shortest time, because a random start shows
+  itself in the reset and the first cycles after it;
+- further unit rows whole, cheapest first, for as long as their times together stay within 80 CPU
+  seconds, with 2 seconds counted for each build (a unit row that the table lacks is not taken);
+- ``test_top_smoke``, ``test_top_host`` and ``test_top_reset`` of the ``full`` row.
+
+The rows that run in Verilator get no copy, because the copy would run in the simulator. A new
+``make test-times`` can move a unit's shortest job to another row of the same top level, or change
+which rows fit in the 80 seconds. Set ``RANDOM_START_SEED`` to another seed, or to nothing to leave
+these rows out. With the current table the rows are these:
+
+.. list-table:: Rows that ``make test`` runs from a random start
+   :header-rows: 1
+   :widths: 45 25 15 15
+
+   * - Rows
+     - What runs
+     - Result
+     - CPU
+   * - ``full``
+     - ``test_top_smoke``, ``test_top_host`` (12 jobs) and ``test_top_reset``
+     - 15 passed
+     - 270 s
+   * - ``fe_phase_mid``, ``fe_phase_end``, ``fe_jitter``, ``wrap_fifo_depth4``,
+       ``wrap_fifo_ram_macro``, ``wrap_ram_macro``, ``wrap_ram_tiled``, ``wrap_regfile_tiled``,
+       ``host_units_nb1``, ``loop_directed``, ``host_units`` and ``codeng_stages``
+     - every test, as further rows
+     - 38 passed
+     - 51 s
+   * - ``wrap_async_fifo``, ``wrap_fifo_depth5``, ``wrap_fifo_ram_flops``, ``wrap_skid``,
+       ``wrap_ram_flops``, ``wrap_regfile_flops``, ``wrap_pulse_sync``, ``time_epoch``,
+       ``fe_agc``, ``fe_phase0``, ``corr_fullscale``, ``bsync_directed``, ``acqfft_inverse``,
+       ``saturate`` and ``acq_directed_budget``
+     - every test, as its unit's shortest job
+     - 31 passed
+     - 105 s
+   * - ``dma``, ``host``, ``codeng``, ``corr_2x2``, ``acq_model``, ``loop_model``, ``fe_capture``
+       and ``weil``
+     - the unit's shortest job, one test (for ``host`` the ``test_commands`` module)
+     - 16 passed
+     - 51 s
+
+These results come from ``make test TESTS="..." JOBS=2`` with the 36 ``:rand`` rows named. The
+run passed 100 tests with none failed, in 269 s of wall time and 500 CPU seconds, of which the
+jobs took 477 and the builds and the runner the rest. The ``test_top_host`` jobs took 180 CPU
+seconds. The same tests from X took 210 CPU seconds in ``make test TESTS=test_top_host
+RANDOM_START_SEED=`` on two jobs, run next on a more heavily loaded machine, and the timing table
+gives 262, so the random start costs no more than X. Processor times on the shared machine varied by
+about a fifth with its load in these runs.
+
+Earlier runs, some of them with every unit row from a random start, gave these results:
+
+.. list-table:: Earlier runs from a random start
    :header-rows: 1
    :widths: 34 18 48
 
@@ -355,9 +402,13 @@ the testbenches:
   ``fe_agc`` on seed 2). The benches now write their clocks low and their resets high as immediate
   values, before that evaluation.
 
-Not run from a random start: the other top-level modules, the reduced top levels in Verilator, and
-the unit rows in Verilator other than the 13 rows above, ``wrap_skid``, ``dma``, ``corr_2x2`` and
-``weil``.
+Not run from a random start in ``make test`` with the current timing table: the unit rows
+``host_nb1``, ``corr_full``, ``corr_refill_max``, ``acqfft_forward``, ``bsync_model`` and
+``acq_directed``, the jobs of ``dma``, ``host``, ``codeng``, ``corr_2x2``, ``acq_model``,
+``loop_model``, ``fe_capture`` and ``weil`` other than their shortest, the other top-level modules,
+and the reduced builds. Not run from a random start in Verilator: the reduced top levels, and the
+unit rows other than the 13 front-end and FIFO rows above, ``wrap_skid``, ``dma``, ``corr_2x2``
+and ``weil``.
 
 Verilator 5.052 counts no hit on a ``case`` arm that ends in ``return`` inside a function, although
 it counts the function's body on every call. The arms of ``carrier_cos`` and ``carrier_sin`` in
