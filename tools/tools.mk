@@ -13,8 +13,11 @@ ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches \
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SLOW_LIBS := $(foreach g,AO INVBUF OA SIMPLE,$(wildcard $(ASAP7_LIB)/asap7sc7p5t_$(g)_RVT_SS_nldm_2*.lib.gz)) \
   $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+# The full build, the one without a unit SDC, aims a free period at the core period of its SDC
+CORE_PERIOD := $(shell sed -n 's/^set core_period \([0-9][0-9]*\).*/\1/p' syn/constraints.sdc)
 SYNTH_CMD = gatesyn tools/synth.tcl $(1) $(3) $(or $(6),syn/constraints.sdc) $(5) $(2) \
-  $(addprefix LIB=,$(SLOW_LIBS) $(foreach m,$(4),$(ASAP7_LIB)/$(m).lib))
+  $(addprefix LIB=,$(SLOW_LIBS) $(foreach m,$(4),$(ASAP7_LIB)/$(m).lib)) \
+  $(if $(6),,AIM_PERIOD=$(or $(CORE_PERIOD),$(error no core_period in syn/constraints.sdc)))
 
 # Gate-level simulation: ASAP7 cell models and the simulator's options for a netlist started from X
 # Run on two threads at most, because the full netlist builds in about 15 GB whatever the count
