@@ -133,29 +133,46 @@ Full design
 ===========
 
 ``make synth`` synthesizes the full build flat at the slow corner against ``syn/constraints.sdc``.
-On the current RTL the feature-complete build gives 1,079,513 cells, 280,972 of them registers. The
-run took 11 minutes of wall time on a loaded machine and peaked at 3.2 GB. Its netlist is 952 ps
-short before repair, where one register of the secondary search drives the address of its 30
-accumulator macros unbuffered. After the estimated repair (``build/synth/estimate.txt``) it is still
-851 ps short, so the full build does not meet the core clock.
+At the given clock, synthesis judged the full build out of reach and relaxed its aim for every path
+of the clock, so the full build is synthesized with a free period aimed at the core period, with
+area traded against time. A period shorter than 1,880 ps earns nothing, and the slacks below are
+timed at 1,880 ps. ``tools/README.rst`` gives the settings. The figures come from one run on an
+8-core machine shared with other jobs, with two synthesis threads.
 
-The worst path after the estimated repair runs from a branch-cost register of the bit
-synchronizer's trellis (``u_bsync.u_trellis.d_stay_minus_cost_q[2]``) through the 36-bit
-path-metric add into ``u_bsync.u_trellis.e_minus_minus_q[10][35]``. Both operands of the add come
-from registers, yet synthesis built it as a ripple chain of 33 full adders. It reported the clock
-out of reach and then let other paths miss by as much as the worst. The same add in ``az_bsync``
-alone meets the clock after the estimated repair with 35 ps to spare (``make synth-unit
-UNIT=az_bsync``).
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
 
-The figure does not follow the depth of the logic on the named path. Before the two changes to the
-trellis, the worst path ran from the row select of the trellis RAM through the same add and missed
-by 735 ps. With the state read a stage earlier but the costs still selected in front of the add,
-``make synth`` gave 1,079,270 cells, 948 ps short before repair and 652 ps after, on the same add.
-Selecting the costs a stage earlier took the last gates off the add and gave the 851 ps above. The
-full build's miss therefore comes from the way synthesis builds the whole design once it gives up on
-the clock, not from one path of the RTL, and further pipeline registers on the named path are not
-expected to close it.
+   * - Figure (``make synth``)
+     - Value
+   * - Cells (registers)
+     - 960,136 (281,157)
+   * - Period reached by the layout estimate
+     - 1,880 ps
+   * - Worst setup slack, netlist before repair
+     - -1,004 ps, total negative slack -3,132,029 ps
+   * - Worst setup slack, layout estimate after repair
+     - +40 ps
+   * - Wall time
+     - 7 minutes 51 seconds (465 processor-seconds)
+   * - Peak memory
+     - 3.4 GB
 
-An earlier RTL gave 1,131,255 cells and met the clock by 6 ps after the estimated repair. These are
-estimates from synthesis only. Place and route, hold timing and the fast corner were not run on the
-full build.
+The full build therefore meets the core clock by the layout estimate of synthesis. Its worst path
+after the estimated repair is the upper half of the non-coherent sum's add in ``az_acq_accum``. It
+runs from the first-group flag of ``u_acq.u_accum.s13_q``, which selects zero or the old sum,
+through the add, built as a ripple chain of full adders, into ``u_acq.u_accum.s14_high_q[14]``.
+The next paths are a twiddle rotation of the inverse transform (+44 ps), the level count of the bit
+synchronizer's input queue (+47 ps) and the accumulate of a correlator slice (+50 ps).
+
+Before repair the netlist is 1,004 ps short, where the register ``u_bsync.u_search.fold_q`` drives
+``u_bsync.u_search.u_folded.gen_macros.row_q`` and the enables of the secondary search's
+accumulator macros without buffers (``build/synth/endpoints.txt``). Synthesis leaves such trees to
+the repair, and the estimate counts them as built.
+
+At the given clock, an RTL that differed only in the reset wiring of the sample FIFO gave 1,079,513
+cells, 280,972 of them registers, and missed the core clock by 952 ps before repair and 851 ps after
+the estimated repair, with the bit synchronizer's path-metric add built as a ripple chain of 33 full
+adders. An earlier RTL gave 1,131,255 cells and met the clock by 6 ps after the estimated repair.
+These are estimates from synthesis only. Place and route, hold timing and the fast corner were not
+run on the full build.
