@@ -83,8 +83,10 @@ asserted, which fired on every one of the 90 address transfers of the smoke test
 Results
 =======
 
-The figures come from one run of each step on an 8-core machine shared with other jobs. The
-synthesis used two threads and the simulation one.
+The figures come from one run of ``make gates`` on an 8-core machine shared with other jobs. The
+synthesis used two threads and the simulation one. The netlist is the one that ``make synth``
+gives, with the period aimed at the core clock (``doc/timing.rst``), and in this run the two were
+the same byte for byte.
 
 .. list-table::
    :header-rows: 1
@@ -95,24 +97,25 @@ synthesis used two threads and the simulation one.
      - Wall time
      - Peak memory
    * - Synthesis of the full build (``make gates``)
-     - 1,133,626 cells, 281,418 registers
-     - 9 minutes
-     - 3.3 GB
+     - 960,136 cells, 281,157 registers
+     - 6 minutes
+     - 3.5 GB
    * - ``RegisterResetAndAccess`` on the netlist (``make gates``)
-     - passed, 496 cycles checked, no unknown output
-     - 13 minutes
-     - 15.4 GB
-   * - ``Smoke`` on the netlist (``make gates GATES_TEST=test_top_smoke GATES_FILTER=Smoke``)
-     - stopped at 1,029 ns, no check fired
-     - 28 minutes
-     - 15.7 GB
+     - passed, 500 cycles checked, no unknown output
+     - 7 minutes
+     - 15.6 GB
 
-These runs were made before the write path gated ``m_axi_wlast_o``, when the checker looked at
-that output only with ``m_axi_wvalid_o``. The simulator builds the netlist in about 4 minutes with a peak of 15.4 GB, then simulates in
-8.7 GB at about 0.8 core cycles per second. ``RegisterResetAndAccess`` takes 954 ns of simulated
-time, 507 core cycles. The smoke test needs about 25,000 core cycles, which is about nine hours at
-that speed. It was stopped after the front end had been reset and calibrated and ``ID`` and ``CONFIG``
-had read correctly, so the tracking part of the smoke test has not run on the netlist.
+The simulation's wall time covers the build of the netlist and the test. The test itself took 395
+seconds for 963 ns of simulated time, about 512 core cycles.
+
+An earlier netlist of 1,133,626 cells, synthesized at the given clock before the write path gated
+``m_axi_wlast_o``, also passed ``RegisterResetAndAccess`` (496 cycles checked, 13 minutes,
+15.4 GB). On that netlist the simulator built the design in about 4 minutes with a peak of 15.4 GB
+and then simulated in 8.7 GB at about 0.8 core cycles per second. ``Smoke`` of ``test_top_smoke``
+(``make gates GATES_TEST=test_top_smoke GATES_FILTER=Smoke``) ran on it for 28 minutes in 15.7 GB
+and was stopped at 1,029 ns with no check fired, after the front end had been reset and calibrated
+and ``ID`` and ``CONFIG`` had read correctly. The smoke test needs about 25,000 core cycles, which
+is about nine hours at that speed, so its tracking part has not run on a netlist.
 
 What was not run
 ================

@@ -156,7 +156,7 @@ timed at 1,880 ps. ``tools/README.rst`` gives the settings. The figures come fro
    * - Wall time
      - 7 minutes 51 seconds (465 processor-seconds)
    * - Peak memory
-     - 3.4 GB
+     - 3.5 GB
 
 The full build therefore meets the core clock by the layout estimate of synthesis. Its worst path
 after the estimated repair is the upper half of the non-coherent sum's add in ``az_acq_accum``. It
