@@ -107,7 +107,7 @@ The ``az_acq`` row was measured while the product still had 13-bit parts. Its pr
 was measured again with the 18-bit parts (the ``az_acq_product`` row).
 
 The dispatcher and the front end meet the clock in the netlist before repair, by 66 ps (``make
-synth-unit UNIT=az_dispatch``) and 107 ps (``make synth-unit UNIT=az_fe``, 4,633 cells).
+synth-unit UNIT=az_dispatch``) and 53 ps (``make synth-unit UNIT=az_fe``, 4,666 cells).
 
 Synthesis spends spare time on area, so the slack of a unit that meets the clock ends close to zero.
 The figures show that every path fits the period, not how much margin the logic leaves. In the slice
