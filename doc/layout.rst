@@ -111,9 +111,9 @@ The folder of each unit holds these results, below ``build/pnr/<unit>/``:
    * - ``equivalence/run.log``
      - the proof
 
-You can reproduce each row with the command in it. The rows of ``az_codeng``, ``az_regs``,
-``az_dispatch`` and of ``az_acq`` with its parts ran with ``PNR_CORES=4`` added, ``az_fe`` on the 2
-cores that its command names, and the others on the default 3. Every unit but ``az_acq`` was laid
+You can reproduce each row with the command in it. The rows of ``az_codeng``, ``az_dispatch`` and
+of ``az_acq`` with its parts ran with ``PNR_CORES=4`` added, ``az_fe`` and ``az_regs`` on 2 cores
+(``PNR_CORES=2``), and the others on the default 3. Every unit but ``az_acq`` was laid
 out whole, with the parameters that it has inside the full design. One correlator slice stands for
 all eight, and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of
 every unit is routed, with no router DRC violation. Slacks are the worst over all paths of the
@@ -121,8 +121,7 @@ corner, including the reset's recovery and removal checks. The wall time is that
 target on a machine shared with other jobs, so it can differ by a factor of two between runs of the
 same size.
 
-Every row is from the current RTL and ``syn/unit.sdc``, with one exception that changes no logic.
-``az_regs`` was laid out before its drop-count assertion took signals indexed by ring. Every row but
+Every row is from the current RTL and ``syn/unit.sdc``. Every row but
 those of ``az_time`` and ``az_dma`` is also from the current ``syn/config.mk``, which keeps a halo
 of 4 um round each macro. Those two units were laid out with the former halo of 2 um, and their RTL
 has not changed since. They have no macros, and the flow reads the halo only when a unit has
@@ -177,7 +176,7 @@ none.
      - +290.3, +537.9
      - +58.1, +18.8
      - proved, 59 s
-     - 411 s
+     - 308 s
    * - ``make pnr UNIT=az_dispatch``
      - 15,082
      - 20,555 (3)
