@@ -266,34 +266,42 @@ class AcqTopTest(AzTest):
         await self.calibrate(base=frozen + 1)
         return last, frozen
 
-    async def discontinuity_in_capture(self, band, code, chips_per_ms, job_id):
-        """A sample discontinuity (the FIFO empty at a slot) in a capture with a search queued
-        behind it. The capture ends with status 3 and the search, which finds no snapshot held,
-        with status 1."""
-        chips = codes.code_chips(code)
+    async def discontinuity_cuts_capture(self, band, code, chips_per_ms, job_id, lead, taken,
+                                         queue_behind):
+        """A sample discontinuity (the FIFO empty at a slot) in a 3-bin capture named lead
+        samples ahead, once the capture has taken `taken` samples, or while it still waits for its
+        start count when `taken` is 0. queue_behind(start) queues the job behind it. The capture
+        ends with status 3, with one event and the error counters. Returns the start count and
+        the count read in the gap."""
         await self.axil.read(regs.DISCONTINUITY_COUNT)
         await self.axil.write_ok(regs.ERR_STATUS, 1 << regs.ERR_DISCONTINUITY)
         await self.events.drain()
         seen = len(self.events.records)
-        start = await self.queue_capture_and_search(band, code, chips_per_ms, job_id)
-        last, frozen = await self.pause_front_end_clock(PAUSE_PERIODS)
-        self.progress("front-end clock stopped for %d periods at sample %d, %d samples into the "
-                      "capture of job %d", PAUSE_PERIODS, frozen, frozen - start, job_id)
-        assert frozen == last, f"sample count {frozen} in the gap, last sample pushed {last}"
+        start = await self.sample_count() + lead
+        await self.acq(band, code, chips_per_ms, 0, 500, 3, job_id=job_id, capture_count=start,
+                       stage=False)
+        await queue_behind(start)
+        if taken:
+            await self.wait_count(start + taken)
+        else:
+            await self.wait_samples(16)
+        await self.assert_running(job_id)
 
-        # Compare both records with the model
+        # Stop the front-end clock and compare the cut record with the model
+        last, frozen = await self.pause_front_end_clock(PAUSE_PERIODS)
+        self.progress("front-end clock stopped for %d periods at sample %d, job %d captures from "
+                      "sample %d", PAUSE_PERIODS, frozen, job_id, start)
+        assert frozen == last, f"sample count {frozen} in the gap, last sample pushed {last}"
+        if taken:
+            assert frozen >= start + taken, f"gap at sample {frozen}, before the capture's sample {taken}"
+        else:
+            assert frozen < start, f"gap at sample {frozen}, after the start count {start}"
         cut, _ = await self.wait_acq_record(job_id, RESET_TIMEOUT, poll=256)
-        behind, _ = await self.wait_acq_record(job_id + 1, RESET_TIMEOUT, poll=256)
         want_cut = self.model.sample_discontinuity(job_id, 3, 1, 1, 0, ring_seq=len(self.done))
         self.check_record(cut, want_cut, frozen)
-        want_behind = self.model.run(job_id + 1, band, 1, 1, 500, 500, 1, chips, chips_per_ms,
-                                     len(self.done))
-        self.check_record(behind, want_behind, frozen)
-        assert (want_cut.status, want_behind.status, want_behind.snapshot_count) == (3, 1, 0), \
-            "the model does not cut the capture"
-        assert await self.acq_status() == 0, "STATUS[12] set after the last record"
+        assert want_cut.status == 3, "the model does not cut the capture"
 
-        # Check the event, its ACQ_DONE and the error counters
+        # Check the event, the cut job's ACQ_DONE and the error counters
         await self.events.drain()
         new = self.events.records[seen:]
         cuts = [(r.word1, r.sample_count) for r in new
@@ -302,14 +310,15 @@ class AcqTopTest(AzTest):
         assert cuts == [(0x2, last)], \
             f"SAMPLE_DISCONTINUITY events {cuts}, expected one (0x2, {last})"
         done = [r.word1 for r in new if r.event_type == records.EV_ACQ_DONE]
-        want_done = [want_cut.done_event().word1, want_behind.done_event().word1]
-        assert done == want_done, \
-            f"ACQ_DONE word 1 {[hex(w) for w in done]}, model {[hex(w) for w in want_done]}"
+        assert done[:1] == [want_cut.done_event().word1], \
+            f"ACQ_DONE word 1 {[hex(w) for w in done]}, first expected " \
+            f"0x{want_cut.done_event().word1:x}"
         count = await self.axil.read(regs.DISCONTINUITY_COUNT)
         err = await self.axil.read(regs.ERR_STATUS)
         assert count == 1, f"DISCONTINUITY_COUNT {count} after one discontinuity"
         assert err >> regs.ERR_DISCONTINUITY & 1, f"ERR_STATUS 0x{err:x} misses the discontinuity"
         await self.axil.write_ok(regs.ERR_STATUS, 1 << regs.ERR_DISCONTINUITY)
+        return start, frozen
 
     async def front_end_reset_after_capture(self, job_id, start, ms):
         """A front-end reset once the capture of a running job has taken its last sample."""
@@ -327,6 +336,9 @@ SHORT_CODE = mseq(5, [3])
 SHORT_RATE = 9 * 31
 SEARCHED_SLOT = 20
 CHANNEL_SLOT = 30
+SEARCHED_CODE = codes.mem(SEARCHED_SLOT, 1023)
+WAITING_LEAD = 8000
+SESSION_CAPTURE_AFTER = 2000
 
 
 @pyuvm.test(timeout_time=8_000, timeout_unit="us")
@@ -335,17 +347,20 @@ class AcqBand0Session(AcqTopTest, CodesTest):
 
     Band 0 carries a C/A code, a 31-chip m-sequence at 279 chips per ms, whose peaks need the
     suppression of 29 points, and a memory code, with invalid samples scattered through every
-    millisecond. A front-end reset first cuts a capture with a search queued behind it, and a
-    pause of the front-end clock cuts another in the same way. The capture that follows runs
-    under code loads into the code RAM and serves a reload between two searches of one memory
-    code, searches of the two LFSR codes and a job rejected at start. A core reset ends the
-    session in the third bin of a search."""
+    millisecond. A front-end reset first cuts a capture with a search queued behind it. Two
+    pauses of the front-end clock then cut a capture that waits for its start count, with a
+    search queued behind it, and a running capture, with the session's capture queued behind it.
+    That capture runs under code loads into the code RAM and serves a reload between two
+    searches of one memory code, searches of the two LFSR codes and a job rejected at start. A
+    core reset ends the session in the third bin of a search."""
 
     async def body(self):
         assert self.has_weil, "the session searches memory codes, which need az_weil"
         await self.bring_up(samples=self.band0_words())
         await self.front_end_reset_in_capture(0, GPS_CODE, 1023, job_id=1)
-        await self.discontinuity_in_capture(0, GPS_CODE, 1023, job_id=8)
+        await self.stage_memory_codes()
+        await self.discontinuity_while_waiting(job_id=10)
+        await self.discontinuity_in_capture(job_id=8)
         await self.capture_under_loads()
         await self.reload_between_searches()
         await self.search_lfsr_codes()
@@ -383,16 +398,45 @@ class AcqBand0Session(AcqTopTest, CodesTest):
         return self.model.run(job_id, 0, 1, 1, first, 500, 2, chips, 1023, ring_seq,
                               code_tag=("memory", SEARCHED_SLOT, 1023), in_code_ram=True)
 
+    async def stage_memory_codes(self):
+        """Load the searched memory code and the channel's, and stage the searched one for the
+        jobs that follow."""
+        await self.load_code(SEARCHED_SLOT, CODE_BASE, self.code_a)
+        await self.load_code(CHANNEL_SLOT, CODE_BASE + 0x1000, self.code_c)
+        await self.expect(commands.chan_code(ACQ_CHANNEL, SEARCHED_CODE), TAKEN)
+
+    async def discontinuity_while_waiting(self, job_id):
+        """A discontinuity while a capture waits for its start count, with a search queued
+        behind it. The capture ends with status 3 and the search, which finds no snapshot held,
+        with status 1."""
+        async def queue_search(start):
+            await self.acq(0, SEARCHED_CODE, 1023, 500, 500, 1, job_id=job_id + 1, capture=False,
+                           stage=False)
+
+        _, frozen = await self.discontinuity_cuts_capture(0, SEARCHED_CODE, 1023, job_id,
+                                                          WAITING_LEAD, 0, queue_search)
+        behind, _ = await self.wait_acq_record(job_id + 1, RESET_TIMEOUT, poll=256)
+        want = self.model.run(job_id + 1, 0, 1, 1, 500, 500, 1, self.code_a, 1023,
+                              len(self.done))
+        self.check_record(behind, want, frozen)
+        assert (want.status, want.snapshot_count) == (1, 0), "the model searched a snapshot"
+        assert await self.acq_status() == 0, "STATUS[12] set after the last record"
+
+    async def discontinuity_in_capture(self, job_id):
+        """A discontinuity in a running capture, with the session's capture queued behind it,
+        which must start after the gap and hold a whole snapshot (checked with its record)."""
+        async def queue_capture(start):
+            self.capture_start = start + CUT_SAMPLES + SESSION_CAPTURE_AFTER
+            await self.acq(0, SEARCHED_CODE, 1023, 750, 500, 2, job_id=3,
+                           capture_count=self.capture_start, stage=False)
+
+        await self.discontinuity_cuts_capture(0, SEARCHED_CODE, 1023, job_id, CAPTURE_LEAD,
+                                              CUT_SAMPLES, queue_capture)
+        assert await self.acq_status(), "the capture queued behind the cut one is not running"
+
     async def capture_under_loads(self):
         """Capture with a memory code while the code RAM is loaded: SLOT_IN_USE for a running
         channel and a queued job, LOAD_ERROR on SLVERR and DECERR, and clean loads beside them."""
-        searched = codes.mem(SEARCHED_SLOT, 1023)
-        await self.load_code(SEARCHED_SLOT, CODE_BASE, self.code_a)
-        await self.load_code(CHANNEL_SLOT, CODE_BASE + 0x1000, self.code_c)
-        await self.expect(commands.chan_code(ACQ_CHANNEL, searched), TAKEN)
-        self.capture_start = await self.sample_count() + 3000
-        await self.acq(0, searched, 1023, 750, 500, 2, job_id=3, capture_count=self.capture_start,
-                       stage=False)
         band1 = 1 if self.num_bands > 1 else 0
         start = await self.sample_count() + 4096
         await self.start_code(33, codes.mem(CHANNEL_SLOT, 511), start, band=band1,
