@@ -1,11 +1,12 @@
 # Top-level tests of the host path: registers, command FIFO, rings and interrupts
 
+import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiResp
 
 from env import regs
-from azmodel import codes, commands, records
+from azmodel import acq, codes, commands, records
 from env.env import AzTest
 
 # Commands whose unit this build leaves out
@@ -84,14 +85,36 @@ class RegisterResetAndAccess(HostTest):
             assert await self.axil.read(address) == 0, f"unlisted 0x{address:03x} reads nonzero"
         self.progress("read-write, partial strobe, read-only and unlisted addresses behave")
 
-        # Write and read in the same cycle
+        # Write and read at once. A read taken no later than the write's last handshake returns
+        # the old value.
+        handshakes = {}
+        watch = cocotb.start_soon(self.watch_handshakes(handshakes))
         write = self.axil.master.init_write(regs.IRQ_ENABLE, (0x55).to_bytes(4, "little"))
         read = self.axil.master.init_read(regs.IRQ_ENABLE, 4)
         await write.wait()
         await read.wait()
+        watch.cancel()
         value = int.from_bytes(read.data.data, "little")
-        assert value in (0x7F, 0x55), f"concurrent read returned 0x{value:x}"
+        written = max(handshakes["aw"], handshakes["w"])
+        self.progress("write handshakes in cycles %d and %d, read in cycle %d, read 0x%x",
+                      handshakes["aw"], handshakes["w"], handshakes["ar"], value)
+        if handshakes["ar"] <= written:
+            assert value == 0x7F, \
+                f"read taken with the write returned 0x{value:x}, expected the old value 0x7f"
+        else:
+            assert value in (0x7F, 0x55), f"concurrent read returned 0x{value:x}"
         assert await self.axil.read(regs.IRQ_ENABLE) == 0x55
+
+    async def watch_handshakes(self, handshakes):
+        """Record the core cycle of the first AW, W and AR handshake from now."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.core_clk)
+            cycle = int(dut.core_cycles.value)
+            for name in ("aw", "w", "ar"):
+                if name not in handshakes and int(getattr(dut, f"s_axil_{name}valid").value) \
+                        and int(getattr(dut, f"s_axil_{name}ready").value):
+                    handshakes[name] = cycle
 
 
 @pyuvm.test(timeout_time=3000, timeout_unit="us")
@@ -222,6 +245,8 @@ class RejectedCommands(HostTest):
             (commands.acq(0, 1, 17, -1000, 500, 5, 1023), regs.BAD_ARGUMENT),
         ]
         count = await self.run_plan(plan)
+        rejects = await self.axil.read(regs.CMD_REJECT_COUNT)
+        assert rejects == count, f"CMD_REJECT_COUNT {rejects} after {count} more rejections"
         self.progress("%d more rejections on a running channel", count)
 
 
@@ -253,15 +278,38 @@ class RingWrap(HostTest):
                     f"{regs.RING_NAMES[ring.ring]} ring wrote {len(ring.records)} records, too few to wrap"
         await self.check_dumps()
 
-        # Wrap the acquisition ring, which needs az_acq
+        # Wrap the acquisition ring three times with jobs that find no snapshot held
         await self.command(commands.chan_code(104, SHORT_CODE))
         number = (await self.axil.read(regs.CMD_STATUS)) >> 16
-        await self.command(commands.acq(0, 1, 1, -1000, 500, 5, 1023))
+        jobs = list(range(1, (3 << self.rings_log2[regs.RING_ACQ]) + 1))
+        for job in jobs:
+            await self.command(commands.acq(0, 1, 1, -1000, 500, 5, 1023, job_id=job,
+                                            capture=False))
         await self.axil.wait_dispatcher_idle()
+        ring = self.rings[regs.RING_ACQ]
+        for _ in range(100):
+            await ring.poll_once()
+            if len(ring.records) >= len(jobs):
+                break
+            await ClockCycles(self.dut.core_clk, 256)
+        await ring.drain()
         await self.events.drain()
-        refusal = [r for r in self.events.records if rejected(r) and r.fields()["number"] == number]
+        refusal = [r for r in self.events.records if rejected(r) and r.fields()["number"] >= number]
         assert not refusal, f"ACQ rejected with cause {refusal[0].fields()['cause']}: " \
                             "the acquisition ring cannot be exercised"
+        engine = acq.AcqEngine()
+        want = [engine.run(job, 0, 1, 1, -1000, 500, 5, codes.code_chips(SHORT_CODE), 1023, k)
+                for k, job in enumerate(jobs)]
+        got = [r.encode() for r in ring.records]
+        assert got == [w.encode() for w in want], \
+            f"acquisition records {[(r.job_id, r.status) for r in ring.records]}, expected " \
+            f"jobs {jobs} rejected at start"
+        done = [r.word1 for r in self.events.records if r.event_type == records.EV_ACQ_DONE]
+        assert done == [w.done_event().word1 for w in want], \
+            f"ACQ_DONE word 1 {[hex(w) for w in done]}"
+        ring.check()
+        self.progress("%d acquisition records through a ring of %d, as the model", len(got),
+                      1 << self.rings_log2[regs.RING_ACQ])
 
 
 @pyuvm.test(timeout_time=6000, timeout_unit="us")
@@ -278,6 +326,7 @@ class RingFullAndRecovery(HostTest):
         await self.start_fast_channel(13, band=1 if self.num_bands > 1 else 0)
         full = await self.wait_event(lambda r: r.event_type == records.EV_RING_FULL, 400_000)
         assert full.fields()["ring"] == regs.RING_DUMP
+        first_full = full.sample_count
         status = await self.axil.read(regs.STATUS)
         assert status >> (8 + regs.RING_DUMP) & 1, f"STATUS 0x{status:x} without dump ring full"
         write_index = await self.dumps.read_write_index()
@@ -288,10 +337,15 @@ class RingFullAndRecovery(HostTest):
         await self.axil.push(commands.Command(0xEE))
         await self.wait_event(rejected)
 
-        # Overflow the ring queue until copies are lost
+        # Overflow the ring queue until copies are lost. The ring stayed full, so it became full
+        # once.
         await self.wait_event(lambda r: r.event_type == records.EV_DUMP_COPY_LOST, 600_000)
         err = await self.axil.read(regs.ERR_STATUS)
         assert err >> regs.ERR_DUMP_COPY_LOST & 1, f"ERR_STATUS 0x{err:x}"
+        await self.events.poll_once()
+        fulls = [r.sample_count for r in self.events.records if r.event_type == records.EV_RING_FULL
+                 and r.fields()["ring"] == regs.RING_DUMP]
+        assert fulls == [first_full], f"RING_FULL events of the full dump ring at samples {fulls}"
         self.dumps.consume = True
         await self.dumps.poll_once()
         await self.wait_samples(500)
@@ -299,14 +353,23 @@ class RingFullAndRecovery(HostTest):
         status = await self.axil.read(regs.STATUS)
         assert not status >> (8 + regs.RING_DUMP) & 1, "ring full bit stays set after draining"
 
-        # Lost copies show up as gaps in each channel's sequence, counted in CHAN_LOSS
+        # Lost copies show up as gaps in each channel's sequence, counted in CHAN_LOSS, and raise
+        # one DUMP_COPY_LOST, because ERR_STATUS[5] stays set
         for channel in (0, 13):
             seen = [r.seq for r in self.dumps.records if r.channel == channel]
             gaps = sum(b - a - 1 for a, b in zip(seen, seen[1:]))
             loss = await self.axil.read(regs.chan_loss(channel))
             assert loss >> 16 == gaps, f"channel {channel}: CHAN_LOSS copies {loss >> 16}, gaps {gaps}"
             assert loss & 0xFFFF == 0, f"channel {channel} lost dumps in its slice"
+            self.scoreboard.excused |= {(channel, seq) for a, b in zip(seen, seen[1:])
+                                        for seq in range(a + 1, b)}
             self.progress("channel %d: %d copies lost and counted", channel, gaps)
+        await self.events.drain()
+        copies = [r for r in self.events.records if r.event_type == records.EV_DUMP_COPY_LOST]
+        assert len(copies) == 1, f"{len(copies)} DUMP_COPY_LOST events with ERR_STATUS[5] held"
+
+        # The copies that were written are bit-exact
+        await self.check_dumps()
 
 
 class RingErrorTest(HostTest):
@@ -420,18 +483,17 @@ class EventsFullDuringFault(HostTest):
         assert err >> (regs.ERR_RING_WRITE + regs.RING_DUMP) & 1, f"ERR_STATUS 0x{err:x}"
         lost = await self.axil.read(regs.EVENTS_LOST_COUNT)
 
-        # The RING_ERROR event either waited or was counted as lost, never dropped silently
+        # A ring error cannot wait, and the stalled dispatcher shows the events queue full, so
+        # the RING_ERROR event is counted as lost and never delivered
         self.events.consume = True
         await self.axil.wait_dispatcher_idle(timeout_cycles=400_000)
         await self.events.drain()
-        errors = [r for r in self.events.records if r.event_type == records.EV_RING_ERROR]
-        if errors:
-            assert errors[0].fields()["index"] == 1 and errors[0].fields()["ring"] == regs.RING_DUMP
-            self.progress("RING_ERROR waited for the full events ring and arrived")
-        else:
-            assert lost >= 1 and err >> regs.ERR_EVENTS_LOST & 1, \
-                f"RING_ERROR neither delivered nor counted (EVENTS_LOST_COUNT {lost}, ERR_STATUS 0x{err:x})"
-            self.progress("RING_ERROR counted as lost")
+        errors = [r.fields() for r in self.events.records if r.event_type == records.EV_RING_ERROR]
+        self.progress("EVENTS_LOST_COUNT %d, ERR_STATUS 0x%x, RING_ERROR events %s", lost, err,
+                      errors)
+        assert lost == 1 and err >> regs.ERR_EVENTS_LOST & 1 and not errors, \
+            f"RING_ERROR at a full events queue: EVENTS_LOST_COUNT {lost}, ERR_STATUS 0x{err:x}, " \
+            f"delivered {errors}; expected it counted as lost and not delivered"
 
 
 @pyuvm.test(timeout_time=4000, timeout_unit="us")
