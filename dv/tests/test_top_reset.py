@@ -58,13 +58,24 @@ class FrontEndResetAlone(ResetTest):
             status = await self.axil.read(regs.STATUS)
             assert not status & 1, f"STATUS 0x{status:x} shows samples flowing in front-end reset"
 
+        await self.events.drain()
+        earlier = [(r.word1, r.sample_count) for r in self.events.records
+                   if r.event_type == records.EV_SAMPLE_DISCONTINUITY]
+        seen = len(self.events.records)
         frozen = await self.fe_reset_and_recalibrate(hold_cycles=6, during=host_works)
         self.progress("front-end reset at sample %d; host side kept working", frozen)
 
-        # Access right after the release
-        event = await self.wait_event(lambda r: r.event_type == records.EV_SAMPLE_DISCONTINUITY)
-        assert event.fields()["fe_reset"] == 1, f"discontinuity word 1 0x{event.word1:x}"
-        assert event.sample_count >= frozen
+        # One discontinuity for the reset alone, with only its front-end reset bit
+        await self.wait_event(lambda r: r.event_type == records.EV_SAMPLE_DISCONTINUITY
+                              and r.index >= seen)
+        await self.events.drain()
+        cuts = [(r.word1, r.sample_count) for r in self.events.records[seen:]
+                if r.event_type == records.EV_SAMPLE_DISCONTINUITY]
+        self.progress("SAMPLE_DISCONTINUITY events (word 1, count): %s before the reset, %s after",
+                      earlier, cuts)
+        assert len(cuts) == 1 and cuts[0][0] == 0x1 and cuts[0][1] >= frozen, \
+            f"SAMPLE_DISCONTINUITY events {cuts} after the front-end reset at sample {frozen}, " \
+            "expected one with word 1 0x1"
         status = await self.axil.read(regs.STATUS)
         assert status & 1, "samples not flowing after the front-end reset"
 
