@@ -30,6 +30,7 @@ class Scoreboard(uvm_subscriber):
         self.meas_compared = defaultdict(int)
         self.errors = []
         self.excused = set()
+        self.unmodelled = set()
         self.retired = []
         self.extra_records = []
 
@@ -121,6 +122,13 @@ class Scoreboard(uvm_subscriber):
                 self.errors.append(f"channel {number}: unexpected dump {seq} "
                                    f"(boundary {seen[seq].boundary_count})")
             self.compared[number] = len(expected)
+
+        # Dumps of a channel or generation that no modelled run started must not exist
+        runs = {(model.number, model.gen) for model in self.retired + list(self.models.values())}
+        for (number, gen), seen in sorted(self.dumps.items()):
+            if seen and (number, gen) not in runs and number not in self.unmodelled:
+                self.errors.append(f"channel {number}: {len(seen)} dumps of generation {gen}, "
+                                   "which no run started")
         return count
 
     def compare_measurements(self, upto):

@@ -189,6 +189,7 @@ class CodesTest(AzTest):
             channel, band, carrier_rate, code_rate, fraction, chip, start, carrier_phase, spacing,
             loop_enable=loop_enable, sec_index=sec_index, dump_periods=dump_periods)))
         if loop_enable:
+            self.scoreboard.unmodelled.add(channel)
             return first_boundary(start, chip, fraction, code_rate, code.length)
         secondary = self.secondaries[code.sec_slot] if code.sec_enable else None
         self.scoreboard.start(channel, code, start, band=band, chip=chip, fraction=fraction,

@@ -206,6 +206,7 @@ class BitsyncAndSecondaryEvents(LoopTest):
             await self.command(commands.chan_start(
                 channel, band, rate_word(doppler[band] / FS), 1 << 30, 0, 0, start,
                 rate_word(doppler[band] * index / FS % 1.0), spacing=15))
+        self.scoreboard.unmodelled.add(30)
         model = self.scoreboard.start(31, sec_code, start, band=band1, code_rate=1 << 30,
                                       carrier_rate=rate_word(doppler[band1] / FS),
                                       carrier_phase=rate_word(doppler[band1] * index / FS % 1.0),
