@@ -212,11 +212,17 @@ class BitsyncAndSecondaryEvents(LoopTest):
                                       carrier_phase=rate_word(doppler[band1] * index / FS % 1.0),
                                       spacing=15, secondary=secondary, sec_enable=False)
         await self.wait_count(start + 4 * period)
+        before = await self.sample_count()
         await self.command(commands.bitsync(30, tint_ms=1, periods_per_bit=2, margin=1.0,
                                             min_sums=8, max_sums=40))
         await self.command(commands.secondary_search(31, 10, apply=True))
         await self.axil.wait_dispatcher_idle()
         executed = await self.sample_count()
+
+        # Each skips the dump that runs when it executes, and that dump closes on the first
+        # boundary after the execution
+        firsts = sorted({start + ((count - start) // period + 1) * period
+                         for count in (before, executed)})
         assert (await self.status(30))["bitsync"], "CHAN_STATUS shows no bit sync running"
 
         # The decided edge follows from the first summed dump and the bit pattern
@@ -226,8 +232,9 @@ class BitsyncAndSecondaryEvents(LoopTest):
         self.progress("BITSYNC: %s", {k: v for k, v in fields.items() if k != "signs"})
         assert fields["status"] == 1, f"bit sync not decided: {fields}"
         first_start = start + fields["first_seq"] * period
-        assert executed - 2 * period < first_start <= executed + period, \
-            f"first summed dump starts at {first_start}, command executed near {executed}"
+        assert first_start in firsts, \
+            f"first summed dump starts at {first_start}, expected one of {firsts} for commands " \
+            f"executed between samples {before} and {executed}"
         first_period = (start_period + fields["first_seq"]) % (2 * len(data))
         assert fields["edge"] == (1 if first_period % 2 == 0 else 0), \
             f"edge {fields['edge']} for a first summed period {first_period}"
@@ -249,8 +256,9 @@ class BitsyncAndSecondaryEvents(LoopTest):
         self.progress("SECONDARY: %s, last boundary %d", fields, event.words23)
         assert fields["status"] == 1 and fields["applied"] == 1
         last = event.words23
-        assert executed - 2 * period < last - 10 * period <= executed + period, \
-            f"last correlated boundary {last}, search executed near {executed}"
+        assert last - 10 * period in firsts, \
+            f"last correlated boundary {last}, first correlated dump expected to start at one " \
+            f"of {firsts}"
         first = (round(self.player_index(last) / period) - 10) % len(secondary)
         assert fields["phase"] == first, f"phase {fields['phase']}, signal period index {first}"
         assert fields["magnitude"] == 10
@@ -312,13 +320,15 @@ class LoopUpdateAtCoincidence(LoopTest):
         await self.dumps.drain()
         await self.rings[regs.RING_MEAS].drain()
 
-        # The dump closed by the update is short with the old tag, and later dumps carry the new
+        # The one-period dump that closes at the update is whole and keeps the old tag, and later
+        # dumps carry the new
         dumps = self.channel_dumps(30, 1)
         self.progress("start %d, wrap %d, update seen at %d, boundaries %s", start, wrap, applied,
                       [(d.boundary_count, d.tag, d.short) for d in dumps[-8:]])
         self.report_channel(30)
         closing = [d for d in dumps if d.boundary_count == wrap]
-        assert closing and closing[0].tag == 1, f"dump closed at the wrap: {closing}"
+        assert closing and closing[0].tag == 1 and not closing[0].short \
+            and closing[0].periods == 1, f"dump closed at the wrap: {closing}"
         after = [d for d in dumps if d.boundary_count > wrap]
         assert after and all(d.tag == 2 for d in after), f"tags after the wrap {[d.tag for d in after]}"
 

@@ -57,8 +57,14 @@ class ApplyCountsFromTheSearch(CodesTest):
                                       secondary=SECONDARY, sec_enable=False)
         await self.wait_count(start + 2 * PERIOD + 20)
 
-        # The search with apply is taken and the channel counts as applying at once
+        # The search with apply is taken and the channel counts as applying at once. It skips
+        # the dump that runs when it executes and correlates the next PERIODS dumps.
+        before = await self.sample_count()
         search = await self.push_numbered(commands.secondary_search(CHANNEL, PERIODS, apply=True))
+        await self.axil.wait_dispatcher_idle()
+        executed = await self.sample_count()
+        closes = {self.next_boundary(CHANNEL, count + 1) for count in (before, executed)}
+        expected_last = sorted(b + PERIODS * PERIOD for b in closes)
         during = await self.window_commands("while the search runs")
         assert (await self.outcomes([search]))[search] == TAKEN
 
@@ -67,7 +73,11 @@ class ApplyCountsFromTheSearch(CodesTest):
                                       and r.channel == CHANNEL, timeout_cycles=200_000, poll=16)
         fields = event.fields()
         last = event.words23
-        self.progress("SECONDARY %s, last correlated boundary %d", fields, last)
+        self.progress("SECONDARY %s, last correlated boundary %d, executed between samples %d "
+                      "and %d", fields, last, before, executed)
+        assert last in expected_last, \
+            f"last correlated boundary {last}, expected {expected_last} for a search executed " \
+            f"between samples {before} and {executed}"
         after_event = await self.window_commands("after the event")
         assert during < last and after_event < last + PERIOD, \
             f"commands executed at {during} and {after_event}, window ends at {last + PERIOD}"

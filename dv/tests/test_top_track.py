@@ -13,6 +13,7 @@ TAPS5B = codes.taps_from_exponents(5, [1, 2, 3])
 TAPS7 = codes.taps_from_exponents(7, [3])
 TAPS9 = codes.taps_from_exponents(9, [5])
 TAPS10 = codes.taps_from_exponents(10, [3])
+SIGNAL_HZ = 250.0
 
 
 def rate(chips_per_sample):
@@ -21,14 +22,24 @@ def rate(chips_per_sample):
 
 class TrackTest(AzTest):
     def signal_words(self, n, band_codes, rates):
-        """Noise with one code per band, so the prompt sums carry a correlation peak."""
+        """Noise with one code per band at SIGNAL_HZ, starting on chip 0 of word 0."""
         rng = np.random.default_rng(self.seed)
         bands = []
         for chips, chips_per_sample in zip(band_codes, rates):
             i, q = frontend.signal(rng, n, chips, chip_rate=chips_per_sample * frontend.FS,
-                                   cn0_dbhz=60.0, doppler_hz=250.0)
+                                   cn0_dbhz=66.0, doppler_hz=SIGNAL_HZ)
             bands.append((i, q))
         return frontend.sample_words(bands[0][0], bands[0][1], bands[1][0], bands[1][1])
+
+    def on_signal(self, count, chips_per_sample, length):
+        """Start settings that put a channel on the played signal at sample count."""
+        segment = self.harness.segments[-1]
+        index = segment["zero_edge"] + count - segment["first_edge"]
+        assert 0 <= index < segment["length"], f"sample {count} outside the first play"
+        position = index * chips_per_sample
+        return dict(chip=int(position) % length, fraction=int(position % 1 * 2**32),
+                    carrier_rate=round(SIGNAL_HZ / frontend.FS * 2**32),
+                    carrier_phase=int(SIGNAL_HZ * index / frontend.FS % 1 * 2**32))
 
     async def wait_after_boundary(self, channel, margin=16):
         """Wait until just after a boundary; return (count, next boundary)."""
@@ -63,9 +74,12 @@ class LfsrCodes(TrackTest):
         await self.load_secondary(1, [0, 1, 1, 0, 1, 0, 0])
         now = await self.sample_count()
         start = now + 512
+
+        # Channel 1 sits on the Gold code of band 0, the others see it or noise at other phases
         plan = [
             (0, codes.lfsr(5, TAPS5, 0x1F), 0, dict(code_rate=rate(0.4))),
-            (1, gold31, band1, dict(code_rate=rate(0.4), carrier_rate=rate(0.01), spacing=7)),
+            (1, gold31, 0, dict(code_rate=rate(0.4), spacing=7,
+                                **self.on_signal(start, 0.4, 31))),
             (2, codes.gps_ca(3), band1, dict(code_rate=rate(0.45), chip=1000, fraction=0x4000_0000)),
             (13, codes.lfsr(7, TAPS7, 0x55, length=100), 0,
              dict(code_rate=rate(0.3), chip=37, fraction=0x9000_0000, spacing=3,
@@ -89,9 +103,13 @@ class LfsrCodes(TrackTest):
         per_channel = {c: len(self.scoreboard.dumps[(c, 1)]) for c, _, _, _ in plan}
         self.progress("dumps per channel: %s", per_channel)
         assert all(n >= 2 for n in per_channel.values()), "a channel delivered fewer than 2 dumps"
-        prompt = abs(complex(*self.scoreboard.dumps[(1, 1)][-1].sums[2]))
-        late = abs(complex(*self.scoreboard.dumps[(1, 1)][-1].sums[4]))
-        self.progress("gold 31 on its own signal: |prompt| %.0f, |very late| %.0f", prompt, late)
+        dumps = [d for d in self.scoreboard.dumps[(1, 1)] if not d.short]
+        prompt = np.mean([abs(d.tap("prompt")) ** 2 for d in dumps])
+        late = np.mean([abs(d.tap("very_late")) ** 2 for d in dumps])
+        self.progress("gold 31 on its own signal over %d dumps: mean |prompt|^2 %.0f, "
+                      "|very late|^2 %.0f", len(dumps), prompt, late)
+        assert prompt > 2 * late, \
+            f"channel 1 shows no correlation peak: prompt power {prompt:.0f}, very late {late:.0f}"
         assert compared >= 40
 
 
