@@ -300,8 +300,9 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - ``acq_directed`` discontinuity_in_capture (records against the model); ``fe_capture``
        test_discontinuity_mid_capture, test_discontinuity_fifo_full,
        test_discontinuity_outside_capture; ``model`` test_sample_discontinuity_in_capture;
-       ``test_top_acq`` AcqBand0Session (a pause of the front-end clock in a capture with a
-       search queued behind it)
+       ``test_top_acq`` AcqBand0Session (pauses of the front-end clock while a capture waits for
+       its start count and in a running capture, with a capture queued behind it that then holds
+       a whole snapshot)
    * - KI-2
      - ``make pnr UNIT=az_acq_feed`` missed setup by 62.4 ps at the slow corner, from the input
        ``capture_abort_i`` into the capture count's enables, because the hold buffers that the fast

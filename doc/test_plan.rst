@@ -150,19 +150,23 @@ than for a fixed time, and fails when they have not arrived within a set limit.
    * - Module
      - What it checks
    * - ``test_top_smoke``
-     - ``Smoke`` identifies the build from ``CONFIG`` and tracks one channel on each band
-       bit-exact against the model. In the one-band build a start on band 1 must be rejected with
-       ``UNIT_ABSENT``
+     - ``Smoke`` identifies the build from every field of ``CONFIG`` and tracks one channel on
+       each band bit-exact against the model, with a dump for every code period. In the one-band
+       build a start on band 1 must be rejected with ``UNIT_ABSENT``
    * - ``test_top_host``
-     - Register reset values, the command FIFO filling (SLVERR on the 33rd push), rejected
-       commands and their events, ring wrap, ring full and recovery, SLVERR and DECERR in mid-record
-       on the dump and events rings, the events ring full during a fault, write-index publication
-       under random backpressure, coalescing by count and by timeout
+     - Register reset values, a read in the cycle of a write to the same register, the command
+       FIFO filling (SLVERR on the 33rd push), rejected commands and their events, every ring
+       wrapping (the acquisition ring with jobs rejected at start, against the model), ring full
+       and recovery with one ``RING_FULL`` and one ``DUMP_COPY_LOST`` event, SLVERR and DECERR in
+       mid-record on the dump and events rings, the events ring full during a fault (the
+       ``RING_ERROR`` event counted as lost), write-index publication under random backpressure,
+       coalescing by count and by timeout
    * - ``test_top_timing``
      - The PPS edge against the front-end edge of its sample at several clock phases, period, width
        and stop, time-mark capture, and invalid samples without a change of delay
    * - ``test_top_reset``
-     - Each reset alone in mid-traffic, and the first AXI4-Lite access after each reset
+     - Each reset alone in mid-traffic, with one ``SAMPLE_DISCONTINUITY`` event (word 1 0x1) for
+       the front-end reset, and the first AXI4-Lite access after each reset
    * - ``test_top_track``
      - LFSR codes of 31 to 1,023 chips with secondary codes and BOC on both bands, dumps bit-exact
        and in order, an update at a boundary and inside a multi-period dump, the coincidence of an
@@ -173,14 +177,15 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        held at 25%: no sample skipped and every dump delivered
    * - ``test_top_acq``
      - ``AcqBand0Session`` pays for one capture of band 0 and runs on it every case that can follow.
-       A front-end reset first cuts a capture while a search of the held snapshot waits behind it. A
-       pause of eight periods in the front-end clock, which leaves the FIFO empty at a slot start,
-       then cuts another capture in the same way. That job ends with status 3 and the search behind
-       it is rejected at start, with one ``SAMPLE_DISCONTINUITY`` event (word 1 0x2) at the last
-       sample before the pause, ``DISCONTINUITY_COUNT`` at 1 and ``ERR_STATUS[2]`` set. Band 0 is
-       then captured, with invalid samples in it, while memory codes are loaded, with
-       ``SLOT_IN_USE`` for a running channel and a queued job and ``LOAD_ERROR`` on SLVERR and
-       DECERR. The held snapshot is searched after the searched slot is reloaded (the spectrum cache
+       A front-end reset first cuts a capture while a search of the held snapshot waits behind it.
+       Two pauses of eight periods in the front-end clock, which leave the FIFO empty at a slot
+       start, then cut a capture that still waits for its start count, with a search behind it
+       that is rejected at start, and a running capture, with the session's capture queued behind
+       it. Each cut job ends with status 3, with one ``SAMPLE_DISCONTINUITY`` event (word 1 0x2) at
+       the last sample before the pause, ``DISCONTINUITY_COUNT`` at 1 and ``ERR_STATUS[2]`` set.
+       The queued capture then takes band 0 after the gap, with invalid samples in it, while
+       memory codes are loaded, with ``SLOT_IN_USE`` for a running channel and a queued job and
+       ``LOAD_ERROR`` on SLVERR and DECERR. The held snapshot is searched after the searched slot is reloaded (the spectrum cache
        invalidation), for a C/A code, for a 31-chip code at 279 chips per ms, and by a job rejected
        at start. A core reset in the third bin of a search, with a job queued behind it, ends the
        session. ``AcqRejected`` checks rejected ``ACQ`` commands. Every record is compared with the
