@@ -319,7 +319,7 @@ Global registers
      - ``EVENTS_LOST_COUNT``
      - RC
      - 0
-     - Events that could not wait and found the events queue full
+     - Events that could not wait and found their buffer, or their own slot, full
    * - 0x06C
      - ``MEAS_LOST_COUNT``
      - RC
@@ -2332,10 +2332,14 @@ hold the sample count of the slot in which the event was raised, unless the type
 Sources that can wait (the dispatcher, acquisition, bit sync) stall until their event is accepted.
 The acquisition engine starts no further job until the ``ACQ_DONE`` event of its last record is
 accepted.
-Sources that cannot wait (sample discontinuities, dump and copy losses, lock changes, epochs, time
-marks, ring full, ring error and ring disable) find the events queue full, count the event in
-``EVENTS_LOST_COUNT`` and set ``ERR_STATUS[6]``. Their causes stay visible in the status bits and
-counters.
+Each source enters the events queue through a buffer of two events of its own. Sources that cannot
+wait (sample discontinuities, dump losses, lock changes, epochs and time marks) lose an event that
+finds that buffer full, count it in ``EVENTS_LOST_COUNT`` and set ``ERR_STATUS[6]``. The ring
+writer's own events (ring full, ring error and ring disable of each ring, and dump copy lost)
+cannot wait either. They share one such buffer, and each kind and ring also has a one-deep slot in
+front of it, so such an event is lost, counted and flagged only when it finds its slot still
+holding an earlier one. While the events queue is blocked, at most three ring errors of one ring
+therefore wait. The causes of every lost event stay visible in the status bits and counters.
 
 Requests that meet
 ******************

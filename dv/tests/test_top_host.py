@@ -450,9 +450,11 @@ class EventRingDecerr(RingErrorTest):
 
 @pyuvm.test(timeout_time=4000, timeout_unit="us")
 class EventsFullDuringFault(HostTest):
-    """A dump-ring failure with the events ring full is still recorded in registers."""
+    """Six dump-ring failures with the events ring full: the first RING_ERROR waits and arrives
+    once the ring drains, at most three are held, and every other one is counted as lost."""
 
     rings_log2 = (3, 8, 4, 1)
+    failing = 6
 
     async def body(self):
         await self.bring_up()
@@ -468,32 +470,41 @@ class EventsFullDuringFault(HostTest):
         assert await self.events.read_write_index() == self.events.read_index + 2, \
             "events ring did not fill"
         await self.axil.read(regs.EVENTS_LOST_COUNT)
-        low = self.dumps.slot_address(1)
-        self.mem.error_region(low + 8, low + 16, AxiResp.SLVERR)
-        self.dumps.failed.add(1)
+
+        # Fail dump records 1 to 6 while the stalled dispatcher keeps the events queue full
+        indexes = list(range(1, self.failing + 1))
+        for index in indexes:
+            low = self.dumps.slot_address(index)
+            self.mem.error_region(low + 8, low + 16, AxiResp.SLVERR)
+            self.dumps.failed.add(index)
         for _ in range(2000):
             await self.dumps.poll_once()
-            if self.dumps.write_index >= 3:
+            if self.dumps.write_index > indexes[-1]:
                 break
             await ClockCycles(self.dut.core_clk, 128)
         self.mem.clear_errors()
-        assert await self.axil.read(self.dumps.reg(regs.RING_FAIL_COUNT)) == 1
-        assert await self.axil.read(self.dumps.reg(regs.RING_LAST_FAIL)) == 1
+        assert await self.axil.read(self.dumps.reg(regs.RING_FAIL_COUNT)) == self.failing
+        assert await self.axil.read(self.dumps.reg(regs.RING_LAST_FAIL)) == indexes[-1]
         err = await self.axil.read(regs.ERR_STATUS)
         assert err >> (regs.ERR_RING_WRITE + regs.RING_DUMP) & 1, f"ERR_STATUS 0x{err:x}"
         lost = await self.axil.read(regs.EVENTS_LOST_COUNT)
 
-        # A ring error cannot wait, and the stalled dispatcher shows the events queue full, so
-        # the RING_ERROR event is counted as lost and never delivered
+        # The ring writer's own events pass a two-event buffer and a one-deep slot for each kind
+        # and ring, so the first error waits, at most three wait, and the rest are counted lost
         self.events.consume = True
         await self.axil.wait_dispatcher_idle(timeout_cycles=400_000)
         await self.events.drain()
         errors = [r.fields() for r in self.events.records if r.event_type == records.EV_RING_ERROR]
-        self.progress("EVENTS_LOST_COUNT %d, ERR_STATUS 0x%x, RING_ERROR events %s", lost, err,
-                      errors)
-        assert lost == 1 and err >> regs.ERR_EVENTS_LOST & 1 and not errors, \
-            f"RING_ERROR at a full events queue: EVENTS_LOST_COUNT {lost}, ERR_STATUS 0x{err:x}, " \
-            f"delivered {errors}; expected it counted as lost and not delivered"
+        delivered = [e["index"] for e in errors]
+        self.progress("EVENTS_LOST_COUNT %d, ERR_STATUS 0x%x, RING_ERROR events for records %s",
+                      lost, err, delivered)
+        assert all(e["ring"] == regs.RING_DUMP and not e["decerr"] for e in errors), errors
+        assert delivered[:1] == [1] and delivered == sorted(set(delivered)) \
+            and set(delivered) <= set(indexes), f"RING_ERROR events for records {delivered}"
+        assert len(delivered) <= 3 and lost == self.failing - len(delivered), \
+            f"{len(delivered)} RING_ERROR events delivered and EVENTS_LOST_COUNT {lost} of " \
+            f"{self.failing} failures"
+        assert err >> regs.ERR_EVENTS_LOST & 1, f"ERR_STATUS 0x{err:x} without the events-lost bit"
 
 
 @pyuvm.test(timeout_time=4000, timeout_unit="us")
