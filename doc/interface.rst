@@ -127,8 +127,9 @@ between them is unknown. Each reset is synchronized into its own clock domain an
        freezes (it counts samples) and no channel advances. Registers, channels, rings and the AXI
        ports keep working. When the front end leaves reset, the sequencer realigns to the front-end
        clock (`Slot sequencer`_), sample counting resumes from the frozen value, and a
-       ``SAMPLE_DISCONTINUITY`` event is raised. An acquisition job that is capturing, or waiting
-       for its capture start, ends with status 2 (`Acquisition`_).
+       ``SAMPLE_DISCONTINUITY`` event is raised if a slot had completed since the core reset. The
+       first release after a core reset (at bring-up) therefore raises none. An acquisition job
+       that is capturing, or waiting for its capture start, ends with status 2 (`Acquisition`_).
 
 The first AXI4-Lite handshake after ``core_rst_ni`` rises can complete at the fifth core clock edge
 after the release (two edges synchronize the release, two more open the register port).
