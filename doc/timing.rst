@@ -79,9 +79,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - 65,741 (11,498)
    * - ``az_acq`` with both transforms
      - ``make synth-unit UNIT=az_acq``
-     - -261 ps
-     - +2 ps
-     - 164,750 (33,769)
+     - -359 ps
+     - +18 ps
+     - 163,256 (33,744)
    * - ``az_acq_product``
      - ``make synth-unit UNIT=az_acq_product``
      - -80 ps
@@ -103,8 +103,8 @@ macros, and counters that synthesis merged across pipeline stages.
      - +25 ps
      - 143,118 (35,411)
 
-The ``az_acq`` row was measured while the product still had 13-bit parts. Its product stage alone
-was measured again with the 18-bit parts (the ``az_acq_product`` row).
+The ``az_acq`` row is from the current RTL, with the product's 18-bit parts. Its worst path before
+repair runs from the bin's rate register into the sample feed's phase accumulator.
 
 The dispatcher and the front end meet the clock in the netlist before repair, by 66 ps (``make
 synth-unit UNIT=az_dispatch``) and 53 ps (``make synth-unit UNIT=az_fe``, 4,666 cells).
