@@ -38,7 +38,8 @@ timing. The reports go to ``build/synth/<unit>/``:
 Results
 =======
 
-You can reproduce these figures with the commands in the table. Every unit meets the core clock
+You can reproduce these figures with the commands in the table. Every row was measured on the
+current RTL, with each unit's own constraints (``syn/unit.sdc``). Every unit meets the core clock
 after the estimated repair. Where the netlist is short before repair, the failing paths are high
 fanouts that the repair buffers: address decode of flop-based RAMs, write data fanning out to many
 macros, and counters that synthesis merged across pipeline stages.
@@ -54,9 +55,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - Cells (registers)
    * - ``az_corr_slice``, one slice of 13 contexts
      - ``make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
-     - +22 ps
-     - +60 ps
-     - 69,795 (19,541)
+     - -137 ps
+     - +23 ps
+     - 70,868 (19,843)
    * - ``az_codeng``
      - ``make synth-unit UNIT=az_codeng``
      - -25 ps
@@ -64,9 +65,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - 21,711 (3,515)
    * - ``az_weil``
      - ``make synth-unit UNIT=az_weil``
-     - -1,037 ps
-     - +90 ps
-     - 28,196
+     - -1,031 ps
+     - +88 ps
+     - 26,931 (4,673)
    * - ``az_acqfft``, forward
      - ``make synth-unit UNIT=az_acqfft PARAMS="INVERSE=0"``
      - -130 ps
@@ -106,8 +107,8 @@ macros, and counters that synthesis merged across pipeline stages.
 The ``az_acq`` row is from the current RTL, with the product's 18-bit parts. Its worst path before
 repair runs from the bin's rate register into the sample feed's phase accumulator.
 
-The dispatcher and the front end meet the clock in the netlist before repair, by 66 ps (``make
-synth-unit UNIT=az_dispatch``) and 53 ps (``make synth-unit UNIT=az_fe``, 4,666 cells).
+The dispatcher and the front end meet the clock in the netlist before repair, by 107 ps (``make
+synth-unit UNIT=az_dispatch``, 15,082 cells) and 53 ps (``make synth-unit UNIT=az_fe``, 4,666 cells).
 
 Synthesis spends spare time on area, so the slack of a unit that meets the clock ends close to zero.
 The figures show that every path fits the period, not how much margin the logic leaves. In the slice
