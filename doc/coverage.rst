@@ -269,14 +269,15 @@ table ``dv/test_times.txt``:
 
 - for each unit top level, the row and job with the shortest time, because a random start shows
   itself in the reset and the first cycles after it;
-- further unit rows whole, cheapest first, for as long as their times together stay within 80 CPU
+- further unit rows whole, cheapest first, for as long as their times together stay within 320 CPU
   seconds, with 2 seconds counted for each build (a unit row that the table lacks is not taken);
 - ``test_top_smoke``, ``test_top_host`` and ``test_top_reset`` of the ``full`` row.
 
 The rows that run in Verilator get no copy, because the copy would run in the simulator. A new
 ``make test-times`` can move a unit's shortest job to another row of the same top level, or change
-which rows fit in the 80 seconds. Set ``RANDOM_START_SEED`` to another seed, or to nothing to leave
-these rows out. With the current table the rows are these:
+which rows fit in the 320 seconds. Set ``RANDOM_START_SEED`` to another seed, or to nothing to leave
+these rows out. With the current table every unit row but ``acq_directed`` (about 760 CPU seconds,
+whose top level ``az_acq`` starts from random values in ``acq_model``) has a copy:
 
 .. list-table:: Rows that ``make test`` runs from a random start
    :header-rows: 1
@@ -289,33 +290,34 @@ these rows out. With the current table the rows are these:
    * - ``full``
      - ``test_top_smoke``, ``test_top_host`` (12 jobs) and ``test_top_reset``
      - 15 passed
-     - 270 s
-   * - ``fe_phase_mid``, ``fe_phase_end``, ``fe_jitter``, ``wrap_fifo_depth4``,
-       ``wrap_fifo_ram_macro``, ``wrap_ram_macro``, ``wrap_ram_tiled``, ``wrap_regfile_tiled``,
-       ``host_units_nb1``, ``loop_directed``, ``host_units`` and ``codeng_stages``
+     - 376 s
+   * - ``acqfft_forward``, ``bsync_model``, ``codeng_stages``, ``corr_full``, ``corr_refill_max``,
+       ``fe_jitter``, ``fe_phase_end``, ``fe_phase_mid``, ``host_nb1``, ``host_units``,
+       ``host_units_nb1``, ``loop_directed``, ``wrap_fifo_depth4``, ``wrap_fifo_ram_macro``,
+       ``wrap_ram_flops``, ``wrap_ram_tiled`` and ``wrap_regfile_tiled``
      - every test, as further rows
-     - 38 passed
-     - 51 s
-   * - ``wrap_async_fifo``, ``wrap_fifo_depth5``, ``wrap_fifo_ram_flops``, ``wrap_skid``,
-       ``wrap_ram_flops``, ``wrap_regfile_flops``, ``wrap_pulse_sync``, ``time_epoch``,
-       ``fe_agc``, ``fe_phase0``, ``corr_fullscale``, ``bsync_directed``, ``acqfft_inverse``,
-       ``saturate`` and ``acq_directed_budget``
+     - 90 passed
+     - 431 s
+   * - ``acq_directed_budget``, ``acqfft_inverse``, ``bsync_directed``, ``corr_fullscale``,
+       ``fe_agc``, ``fe_phase0``, ``saturate``, ``time_epoch``, ``wrap_async_fifo``,
+       ``wrap_fifo_depth5``, ``wrap_fifo_ram_flops``, ``wrap_pulse_sync``, ``wrap_ram_macro``,
+       ``wrap_regfile_flops`` and ``wrap_skid``
      - every test, as its unit's shortest job
      - 31 passed
-     - 105 s
-   * - ``dma``, ``host``, ``codeng``, ``corr_2x2``, ``acq_model``, ``loop_model``, ``fe_capture``
-       and ``weil``
-     - the unit's shortest job, one test (for ``host`` the ``test_commands`` module)
-     - 16 passed
-     - 51 s
+     - 132 s
+   * - ``host``
+     - the unit's shortest job, the ``test_ring_drops`` module
+     - 1 passed
+     - 1 s
+   * - ``dma``, ``codeng``, ``corr_2x2``, ``acq_model``, ``loop_model``, ``fe_capture`` and ``weil``
+     - the unit's shortest job, one test
+     - 7 passed
+     - 64 s
 
-These results come from ``make test TESTS="..." JOBS=2`` with the 36 ``:rand`` rows named. The
-run passed 100 tests with none failed, in 269 s of wall time and 500 CPU seconds, of which the
-jobs took 477 and the builds and the runner the rest. The ``test_top_host`` jobs took 180 CPU
-seconds. The same tests from X took 210 CPU seconds in ``make test TESTS=test_top_host
-RANDOM_START_SEED=`` on two jobs, run next on a more heavily loaded machine, and the timing table
-gives 262, so the random start costs no more than X. Processor times on the shared machine varied by
-about a fifth with its load in these runs.
+These results come from ``make test TESTS="..." JOBS=5`` with the 41 ``:rand`` rows named, on a
+machine shared with a coverage run. The run passed 144 tests with none failed, in 58 jobs, 200 s of
+wall time and 1,034 CPU seconds, of which the jobs took 1,004 and the builds and the runner the rest.
+Processor times on the shared machine varied by about a fifth with its load.
 
 Earlier runs, some of them with every unit row from a random start, gave these results:
 

@@ -42,9 +42,10 @@ UNKNOWN_JOB_SECONDS = 600
 
 # Take further unit rows whole from the random start within this many CPU seconds by the timing
 # table, each build counted as RANDOM_BUILD_SECONDS, since a unit builds in under a second.
-# Together with the top-level host module (262 s) this adds at most 350 s to make test, which
-# keeps a CI run within its 2.5 processor-hours
-RANDOM_ROWS_SECONDS = 80
+# With today's table this takes every unit row but acq_directed (about 760 s, whose top level has a
+# copy through acq_model), and with the top-level host module it adds about 600 s to make test,
+# which keeps a CI run within its 2.5 processor-hours
+RANDOM_ROWS_SECONDS = 320
 RANDOM_BUILD_SECONDS = 2
 
 # Print each test module's tests as cocotb discovers them, with the skip flag
