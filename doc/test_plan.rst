@@ -175,7 +175,12 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        and stop, time-mark capture, and invalid samples without a change of delay
    * - ``test_top_reset``
      - Each reset alone in mid-traffic, with one ``SAMPLE_DISCONTINUITY`` event (word 1 0x1) for
-       the front-end reset, and the first AXI4-Lite access after each reset
+       the front-end reset, and the first AXI4-Lite access after each reset at the fifth core clock
+       edge. The core reset asserts while memory holds write data not ready, so that a dump burst
+       is open with part of its beats accepted and further dumps wait behind it. The AXI4 master
+       must then issue nothing in reset or after it until the rings are enabled again, every
+       register and ``RING_DROP_COUNT`` reads its reset value, and the next run's dumps start at
+       ring and channel sequence 0 with none from before the reset
    * - ``test_top_track``
      - LFSR codes of 31 to 1,023 chips with secondary codes and BOC on both bands, dumps bit-exact
        and in order, an update at a boundary and inside a multi-period dump, the coincidence of an

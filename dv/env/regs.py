@@ -47,6 +47,10 @@ def fe_dc(band):
     return 0x088 + 16 * band
 
 
+def ring_drop_count(ring):
+    return 0x0A0 + 4 * ring
+
+
 # Ring registers
 RING_DUMP, RING_MEAS, RING_ACQ, RING_EVENT = range(4)
 RING_NAMES = ("dump", "meas", "acq", "event")

@@ -45,6 +45,10 @@ module az_tb
   output logic [63:0]               axil_first_valid_cycle,
   output logic [63:0]               axi_first_issue_cycle,
   output logic [31:0]               axi_issues_in_reset,
+  output logic [31:0]               axi_w_open_beats,
+  output logic [31:0]               axi_aw_at_reset,
+  output logic [31:0]               axi_wlast_at_reset,
+  output logic [31:0]               axi_open_beats_at_reset,
   output logic [31:0]               player_loads,
 
   // AXI4-Lite slave port of the block
@@ -126,6 +130,8 @@ module az_tb
   logic axil_requested;
   logic axi_issued;
   logic axi_quiet;
+  logic [31:0] axi_aw_accepts;
+  logic [31:0] axi_wlast_accepts;
 
   initial begin
     if (!$value$plusargs("PLAYER_FILE=%s", player_file)) begin
@@ -145,6 +151,12 @@ module az_tb
     axil_first_valid_cycle = '0;
     axi_first_issue_cycle = '0;
     axi_issues_in_reset = '0;
+    axi_w_open_beats = '0;
+    axi_aw_at_reset = '0;
+    axi_wlast_at_reset = '0;
+    axi_open_beats_at_reset = '0;
+    axi_aw_accepts = '0;
+    axi_wlast_accepts = '0;
     player_loads = '0;
     player_word = '0;
     player_offset = '0;
@@ -267,6 +279,28 @@ module az_tb
       axi_issued <= 1'b1;
       axi_first_issue_cycle <= core_cycles + 1;
     end
+  end
+
+  // Count AXI4 write bursts and the beats accepted in the open one
+  always @(posedge core_clk) begin
+    if (m_axi_awvalid && m_axi_awready) begin
+      axi_aw_accepts <= axi_aw_accepts + 1;
+    end
+    if (m_axi_wvalid && m_axi_wready) begin
+      if (m_axi_wlast) begin
+        axi_wlast_accepts <= axi_wlast_accepts + 1;
+        axi_w_open_beats <= '0;
+      end else begin
+        axi_w_open_beats <= axi_w_open_beats + 1;
+      end
+    end
+  end
+
+  // Record the write bursts open when the core reset asserts
+  always @(negedge core_rst_n) begin
+    axi_aw_at_reset = axi_aw_accepts;
+    axi_wlast_at_reset = axi_wlast_accepts;
+    axi_open_beats_at_reset = axi_w_open_beats;
   end
 
   az_top #(
