@@ -248,7 +248,16 @@ than for a fixed time, and fails when they have not arrived within a set limit.
      - Every unit at once: channels with LFSR, Weil and memory codes on both bands, loops, bit sync,
        an acquisition job, a code load, epochs, PPS and time marks at 25% write-ready, both
        invariants, each reset alone in that traffic, and every ring full and failing in turn.
-       Each acquisition record, a failed one included, has one ``ACQ_DONE`` event in ring order
+       Each acquisition record, a failed one included, has one ``ACQ_DONE`` event in ring order.
+       The channels whose loops az_loop closes are replayed into the block model, which closes
+       each loop on its own dumps with every rate write at the next boundary, and their dumps,
+       measurements and ``LOCK`` events must equal the model's. Every ``BITSYNC`` event of a
+       channel must equal, in order, the model's result of that channel's jobs, and a job that
+       the model has not ended by the time the events ring is read must have no event yet. In
+       the traffic phase each loop channel gets five dumps and no C/N0 window ends, so lock
+       events are compared only on the loop channel that runs after the core reset. The two bit
+       syncs of 60 sums are still running when the core reset ends them, so only the two shorter
+       ones and the one after the core reset are compared
    * - ``test_top_firmware``
      - Firmware closes the loops of two channels on both bands from the dump ring. Each channel
        starts 2,500 or 4,000 Hz and 0.45 chip off its signal, and after every dump the test runs

@@ -8,6 +8,7 @@ from cocotbext.axi import AxiResp
 
 from env import regs
 from azmodel import bsync, codes, commands, frontend, loop, records
+from azmodel.block import Block
 from test_top_codes import (CODE_BASE, DONE, INPUT_PER_MS, PRIME, TAKEN, WEIL_LENGTH, CodesTest,
                             rate)
 
@@ -35,6 +36,8 @@ TAPS5 = codes.taps_from_exponents(5, [3])
 QUIET_EVENTS = (records.EV_CMD_REJECTED, records.EV_LATE_START, records.EV_DUMP_LOST,
                 records.EV_DUMP_COPY_LOST, records.EV_RING_FULL, records.EV_RING_ERROR,
                 records.EV_SECONDARY)
+LOOP_OPCODES = (commands.OP_CHAN_CODE, commands.OP_CHAN_START, commands.OP_CHAN_LOOP,
+                commands.OP_CHAN_UPDATE)
 
 
 def channel_kind(channel):
@@ -68,6 +71,12 @@ class FullTest(CodesTest):
         self.loop_channels = {}
         self.bitsync_jobs = []
         self.epoch_first = None
+        self.pushed = []
+        self.loop_model = None
+
+    async def push_numbered(self, command):
+        self.pushed.append(command)
+        return await super().push_numbered(command)
 
     # Channel plan
 
@@ -145,24 +154,40 @@ class FullTest(CodesTest):
         return records.bitsync_event(job["channel"], result.status, result.edge, dumps[0].seq,
                                      result.bits)
 
-    def check_bitsync_events(self):
+    def check_bitsync_events(self, drained):
+        """Every BITSYNC event of a channel, in order, against the model's result of each of the
+        channel's jobs in the order they were pushed, and no event on any other channel. The
+        model runs up to sample drained, by which the events ring was read, so that it holds
+        every dump that a delivered event can have used."""
+        self.scoreboard.advance(drained)
         done = 0
-        for job in self.bitsync_jobs:
-            want = self.expected_bitsync(job)
-            if want is None:
-                continue
-            got = [r for r in self.events.records if r.event_type == records.EV_BITSYNC
-                   and r.channel == job["channel"]]
-            assert got, f"no BITSYNC event of channel {job['channel']}, model {want.fields()}"
-            seen = got[0].fields()
-            expected = want.fields()
-            keys = ("status", "first_seq") if expected["status"] != bsync.DECIDED else \
-                ("status", "edge", "first_seq", "signs")
-            wrong = {k: (seen[k], expected[k]) for k in keys if seen[k] != expected[k]}
-            assert not wrong, f"channel {job['channel']} BITSYNC (seen, model): {wrong}"
-            self.progress("channel %d BITSYNC as the model: %s", job["channel"],
-                          {k: seen[k] for k in keys if k != "signs"})
-            done += 1
+        events = [r for r in self.events.records if r.event_type == records.EV_BITSYNC]
+        channels = sorted({job["channel"] for job in self.bitsync_jobs})
+        stray = [r.channel for r in events if r.channel not in channels]
+        assert not stray, f"BITSYNC events of channels {stray} that ran no bit sync"
+        for channel in channels:
+            jobs = [job for job in self.bitsync_jobs if job["channel"] == channel]
+            wants = [self.expected_bitsync(job) for job in jobs]
+            got = [r for r in events if r.channel == channel]
+            assert len(got) <= len(jobs), \
+                f"channel {channel}: {len(got)} BITSYNC events for {len(jobs)} jobs"
+            for k, (record, want) in enumerate(zip(got, wants)):
+                seen = record.fields()
+                assert want is not None, \
+                    f"channel {channel} BITSYNC {k} {seen['status']} arrived by sample {drained}, " \
+                    "while the model's job still runs"
+                expected = want.fields()
+                keys = ("status", "first_seq") if expected["status"] != bsync.DECIDED else \
+                    ("status", "edge", "first_seq", "signs")
+                wrong = {key: (seen[key], expected[key]) for key in keys
+                         if seen[key] != expected[key]}
+                assert not wrong, f"channel {channel} BITSYNC {k} (seen, model): {wrong}"
+                self.progress("channel %d BITSYNC %d as the model: %s", channel, k,
+                              {key: seen[key] for key in keys if key != "signs"})
+                done += 1
+            for k in range(len(got), len(jobs)):
+                assert wants[k] is None, \
+                    f"no BITSYNC event {k} of channel {channel}, model {wants[k].fields()}"
         return done
 
     # Invariants of loop channels, whose rates the loop engine writes
@@ -193,6 +218,105 @@ class FullTest(CodesTest):
                         f"{[b for b in bounds if abs(b - boundary) < 8192]}"
                     checked += 1
         return checked
+
+    # Loop channels against the block model, which closes their loops on its own dumps
+
+    def start_loop_model(self, at):
+        """Replay the epoch and the loop channels' commands into a block model from sample at.
+        Every one of them must have been executed by then and before the channels start."""
+        model = Block(num_bands=self.num_bands, has_weil=bool(self.has_weil))
+        model.count = at
+        for command in self.pushed:
+            if command.opcode == commands.OP_EPOCH or (
+                    command.opcode in LOOP_OPCODES
+                    and commands.fields(command)["ch"] in self.loop_channels):
+                model.command(at, command)
+        self.loop_model = model
+        self.progress("loop channels %s replayed into the block model from sample %d",
+                      sorted(self.loop_channels), at)
+
+    def run_loop_model(self, upto):
+        model = self.loop_model
+        if upto <= model.count:
+            return
+        bands = [self.harness.samples(model.count, upto - model.count, band)
+                 for band in range(self.num_bands)]
+        model.run(*[part for band in bands for part in band])
+
+    def compare_loop_channels(self, upto, now, lossy=False):
+        """Every dump, measurement and LOCK event of the loop channels equals the model's. Those
+        that close before upto must have arrived, but for excused dump copies and, on lossy
+        rings, measurements that other checks account for."""
+        self.run_loop_model(now)
+        model = self.loop_model
+        wrong = []
+        totals = [0, 0, 0]
+        steered = 0
+        for channel in sorted(self.loop_channels):
+            gen = model.gen[channel]
+            writes = [n for n, applying in model.channels[channel].applied
+                      if any(p.source == "loop" for p in applying)]
+            seen = {r.seq: r for r in self.dumps.records if r.channel == channel and r.gen == gen}
+            want = {d.seq: d for d in model.dumps[channel]}
+            for seq, dump in want.items():
+                if seq in seen:
+                    expected = records.DumpRecord.from_dump(dump)
+                    if expected.key() != seen[seq].key():
+                        wrong.append(self.dump_difference(channel, expected, seen[seq]))
+                    totals[0] += 1
+                    steered += bool(writes) and dump.start_count >= writes[0]
+                elif dump.boundary_count < upto and (channel, seq) not in self.scoreboard.excused:
+                    wrong.append(f"channel {channel}: dump {seq} (boundary {dump.boundary_count}) "
+                                 "never arrived")
+            extra = sorted(set(seen) - set(want))
+            if extra:
+                wrong.append(f"channel {channel}: dumps {extra[:4]} that the model has not closed")
+
+            # Measurements by epoch number
+            meas = {m.epoch_number: m for m in self.rings[regs.RING_MEAS].records
+                    if m.channel == channel and m.gen == gen}
+            for m in model.measurements[channel]:
+                got = meas.get(m.epoch_number)
+                if got is None:
+                    if m.count < upto and not lossy:
+                        wrong.append(f"channel {channel}: no measurement of epoch {m.count}")
+                    continue
+                expected = records.MeasRecord.from_measurement(m)
+                if expected.key() != got.key():
+                    wrong.append(f"channel {channel} epoch {m.count}: seen {got.key()}, model "
+                                 f"{expected.key()}")
+                totals[1] += 1
+
+            # LOCK events in order, the last ones of the model possibly still in flight
+            locks = [e.key() for e in self.events_of(records.EV_LOCK) if e.channel == channel]
+            model_locks = [e.key() for e in model.events
+                           if e.event_type == records.EV_LOCK and e.channel == channel]
+            if lossy:
+                rest = iter(model_locks)
+                matched = all(key in rest for key in locks)
+                late = []
+            else:
+                matched = locks == model_locks[:len(locks)]
+                late = [key for key in model_locks[len(locks):] if key[3] < upto]
+            if not matched or late:
+                wrong.append(f"channel {channel}: LOCK events (type, channel, word1, count) "
+                             f"{locks[:4]}, model {model_locks[:4]}")
+            totals[2] += len(locks)
+        assert not wrong, f"{len(wrong)} loop-channel differences: " + "; ".join(wrong[:4])
+        assert steered, "no compared loop-channel dump ran on a loop rate write"
+        self.progress("loop channels: %d dumps (%d on loop rates), %d measurements and %d LOCK "
+                      "events equal the model's closed loops", totals[0], steered, *totals[1:])
+        return totals
+
+    def dump_difference(self, channel, expected, seen):
+        names = ("channel", "gen", "short", "long", "lost_before", "tag", "periods", "seq",
+                 "boundary", "sums")
+        fields = {n: (s, w) for n, s, w in zip(names, seen.key(), expected.key()) if s != w}
+        rates = [(n, [(hex(p.carrier_rate or 0), hex(p.code_rate or 0)) for p in applying])
+                 for n, applying in self.loop_model.channels[channel].applied
+                 if n < expected.boundary_count][-2:]
+        return f"channel {channel} dump {expected.seq}: (seen, model) {fields}, model rates " \
+               f"applied at {rates}"
 
     def compare_measurements(self, channels, upto):
         board = self.scoreboard
@@ -307,6 +431,7 @@ class EverythingAtOnce(FullTest):
         firsts = await self.start_plan(start, channels, len(memory))
         ready = await self.sample_count()
         assert ready < start, f"dispatcher busy until sample {ready}, channels start at {start}"
+        self.start_loop_model(ready)
         self.progress("%d channels start at sample %d (%d loop, %d bit sync)", len(channels), start,
                       len(self.loop_channels), sum(channel_kind(c) == "bitsync" for c in channels))
 
@@ -390,10 +515,12 @@ class EverythingAtOnce(FullTest):
         compared = await self.check_dumps(margin_samples=1500)
         await self.rings[regs.RING_MEAS].drain()
         await self.events.drain()
+        drained = await self.sample_count()
         plain = [c for c in self.scoreboard.models if c not in self.loop_channels]
         measured = self.compare_measurements(plain, now)
         loops = self.check_loop_invariants()
-        syncs = self.check_bitsync_events()
+        self.compare_loop_channels(now, drained)
+        syncs = self.check_bitsync_events(drained)
         self.progress("%d dumps and %d measurements bit-exact, %d loop boundaries placed, %d bit "
                       "syncs as the model", compared, measured, loops, syncs)
         assert syncs >= 2, f"only {syncs} bit-sync results to compare"
@@ -485,6 +612,7 @@ class EverythingAtOnce(FullTest):
         self.code_ram = codes.CodeRam()
         self.acq_model.reset()
         self.numbers = []
+        self.pushed = []
         self.job_id = 10
         self.rejections = []
         self.dumps.allow_seq_gaps = True
@@ -522,9 +650,13 @@ class EverythingAtOnce(FullTest):
         self.numbers.append(await self.push_numbered(commands.chan_loop(52, words, cn0_window=10)))
         self.numbers.append(await self.push_numbered(commands.chan_update(52, loop=True)))
         await self.expect_taken()
+        ready = await self.sample_count()
+        assert ready < start, f"dispatcher busy until sample {ready}, channels start at {start}"
+        self.start_loop_model(ready)
         self.epoch_first = start + 600
         self.epoch_period = 2000
         await self.expect(commands.epoch(self.epoch_period, self.epoch_first), TAKEN)
+        self.loop_model.command(await self.sample_count(), self.pushed[-1])
         self.scoreboard.epoch(self.epoch_first, self.epoch_period, 64)
         for _ in range(3):
             await self.acq_job(self.next_job(), 0, *FAULT_BINS, 1023, False)
@@ -549,8 +681,10 @@ class EverythingAtOnce(FullTest):
             await ring.drain()
         await self.check_dumps_accounted()
         await self.check_measurements_accounted(upto)
+        drained = await self.sample_count()
+        self.compare_loop_channels(upto, drained, lossy=True)
         self.check_jobs_and_rejections()
-        assert self.check_bitsync_events() == 1, "no bit-sync result after the core reset"
+        assert self.check_bitsync_events(drained) == 1, "no bit-sync result after the core reset"
         err = await self.axil.read(regs.ERR_STATUS)
         assert err >> regs.ERR_RING_WRITE & 0xF == 0xF, f"ERR_STATUS 0x{err:x}"
         for ring in self.rings:
