@@ -333,17 +333,18 @@ def report(args):
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "**", "*.sv"), recursive=True)):
         name = relative(path)
         with open(path, errors="replace") as source:
-            for line, text in enumerate(source, 1):
-                found = DECLARED_COVER.search(text)
-                if not found:
-                    continue
-                label = f"{name}:{line} {found.group(1)}"
-                count = covers.get((name, found.group(1)))
-                print(f"{label:60} {'not built' if count is None else count:>10}")
-                if count is None:
-                    problems.append(f"cover point {label} is in no model that ran")
-                elif count == 0:
-                    problems.append(f"cover point {label} was never hit")
+            text = source.read()
+
+        # Search the whole file, since a formatted macro call can put its label on the next line
+        for found in DECLARED_COVER.finditer(text):
+            line = text.count("\n", 0, found.start()) + 1
+            label = f"{name}:{line} {found.group(1)}"
+            count = covers.get((name, found.group(1)))
+            print(f"{label:60} {'not built' if count is None else count:>10}")
+            if count is None:
+                problems.append(f"cover point {label} is in no model that ran")
+            elif count == 0:
+                problems.append(f"cover point {label} was never hit")
 
     # Conclude
     print()
