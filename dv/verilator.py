@@ -27,6 +27,12 @@ VERILATOR_FLAGS = [
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
 ] + (["--coverage-line", "--coverage-user", "--public-flat-rw"] if COVERAGE else [])
 
+# Signals that unit tests force, by top level. Verilator refuses a VPI force on a signal that is
+# not marked forceable, and cocotb drops that error, so the force would silently do nothing
+FORCEABLE = {
+    "az_acq": ("fwd_saturated", "inv_saturated"),
+}
+
 # Compile the per-cycle code at -O1, since -O2 takes ten times as long on the inlined top level
 # for no faster run, and leave the run-once initialization code unoptimized
 CXX_OPTIMIZATION = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
@@ -55,7 +61,7 @@ def _model_key(top, sources, params):
     files, includes = _source_files(sources)
     digest = hashlib.sha256()
     version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
-    for word in [version, top, *VERILATOR_FLAGS,
+    for word in [version, top, *VERILATOR_FLAGS, *FORCEABLE.get(top, ()),
                  *sorted(f"{k}={v}" for k, v in params.items()), *files]:
         digest.update(word.encode() + b"\0")
     included = [os.path.join(folder, name) for folder in includes if os.path.isdir(folder)
@@ -89,6 +95,8 @@ def _build_model(top, sources, params, build_dir):
                         vlt.write(f'coverage_off -file "{path}"\n')
             else:
                 vlt.write(f'public_flat_rw -module "{top}" -var "*"\n')
+            for name in FORCEABLE.get(top, ()):
+                vlt.write(f'forceable -module "{top}" -var "{name}"\n')
 
         # Verilate with cocotb's main loop and VPI library
         library = _cocotb("--lib-dir")

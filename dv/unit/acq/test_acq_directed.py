@@ -1211,6 +1211,12 @@ async def saturated_frames_counted(dut):
     hit = Job(81, code, bins=3)
     dut.fwd_saturated.value = Force(1)
     dut.inv_saturated.value = Force(1)
+
+    # Check that the flags hold against their drivers, since a simulator can refuse a force
+    await ClockCycles(dut.core_clk_i, 2)
+    forced = (int(dut.fwd_saturated.value), int(dut.inv_saturated.value))
+    dut._log.info("forced saturation flags read %s", forced)
+    assert forced == (1, 1), f"the saturation flags read {forced} after the force"
     bench.submit(miss, hit)
     await bench.wait_results(2, capture_cycles(miss) + frame_budget(miss, True) +
                              frame_budget(hit, False))
