@@ -455,6 +455,14 @@ class Run:
     def hook_for(self, row):
         return self.row_hooks.get(row["name"], self.hook)
 
+    def known_reason(self, row, full):
+        """Reason of the known issue that names the test, alone or under its simulator and row."""
+        for key in (f"{self.hook_for(row).NAME}/{row['name']}/{full}", f"{row['name']}/{full}",
+                    full):
+            if key in self.known:
+                return self.known[key]
+        return None
+
     def estimate(self, row, job):
         return self.times.get((row, job))
 
@@ -597,13 +605,14 @@ class Run:
         say(f"[{self.jobs_run}/{self.jobs_total}] {row['name']} {label}: {len(good)} passed, "
               f"{len(bad)} failed in {seconds:.0f} s (CPU {cpu:.0f} s)")
         for full, _, detail, _ in bad:
-            if full in self.known:
-                self.known_failed.append((f"{row['name']} {full}", self.known[full]))
+            reason = self.known_reason(row, full)
+            if reason is not None:
+                self.known_failed.append((f"{row['name']} {full}", reason))
                 say(f"    known {full}: {detail}")
             else:
                 self.failures.append((f"{row['name']} {full}", detail))
                 say(f"    FAIL {full}: {detail} ({os.path.relpath(log_path, ROOT)})")
-        for full in (o[0] for o in good if o[0] in self.known):
+        for full in (o[0] for o in good if self.known_reason(row, o[0]) is not None):
             say(f"    note: {full} passed but is listed as a known issue")
 
         # Keep each test's outcome and wall time; a test of a whole module also bears the start-up.
