@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Verilator hook for the test runner
 
+import fcntl
 import hashlib
 import os
 import re
@@ -77,43 +78,50 @@ def _build_model(top, sources, params, build_dir):
     models = os.path.join(os.path.dirname(os.path.abspath(build_dir)), "models")
     model = os.path.join(models, f"{top}-{_model_key(top, sources, params)}")
     link = os.path.join(build_dir, "model")
-    if os.path.isfile(os.path.join(model, top)):
-        print(f"reusing {os.path.relpath(model, ROOT)}", flush=True)
-    else:
-        scratch = f"{model}.partial"
-        subprocess.run(["rm", "-rf", scratch], check=True)
-        os.makedirs(scratch)
+    os.makedirs(models, exist_ok=True)
 
-        # Count coverage in the RTL only, or open the top level's signals to the testbench
-        files, _ = _source_files(sources)
-        config = os.path.join(scratch, "config.vlt")
-        with open(config, "w") as vlt:
-            vlt.write("`verilator_config\n")
-            if COVERAGE:
-                for path in files:
-                    if not path.startswith(RTL):
-                        vlt.write(f'coverage_off -file "{path}"\n')
-            else:
-                vlt.write(f'public_flat_rw -module "{top}" -var "*"\n')
-            for name in FORCEABLE.get(top, ()):
-                vlt.write(f'forceable -module "{top}" -var "{name}"\n')
+    # Hold a lock on the model while checking and building it, because rows with the same design
+    # can start their builds at once and would otherwise share one scratch folder
+    with open(f"{model}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if os.path.isfile(os.path.join(model, top)):
+            print(f"reusing {os.path.relpath(model, ROOT)}", flush=True)
+        else:
+            scratch = f"{model}.partial"
+            subprocess.run(["rm", "-rf", scratch], check=True)
+            os.makedirs(scratch)
 
-        # Verilate with cocotb's main loop and VPI library
-        library = _cocotb("--lib-dir")
-        command = ["verilator", "-cc", "--exe", "-Mdir", scratch, "--top-module", top,
-                   "--vpi", "--prefix", "Vtop", "-o", top,
-                   "-LDFLAGS", f"-Wl,-rpath,{library} -L{library} -lcocotbvpi_verilator",
-                   *VERILATOR_FLAGS, *(f"-G{k}={v}" for k, v in params.items()),
-                   config, os.path.join(_cocotb("--share"), "lib", "verilator", "verilator.cpp"),
-                   "-f", sources]
-        print("$ " + " ".join(command), flush=True)
-        subprocess.run(command, check=True)
+            # Count coverage in the RTL only, or open the top level's signals to the testbench
+            files, _ = _source_files(sources)
+            config = os.path.join(scratch, "config.vlt")
+            with open(config, "w") as vlt:
+                vlt.write("`verilator_config\n")
+                if COVERAGE:
+                    for path in files:
+                        if not path.startswith(RTL):
+                            vlt.write(f'coverage_off -file "{path}"\n')
+                else:
+                    vlt.write(f'public_flat_rw -module "{top}" -var "*"\n')
+                for name in FORCEABLE.get(top, ()):
+                    vlt.write(f'forceable -module "{top}" -var "{name}"\n')
 
-        # Compile the model
-        subprocess.run(["make", "-j", MAKE_JOBS, "-C", scratch, "-f", "Vtop.mk",
-                        *CXX_OPTIMIZATION], check=True, stdout=subprocess.DEVNULL)
-        os.rename(scratch, model)
-        print(f"built {os.path.relpath(model, ROOT)}", flush=True)
+            # Verilate with cocotb's main loop and VPI library
+            library = _cocotb("--lib-dir")
+            command = ["verilator", "-cc", "--exe", "-Mdir", scratch, "--top-module", top,
+                       "--vpi", "--prefix", "Vtop", "-o", top,
+                       "-LDFLAGS", f"-Wl,-rpath,{library} -L{library} -lcocotbvpi_verilator",
+                       *VERILATOR_FLAGS, *(f"-G{k}={v}" for k, v in params.items()),
+                       config,
+                       os.path.join(_cocotb("--share"), "lib", "verilator", "verilator.cpp"),
+                       "-f", sources]
+            print("$ " + " ".join(command), flush=True)
+            subprocess.run(command, check=True)
+
+            # Compile the model
+            subprocess.run(["make", "-j", MAKE_JOBS, "-C", scratch, "-f", "Vtop.mk",
+                            *CXX_OPTIMIZATION], check=True, stdout=subprocess.DEVNULL)
+            os.rename(scratch, model)
+            print(f"built {os.path.relpath(model, ROOT)}", flush=True)
 
     # Point the row at its model
     if os.path.lexists(link):
