@@ -32,6 +32,9 @@ these variables on the command line:
    * - ``COVERAGE_TIMEOUT``
      - 2400
      - seconds allowed to one test module
+   * - ``COVERAGE_LOG``
+     - ``build/coverage/tests.log``
+     - file that keeps the output of the test runner
    * - ``VERILATOR_INITIAL_STATE``
      - ``random``
      - ``random`` starts every variable from a random value (seed 1), ``zero`` from zero
@@ -39,15 +42,20 @@ these variables on the command line:
      - 2
      - compiler jobs for one model
 
-``make coverage-report`` merges and reports the data that the rows last wrote, without running
-them. Name the runner logs of the rows in ``COVERAGE_LOGS`` when they ran in parts.
+``make coverage`` removes the data of the rows that it runs and keeps that of every other row, so
+you can run the rows in parts, each with its own ``COVERAGE_LOG``. ``make coverage-report`` then
+merges and reports the data that the rows last wrote, without running them. Name the runner log of
+every part in ``COVERAGE_LOGS``.
 
 The hook ``dv/verilator.py`` builds each model the way cocotb's Verilator flow does,
 with cocotb's main loop and VPI library, and adds ``--timing`` and ``--assert``. ``make coverage``
 sets ``VERILATOR_COVERAGE=1``, which adds ``--coverage-line``, ``--coverage-user`` and
-``--public-flat-rw``, so that unit tests can reach the signals inside their design. Testbench files are compiled without coverage. A model is kept in
-``build/coverage/models/`` under a hash of its sources, parameters and options, so that rows with
-the same design share it and a second run builds only what changed. The 44 rows need 39 models.
+``--public-flat-rw``, so that unit tests can reach the signals inside their design. Testbench
+files are compiled without coverage. A signal that a unit test forces is marked forceable in the
+model, because Verilator refuses a force on any other signal and cocotb does not report it. A
+model is kept in ``build/coverage/models/`` under a hash of its sources, parameters and options, so
+that rows with the same design share it and a second run builds only what changed. A row whose
+model is being built by another row waits for that build. The 51 rows need 41 models.
 The full top level takes about 9 minutes to build on two cores at ``-O1``, a small unit about a
 minute.
 
@@ -85,6 +93,10 @@ The points of every instance and every parameter set of a module are merged by s
 so an arm counts as covered when any instance takes it. Code in a generate branch that no run
 elaborates has no points, and it counts neither way.
 
+Verilator 5.052 counts no hit on an arm of a function whose body is a ``return`` statement, in an
+``if`` as in a ``case``, although it counts the function's other lines on every call. Such an arm
+stays uncovered even where a test depends on its value.
+
 Cover points are the ``AZ_COVER`` properties in ``rtl/``, matched by file and label. The report
 lists each one with its hit count.
 
@@ -97,18 +109,18 @@ expression that selects lines (``/pattern/``), or a function from its header to 
 ``endfunction`` (``function:NAME``). Exclude only code that cannot run by design, and prefer
 ``function:NAME`` or a pattern to line numbers, which move when the file changes.
 
-The file excludes 13 constant functions, 91 lines and 58 branches. Each one is called only from
-parameters, localparams or generate conditions, so it runs during elaboration and never during
-simulation: the RAM macro choice in ``az_ram_pkg.sv``, the context array size in
-``az_corr_pkg.sv``, the stage widths, depths and offsets of ``az_acqfft.sv``, and the ring queue
-shapes of ``az_dma.sv``.
+The file excludes 11 constant functions, which hold 85 lines and 54 branches. Each one is called
+only from parameters, localparams or generate conditions, so it runs during elaboration and never
+during simulation. They choose the RAM macros in ``az_ram_pkg.sv``, size the context arrays in
+``az_corr_pkg.sv``, set the stage depths, offsets and twiddle branches of ``az_acqfft.sv``, and
+shape the ring queues of ``az_dma.sv``.
 
 Results
 =======
 
-These figures come from ``make coverage``, run in three parts and reported with ``make
-coverage-report`` as the last section describes. Each unit is the file list in ``rtl/`` that names
-its files, and ``az_pkg`` is the shared package.
+These figures come from ``make coverage COVERAGE_JOBS=2``, which ran every row in one part from
+Verilator's random initial state (seed 1) and passed. Each unit is the file list in ``rtl/`` that
+names its files, and ``az_pkg`` is the shared package.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -118,41 +130,41 @@ its files, and ``az_pkg`` is the shared package.
      - Lines
      - Branches
    * - ``az_acq``
-     - 759 of 789 (96.2%)
-     - 260 of 289 (90.0%)
+     - 828 of 858 (96.5%)
+     - 293 of 323 (90.7%)
    * - ``az_acqfft``
-     - 1,190 of 1,190 (100%)
-     - 1,141 of 1,141 (100%)
+     - 1,223 of 1,223 (100%)
+     - 1,154 of 1,154 (100%)
    * - ``az_bsync``
-     - 627 of 634 (98.9%)
-     - 255 of 262 (97.3%)
+     - 632 of 639 (98.9%)
+     - 269 of 276 (97.5%)
    * - ``az_codeng``
-     - 380 of 381 (99.7%)
-     - 150 of 151 (99.3%)
+     - 350 of 350 (100%)
+     - 133 of 133 (100%)
    * - ``az_corr``
-     - 736 of 742 (99.2%)
-     - 303 of 310 (97.7%)
+     - 790 of 796 (99.2%)
+     - 329 of 336 (97.9%)
    * - ``az_dispatch``
-     - 592 of 592 (100%)
+     - 597 of 597 (100%)
      - 287 of 291 (98.6%)
    * - ``az_dma``
-     - 311 of 316 (98.4%)
-     - 95 of 102 (93.1%)
+     - 342 of 347 (98.6%)
+     - 99 of 105 (94.3%)
    * - ``az_fe`` (with az_time)
-     - 405 of 418 (96.9%)
-     - 131 of 139 (94.2%)
+     - 428 of 435 (98.4%)
+     - 138 of 143 (96.5%)
    * - ``az_loop``
-     - 716 of 719 (99.6%)
-     - 256 of 260 (98.5%)
+     - 773 of 776 (99.6%)
+     - 275 of 280 (98.2%)
    * - ``az_macros_sim`` (RAM models)
-     - 48 of 48 (100%)
-     - 36 of 36 (100%)
+     - 43 of 43 (100%)
+     - 32 of 32 (100%)
    * - ``az_pkg``
      - 4 of 12 (33.3%)
      - 0 of 8 (0%)
    * - ``az_regs``
-     - 291 of 299 (97.3%)
-     - 141 of 150 (94.0%)
+     - 306 of 314 (97.5%)
+     - 148 of 157 (94.3%)
    * - ``az_weil``
      - 362 of 364 (99.5%)
      - 154 of 156 (98.7%)
@@ -160,14 +172,14 @@ its files, and ``az_pkg`` is the shared package.
      - 152 of 152 (100%)
      - 75 of 75 (100%)
    * - Total
-     - 6,573 of 6,656 (98.8%)
-     - 3,284 of 3,370 (97.4%)
+     - 6,830 of 6,906 (98.9%)
+     - 3,386 of 3,469 (97.6%)
 
 The transform's twiddle table (``az_acqfft_twiddle.sv``, generated) holds 1,028 of the lines and
-1,026 of the branches, all covered. Without it the totals are 5,545 of 5,628 lines (98.5%) and
-2,258 of 2,344 branches (96.3%).
+1,026 of the branches, all covered. Without it the totals are 5,802 of 5,878 lines (98.7%) and
+2,360 of 2,443 branches (96.6%).
 
-The test plan names seven cover points. Every one was hit:
+The RTL carries 100 cover points, and every one was hit. The test plan names seven of them:
 
 .. list-table::
    :header-rows: 1
@@ -178,10 +190,10 @@ The test plan names seven cover points. Every one was hit:
      - Hits
    * - A sample discontinuity
      - ``discontinuity_seen`` in ``az_fe.sv``
-     - 6
+     - 20
    * - A full asynchronous FIFO
      - ``write_side_full`` in ``az_async_fifo.sv``
-     - 37,788
+     - 75,551
    * - A push into a full command FIFO
      - ``push_refused_seen`` in ``az_regs.sv``
      - 7
@@ -193,16 +205,12 @@ The test plan names seven cover points. Every one was hit:
      - 2
    * - An epoch token
      - ``epoch_marked`` in ``az_time.sv``
-     - 85
+     - 131
    * - A PPS edge
      - ``pps_edge`` in ``az_time.sv``
-     - 39
+     - 40
 
-The RTL carried 82 cover points in that run, and 77 were hit. Unit tests added since then reach
-four of the other five, and the fifth was removed because no job can reach it, so the RTL now
-carries 81. The counts below come from ``make coverage COVERAGE_ROWS="dma corr_2x2 weil"
-COVERAGE_JOBS=1``, in which no other test hit these points. Its totals cover those three rows
-only and are not the figures above.
+Four cover points are reached by one test each, written for the purpose:
 
 .. list-table::
    :header-rows: 1
@@ -236,18 +244,42 @@ Legendre wrap from the word before the table's last word and the other term cros
 boundary. The first needs a prime that leaves at most 30 chips in the last word (67, 131 and 4,099
 leave 3). Prime 10,223 leaves 47, so its windows read at most four words.
 
-``group_exponent_rises`` in ``az_acq_accum.sv`` watched for a later segment of a coherent group
-whose exponent x is above the group's exponent E. No job can reach it. Every segment enters the
-forward transform with e = 14, every replica with e = 13 and every product with e = 7, and a
+The accumulator in ``az_acq_accum.sv`` has no cover point for a later segment of a coherent group
+whose exponent x is above the group's exponent E, because no job can reach it. Every segment enters
+the forward transform with e = 14, every replica with e = 13 and every product with e = 7, and a
 transform leaves each frame with the exponent that it was given (Azurite-GNSS interface
 specification, sections Replica and spectrum, Conjugate multiply, and Exponent and output words).
 Every segment therefore has x = 14 + 13 + 7 - 26 = 8, and t = max(E, x) always equals E.
 
-The uncovered lines and branches are listed in ``build/coverage/uncovered.txt``. Most are
-saturation arms (``az_fe.sv``, ``az_acq_accum.sv``, ``az_acq_product.sv``, ``az_loop_monitor.sv``),
-abort paths of the secondary-code search, the ``default`` arms of complete state machines, the
-rate and dump-length fields of an update that meets a pending one in ``az_corr_control.sv``, and
-the FIFO-empty and lost-sample paths of the slot sequencer in ``az_fe.sv``.
+The 76 uncovered lines and 83 uncovered branches are listed in ``build/coverage/uncovered.txt``.
+Of these, 58 lines and 53 branches lie in functions. All but one are arms whose body is a
+``return``, which Verilator does not count (see What is counted), and the last is an arm of a
+``?:`` inside a ``return``. They are the carrier tables ``carrier_cos`` and ``carrier_sin`` in
+``az_pkg.sv``, ``quarter_sine`` in ``az_acq_feed.sv``, ``record_bytes_log2`` in ``az_dma.sv``, the
+saturating functions of ``az_fe.sv``, ``az_acq_accum.sv``, ``az_acq_product.sv`` and
+``az_loop_monitor.sv``, and small helpers in ``az_acq.sv``, ``az_regs.sv``, ``az_bsync.sv`` and
+``az_cordic.sv``. The other 18 lines and 30 branches are:
+
+- counters and sums held at their limit, which no test reaches (the saturation count of
+  ``az_acq.sv``, the sample count of ``az_corr_control.sv``, the loss counts of
+  ``az_corr_slice.sv`` and ``az_regs_chan.sv``, the interrupt timer of ``az_dma_ring.sv``, the
+  lost-event sum of ``az_dma_event_merge.sv``, and the carry into the high half of the sample
+  counter in ``az_time.sv``);
+- the ``default`` arms of complete state machines in ``az_acq.sv``, ``az_weil.sv`` and
+  ``az_weil_builder.sv``;
+- an abort of the secondary-code search in its pass and drain states, in ``az_bsync_search.sv``;
+- the rate, spacing and dump-length fields of an update that meets a pending one, in
+  ``az_corr_control.sv``;
+- in ``az_dispatch.sv``, the stop of a channel that has a loop and no bit sync, the stop of one
+  that has bit sync and no loop, and a Weil or memory read command that waits for its unit;
+- in ``az_acq.sv``, a search that caches the spectrum of a memory or Weil code;
+- in ``az_corr_slice.sv``, a dump that closes after its context was restarted with a new
+  generation;
+- in ``az_bsync.sv`` and ``az_bsync_search.sv``, a bit-sync command with a minimum of zero sums, a
+  dump that arrives before the boundary that the search waits for, a broken dump sequence and an
+  event held by its receiver;
+- single arms of ``az_acq_accum.sv`` (an alignment past its limit), ``az_acq_peak.sv``,
+  ``az_loop_filter.sv`` (the frequency error of a pilot channel) and ``az_loop_monitor.sv``.
 
 Differences from the simulator
 ==============================
@@ -368,49 +400,37 @@ test that passes through them depends on their values.
 What was run
 ============
 
-The rows ran in three parts at once, within three cores, from one working tree. Test modules that
-ran at the same time shared the machine with other work, so the wall times are only a guide.
+Both runs below took every row that has an RTL top level from Verilator's random initial state on
+seed 1, with two test modules at once. They shared the machine with other work, so the wall times
+are only a guide.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 16 14 20 20
+   :widths: 30 30 20 20
 
-   * - Rows
-     - Initial state
-     - Jobs
+   * - Run
      - Result
      - Wall time
-   * - the 39 unit rows
-     - ``random``
-     - 1
-     - 210 passed, 6 failed
-     - 69 minutes, with 35 model builds
-   * - ``full``
-     - ``zero``
-     - 2
-     - 38 passed, 1 skipped
-     - 55 minutes
-   * - ``nb1``, ``noweil``, ``noloop``, ``noweil_codes``
-     - ``zero``
-     - 2
-     - 7 passed
-     - 18 minutes, with 3 model builds
+     - Models built
+   * - ``make coverage COVERAGE_JOBS=2``, the figures above
+     - 318 passed, 1 skipped
+     - 52 minutes
+     - none, all 41 reused
+   * - the same, before rows that share a model waited for its build
+     - 317 passed, 1 failed
+     - 70 minutes
+     - 41
 
-The six failures are the first-edge reports described above, and those rows still ran to the end,
-so their data is included. The top level ran from zero, because from a random start each of its
-test modules fails on the first-edge reports. ``test_top_smoke`` was rerun from a random start and
-fails at that edge only. These figures were taken before the testbenches gave each reset an edge.
-The longest top-level modules were
-``test_top_acq`` (27 minutes), ``test_top_codes`` (17 minutes) and ``test_top_acq_time`` (13
-minutes).
+The failure in the earlier run was the build of ``fe_phase0``. It started while that of
+``fe_phase0_verilator``, which has the same design, was running, and the two builds shared one
+scratch folder. The hook now takes a lock on each model while it checks for it and builds it.
+Apart from the hits that ``fe_phase0`` adds to ``pps_edge`` and ``write_side_full``, both runs
+gave the same figures and the same uncovered lines and branches.
 
-Not run: ``AcqTime41Bins``, which ``make acq-time`` runs and ``make test`` skips, the 500 bit-sync
-trials of ``make bsync-trials`` (the 32-trial subset in ``bsync_model`` ran), and the ``model`` row,
-which has no RTL. The full and reduced top levels were not run from a random start, apart from
-``test_top_smoke``.
+The longest tests were ``AcqBand0Session`` of ``test_top_acq`` (13 minutes),
+``AcqBand1Session`` of ``test_top_acq_time`` (12 minutes) and ``EverythingAtOnce`` of
+``test_top_full`` (8 minutes), all in ``full_verilator``.
 
-Since that run, ``make coverage`` has run only the rows named in the cover-point and random-start
-tables above: ``dma``, ``corr_2x2`` and ``weil`` with the new tests (52 passed), ``wrap_skid``, and
-the 13 front-end and FIFO rows on seeds 1 to 5, whose data was not merged. The full run was not
-repeated, so the figures per unit predate the new tests, the removed cover point and the reset
-changes of the front end.
+Not run: ``AcqTime41Bins`` (the skipped test), which ``make acq-time`` runs and ``make test``
+skips, the 500 bit-sync trials of ``make bsync-trials`` (the 32-trial subset in ``bsync_model``
+ran), and the ``model`` row, which has no RTL. Only seed 1 was run.
