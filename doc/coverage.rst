@@ -424,8 +424,8 @@ the testbenches:
   Silicon resets either form, because a flop's asynchronous reset acts on its level, but an
   ``always_ff`` block reacts only to the edge. With the former wiring put back in a copy of the RTL,
   the current benches still report on seed 1 (``fe_phase0``) and seed 2 (every test of
-  ``fe_capture``). The simulator's random start gave no report with the former wiring on seed 1,
-  so only these Verilator runs, which CI does not make, would see it come back.
+  ``fe_capture``). The simulator's random start gave no report with the former wiring on seed 1.
+  Of these Verilator runs, CI makes only the ``fe_phase0`` one, as row ``fe_phase0_verilator``.
 - A bench that started its clock in the same instant as it asserted the reset gave the design a
   rising edge there, at which the state from before the reset was sampled. The address checks of
   the register file in ``az_fifo_ram``, which has no reset, reported at that edge on seeds 2 and 3.
@@ -436,19 +436,11 @@ the testbenches:
   ``fe_agc`` on seed 2). The benches now write their clocks low and their resets high as immediate
   values, before that evaluation.
 
-Not run from a random start in ``make test`` with the current timing table: the unit rows
-``host_nb1``, ``corr_full``, ``corr_refill_max``, ``acqfft_forward``, ``bsync_model`` and
+Not run from a random start in ``make test`` with the current timing table: the unit row
 ``acq_directed``, the jobs of ``dma``, ``host``, ``codeng``, ``corr_2x2``, ``acq_model``,
 ``loop_model``, ``fe_capture`` and ``weil`` other than their shortest, the other top-level modules,
-and the reduced builds. Not run from a random start in Verilator: the reduced top levels, and the
-unit rows other than the 13 front-end and FIFO rows above, ``wrap_skid``, ``dma``, ``corr_2x2``
-and ``weil``.
-
-Verilator 5.052 counts no hit on a ``case`` arm that ends in ``return`` inside a function, although
-it counts the function's body on every call. The arms of ``carrier_cos`` and ``carrier_sin`` in
-``az_pkg.sv``, of ``quarter_sine`` in ``az_acq_feed.sv`` and of ``record_bytes_log2`` in
-``az_dma.sv`` therefore stay uncovered in the figures (51 lines and 34 branches), although every
-test that passes through them depends on their values.
+and the reduced builds. Every row with an RTL top level, the reduced builds among them, runs from
+Verilator's random initial state in ``make coverage`` (see What was run), which CI does not make.
 
 What was run
 ============
