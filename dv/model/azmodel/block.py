@@ -19,6 +19,7 @@ ACQ_CHANNEL = 104
 ACQ_MIN_CHIPS_PER_MS = 256
 START_IN_TIME = 2048
 BITSYNC_SLOTS = 32
+SECONDARY_MAX_CHIPS = 2048
 ERR_CMD_REJECTED = 1
 ERR_SAMPLE_GAP = 3
 ERR_LATE_START = 12
@@ -477,11 +478,16 @@ class Block:
             f["coefficients"] if f["enable"] else None, bool(f["third_order"]), bool(f["pilot"]),
             bool(f["fll"]), f["cn0_window"], f["phase_lock"], f["code_lock"], f["aiding"])
 
+    # A slot is in use by an active channel's code, and by the code staged for the acquisition
+    # pseudo-channel while a job is queued or running
     def _slots_in_use(self, first, count):
         used = set()
-        for ch, channel in enumerate(self.channels):
-            code = self.started_code.get(ch)
-            if channel.active and code is not None and code.code_type != codes.CODE_LFSR:
+        holders = [self.started_code.get(ch) for ch, channel in enumerate(self.channels)
+                   if channel.active]
+        if self.acq_jobs:
+            holders.append(self.staged.get(ACQ_CHANNEL))
+        for code in holders:
+            if code is not None and code.code_type != codes.CODE_LFSR:
                 size = code.prime if code.code_type == codes.CODE_WEIL else code.length
                 used |= set(range(code.slot, code.slot + -(-size // 4096)))
         return bool(used & set(range(first, first + count)))
@@ -502,7 +508,7 @@ class Block:
 
     def _secondary_load(self, t, number, f):
         slot = f["slot"]
-        _check(f["src"] % 8 == 0, REJ_BAD_ARGUMENT)
+        _check(f["src"] % 8 == 0 and f["chips"] <= SECONDARY_MAX_CHIPS, REJ_BAD_ARGUMENT)
         busy = any(self.channels[n].active and self.started_code[n].sec_slot == slot
                    for n in self.sec_applying)
         _check(not busy, REJ_SLOT_IN_USE)
@@ -571,7 +577,8 @@ class Block:
 
     def _pps(self, t, number, f):
         stop = bool(f["stop"])
-        _check(stop or (f["phase"] <= 12 and f["width"] >= 1), REJ_BAD_ARGUMENT)
+        period = f["period"] or DEFAULT_PPS_PERIOD
+        _check(stop or (f["phase"] <= 12 and 1 <= f["width"] < period), REJ_BAD_ARGUMENT)
         self.pps_cfg = None if stop else f
 
     def pps_edges(self, until):

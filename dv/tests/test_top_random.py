@@ -1,0 +1,901 @@
+# Constrained-random host traffic
+
+import copy
+
+import cocotb
+import numpy as np
+import pyuvm
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotbext.axi import AxiResp
+
+from env import regs
+from azmodel import acq, codes, commands, records
+from azmodel.block import ACQ_CHANNEL, Block
+from env.env import AzTest
+
+PHASES = 3
+COMMANDS_PER_PHASE = 26
+RUN_SAMPLES = 260
+EV_RING_DISABLED = 0x25
+
+# Channels that the traffic starts, and one that only stages Weil and memory codes
+CHANNELS = (0, 1, 13, 14, 40, 103)
+STAGE_ONLY = 50
+
+CODE_31 = codes.lfsr(5, codes.taps_from_exponents(5, [3]), 0x1F)
+CODE_63 = codes.lfsr(6, codes.taps_from_exponents(6, [1]), 0x2B)
+CODE_GOLD_31 = codes.gold(codes.taps_from_exponents(5, [3]), codes.taps_from_exponents(5, [1, 2, 3]),
+                          0x1F, 0x05, len=31, stages_a=5, stages_b=5)
+LFSR_CODES = (CODE_31, CODE_63, CODE_GOLD_31)
+
+# System memory of code loads, secondary loads and a region whose reads fail
+CODE_SOURCE = 0x0090_0000
+SECONDARY_SOURCE = 0x0098_0000
+FAILING_SOURCE = 0x009F_0000
+
+# Interface specification, Clocks and resets: no AXI4-Lite transfer in reset or the four cycles
+# after the release
+QUIET_AFTER_RELEASE = 4
+
+# Dispatcher time of a command where the specification gives none, and per code-load word
+COMMAND_CYCLES = 64
+LOAD_WORD_CYCLES = 40
+
+# Samples after the dispatcher is seen idle by which a stop has taken effect (two slots, and the
+# count read's own lag)
+STOP_SLACK = 3
+
+# Margin in samples before the count at a check, within which a dump may still be in flight
+FLIGHT_SAMPLES = 60
+
+
+def outcome_of(new_events, number):
+    """The dispatcher's outcome of command number from the events it raised."""
+    for event in new_events:
+        if event.event_type == records.EV_CMD_REJECTED:
+            return ("rejected", event.fields()["cause"])
+        if event.event_type == records.EV_LATE_START:
+            return ("late",)
+        if event.event_type == records.EV_CMD_DONE:
+            return ("done",)
+    return ("accepted",)
+
+
+def legendre_cycles(prime):
+    """Build time of the interface specification, section Code RAM."""
+    buffers = -(-prime // 1024)
+    sweep = -(-(prime // 2) // 8)
+    return 20 + buffers * sweep + -(-prime // 64)
+
+
+@pyuvm.test(timeout_time=60000, timeout_unit="us")
+class RandomHostTraffic(AzTest):
+    """Random commands, register traffic, ring stalls, backpressure and resets, checked against
+    the block model and the interface specification."""
+
+    rings_log2 = (3, 4, 3, 5)
+
+    def connect_phase(self):
+        super().connect_phase()
+        self.errors = []
+        self.read_errors = []
+        self.read_error_hits = 0
+        self.watch_reads()
+        self.memory_image = {}
+
+    # Memory reads with errors and backpressure
+
+    def watch_reads(self):
+        read_if = self.mem.ram.read_if
+        plain_read = read_if._read
+        plain_send = read_if.r_channel.send
+        failing = []
+
+        async def read(address, length):
+            for low, high, resp in self.read_errors:
+                if low <= address < high:
+                    failing.append(resp)
+                    raise IOError("read error region")
+            return await plain_read(address, length)
+
+        async def send(beat):
+            if failing:
+                beat.rresp = failing.pop(0)
+                self.read_error_hits += 1
+            await plain_send(beat)
+
+        read_if._read = read
+        read_if.r_channel.send = send
+
+    def model_memory(self, address, length):
+        """What a load reads, or None when a word of it answers an error."""
+        for low, high, _ in self.read_errors:
+            if address < high and low < address + length:
+                return None
+        return self.mem.read(address, length)
+
+    def pauses(self, busy):
+        while True:
+            yield self.rng.random() < busy
+
+    def set_backpressure(self):
+        """Random busy shares on every memory channel and on the host port's responses."""
+        rng = self.rng
+        write_if = self.mem.ram.write_if
+        read_if = self.mem.ram.read_if
+        host = self.axil.master
+        channels = [write_if.aw_channel, write_if.w_channel, write_if.b_channel,
+                    read_if.ar_channel, read_if.r_channel, host.write_if.b_channel,
+                    host.read_if.r_channel, host.write_if.aw_channel, host.write_if.w_channel]
+        shares = []
+        for channel in channels:
+            channel.clear_pause_generator()
+            channel.pause = False
+            busy = rng.choice((0.0, 0.0, 0.25, 0.5, 0.75))
+            if busy:
+                channel.set_pause_generator(self.pauses(busy))
+            shares.append(busy)
+        self.progress("busy shares: memory AW W B AR R %s, host B R AW W %s", shares[:5],
+                      shares[5:])
+
+    # Bring-up and model
+
+    def new_model(self):
+        self.block = Block(memory=self.model_memory)
+        self.gens = {c: 0 for c in range(105)}
+        self.acq_pending = []
+        self.next_number = 0
+        self.reject_total = 0
+        self.overflow_total = 0
+        self.loaded_secondary = set()
+        self.stop_windows = []
+        self.accounted = set()
+        self.lost_counted = 0
+        self.bitsync_pending = {}
+        self.search_pending = []
+        self.job_id = 0
+
+    async def body(self):
+        self.mem.seed(self.seed)
+        self.new_model()
+        await self.bring_up()
+        for ring in self.rings:
+            ring.allow_seq_gaps = True
+        self.seed_memory()
+        resets = self.rng.sample(("core", "front end"), 2)
+        for phase in range(PHASES):
+            await self.phase(phase)
+            if phase == PHASES - 1:
+                break
+            kind = resets[phase]
+            if kind == "core":
+                await self.core_reset_in_traffic()
+            elif kind == "front end":
+                await self.front_end_reset()
+        self.progress("phases done with resets %s between them", resets)
+        assert not self.errors, f"{len(self.errors)} faults: " + "; ".join(self.errors[:6])
+
+    def seed_memory(self):
+        gen = np.random.default_rng(self.seed)
+        self.mem.write(CODE_SOURCE, bytes(gen.integers(0, 256, 0x4000, dtype=np.uint8)))
+        self.mem.write(SECONDARY_SOURCE, bytes(gen.integers(0, 256, 0x400, dtype=np.uint8)))
+        self.mem.write(FAILING_SOURCE, bytes(gen.integers(0, 256, 0x400, dtype=np.uint8)))
+
+    def fault(self, message):
+        self.logger.error(message)
+        self.errors.append(message)
+
+    # Commands
+
+    def draw(self, now):
+        """One command with valid or invalid arguments, and what the check needs of it."""
+        rng = self.rng
+        kind = rng.choices(
+            ("code", "start", "stop", "update", "loop", "load", "secondary", "legendre", "acq",
+             "capture", "bitsync", "search", "epoch", "pps", "opcode"),
+            weights=(5, 6, 2, 2, 1, 2, 1, 1, 3, 1, 2, 1, 1, 1, 1))[0]
+        info = dict(kind=kind)
+        channel = rng.choice(CHANNELS + (104, 120) if rng.random() < 0.2 else CHANNELS)
+        if kind == "code":
+            choice = rng.random()
+            if choice < 0.6:
+                target = rng.choice(CHANNELS) if rng.random() < 0.8 else 104
+                code = rng.choice(LFSR_CODES)
+            elif choice < 0.75:
+                target = rng.choice((STAGE_ONLY, 104))
+                code = codes.weil(rng.choice((31, 61, 127)), 5, 3, table_slot=rng.choice((8, 9)))
+            elif choice < 0.9:
+                target = rng.choice((STAGE_ONLY, 104))
+                code = codes.mem(rng.choice((8, 9, 127)), rng.choice((31, 1023, 4097)))
+            else:
+                target = rng.choice((3, 105, 127))
+                code = rng.choice((codes.lfsr(5, 0x12, 0x1F, length=1),
+                                   codes.CodeDef(codes.CODE_LFSR, 31, a_stages=18, a_taps=1,
+                                                 a_init=1),
+                                   codes.weil(31, 0, 3), codes.weil(30, 5, 3)))
+            return commands.chan_code(target, code), info
+        if kind == "start":
+            lead = rng.choice((-40, 0, 30, 80, 160, 320))
+            start = max(now + lead, 1)
+            rate = int(rng.uniform(0.25, 0.45) * 2**32)
+            chip = rng.randrange(31)
+            periods = rng.choice((1, 1, 2))
+            if rng.random() < 0.15:
+                rate, chip, periods = rng.choice(((1 << 31, chip, periods), (rate, 200, periods),
+                                                  (rate, chip, 0)))
+            info.update(start=start)
+            return commands.chan_start(channel, rng.randrange(2), rng.getrandbits(32) & 0x00FF_FFFF,
+                                       rate, rng.getrandbits(32), chip, start,
+                                       rng.getrandbits(32), rng.randrange(16),
+                                       dump_periods=periods), info
+        if kind == "stop":
+            return commands.chan_stop(channel), info
+        if kind == "update":
+            # A running channel's update changes its dumps at a boundary the test cannot place in
+            # a burst, so the burst sends only updates that must be refused
+            target = rng.choice((104, 120, STAGE_ONLY) + tuple(
+                c for c in CHANNELS if not self.block.channels[c].active))
+            return commands.chan_update(target, carrier_rate=rng.getrandbits(31),
+                                        dump_periods=rng.choice((0, 2))), info
+        if kind == "loop":
+            return commands.chan_loop(channel, [rng.getrandbits(29) for _ in range(6)],
+                                      cn0_window=rng.choice((0, 10))), info
+        if kind == "load":
+            slot = rng.choice((8, 9, 126, 127, 0))
+            chips = rng.choice((64, 200, 1000, 4097, 0))
+            src = rng.choice((CODE_SOURCE, CODE_SOURCE + 0x800, CODE_SOURCE + 4, FAILING_SOURCE))
+            info.update(words=-(-chips // 64))
+            return commands.code_load(slot, src, chips), info
+        if kind == "secondary":
+            slot = rng.randrange(4)
+            chips = rng.choice((1, 20, 100, 2048, 2049))
+            src = rng.choice((SECONDARY_SOURCE, SECONDARY_SOURCE + 4, FAILING_SOURCE))
+            info.update(words=-(-chips // 64), slot=slot)
+            return commands.secondary_load(slot, src, chips), info
+        if kind == "legendre":
+            prime = rng.choice((7, 31, 61, 127, 5, 16384))
+            info.update(prime=prime)
+            return commands.legendre_build(rng.choice((8, 9, 127)), prime), info
+        if kind == "capture" and self.capture_drawn:
+            kind = "acq"
+        if kind in ("acq", "capture"):
+            self.capture_drawn = self.capture_drawn or kind == "capture"
+            self.job_id = (self.job_id + 1) & 0xFF
+            coh = rng.choice((1, 2, 4))
+            noncoh = rng.choice((1, 2, 4, 0, 17))
+            bins = rng.choice((1, 5, 64, 0, 65))
+            chips = rng.choice((1023, 1023, 31 * 33, 255, 1000))
+            info.update(job_id=self.job_id, coh=coh, noncoh=noncoh, bins=bins,
+                        first_bin=-rng.randrange(10000), capture=kind == "capture")
+            return commands.acq(rng.randrange(2), coh, noncoh, info["first_bin"], 500, bins,
+                                chips, job_id=self.job_id, capture=kind == "capture",
+                                capture_count=now + (1 << 40)), info
+        if kind == "bitsync":
+            ppb = rng.choice((2, 5, 20, 1, 21))
+            minimum = rng.choice((1, 1, 0, 481))
+            return commands.bitsync(channel, tint_ms=1, periods_per_bit=ppb, margin=0.0,
+                                    min_sums=minimum, max_sums=max(minimum, 1)), info
+        if kind == "search":
+            return commands.secondary_search(channel, rng.choice((2, 3, 0))), info
+        if kind == "epoch":
+            first = rng.choice((0, max(now - 10, 0), now + 1_000_000))
+            return commands.epoch(rng.choice((0, 1000, 4092)), first), info
+        if kind == "pps":
+            return commands.pps(now + 1_000_000, phase=rng.choice((0, 12, 13)),
+                                period=rng.choice((0, 100, 50_000)),
+                                width=rng.choice((1, 4092, 0))), info
+        return commands.Command(rng.choice((0x00, 0x0E, 0x7F, 0xFF))), info
+
+    def command_cycles(self, cmd, info):
+        """Dispatcher time that the specification gives for a command, or the test's bound."""
+        if cmd.opcode == commands.OP_CHAN_START:
+            return 12 * 1 + 200 + COMMAND_CYCLES
+        if cmd.opcode == commands.OP_LEGENDRE_BUILD:
+            return legendre_cycles(max(info.get("prime", 7), 7) & 0x3FFF) + COMMAND_CYCLES
+        if cmd.opcode == commands.OP_CHAN_STOP:
+            return 2 * regs.FE_RATIO + COMMAND_CYCLES
+        return COMMAND_CYCLES + LOAD_WORD_CYCLES * info.get("words", 0)
+
+    # Register traffic
+
+    async def register_traffic(self):
+        """A random register access checked against its shadow value."""
+        rng = self.rng
+        choice = rng.randrange(5)
+        if choice == 0:
+            value = rng.getrandbits(7)
+            await self.axil.write_ok(regs.IRQ_ENABLE, value)
+            self.irq_enable = value
+            seen = await self.axil.read(regs.IRQ_ENABLE)
+            if seen != value:
+                self.fault(f"IRQ_ENABLE reads 0x{seen:x} after writing 0x{value:x}")
+        elif choice == 1:
+            value = rng.randrange(8, 16) << 8
+            await self.axil.write_ok(regs.FE_CTRL, value)
+            seen = await self.axil.read(regs.FE_CTRL)
+            if seen != value:
+                self.fault(f"FE_CTRL reads 0x{seen:x} after writing 0x{value:x}")
+        elif choice == 2:
+            status = await self.axil.read(regs.CMD_STATUS)
+            if status & 0x3F > regs.CMD_FIFO_DEPTH:
+                self.fault(f"CMD_STATUS level {status & 0x3F}")
+        elif choice == 3:
+            await self.axil.write_ok(regs.IRQ_STATUS, rng.getrandbits(7))
+        else:
+            ring = rng.randrange(4)
+            value = rng.randrange(1, 5) | rng.choice((0, 1, 4)) << 16
+            await self.axil.write_ok(regs.ring_reg(ring, regs.RING_COALESCE), value)
+            self.coalesce[ring] = value
+            seen = await self.axil.read(regs.ring_reg(ring, regs.RING_COALESCE))
+            if seen != value:
+                self.fault(f"ring {ring} RING_COALESCE reads 0x{seen:x} after 0x{value:x}")
+
+    # One phase
+
+    async def phase(self, index):
+        rng = self.rng
+        self.progress("phase %d", index)
+        self.set_backpressure()
+        self.irq_enable = 0
+        self.coalesce = [1, 1, 1, 1]
+        self.read_errors = [(FAILING_SOURCE + 0x100, FAILING_SOURCE + 0x108,
+                             rng.choice((AxiResp.SLVERR, AxiResp.DECERR)))]
+        await self.axil.write_ok(regs.ERR_STATUS, 0xFFFF_FFFF)
+        await self.axil.write_ok(regs.IRQ_STATUS, 0x7F)
+        hold_events = rng.random() < 0.5
+        hold_dumps = rng.random() < 0.5
+        disable = rng.choice((None, regs.RING_DUMP, regs.RING_ACQ))
+        self.events.consume = not hold_events
+        self.dumps.consume = not hold_dumps
+        self.progress("events ring %s, dump ring %s, ring disabled in the burst: %s",
+                      "held" if hold_events else "consumed", "held" if hold_dumps else "consumed",
+                      disable)
+
+        # Push a burst without waiting for room, with register traffic between pushes
+        self.event_base = len(self.events.records)
+        self.phase_numbers = set()
+        self.capture_drawn = any(j["capture"] for j in self.acq_pending)
+        pushes = []
+        refused = 0
+        bound = 0
+        unstaged = [c for c in CHANNELS if c not in self.block.staged]
+        for k in range(COMMANDS_PER_PHASE):
+            now = await self.sample_count()
+            if unstaged:
+                cmd, info = commands.chan_code(unstaged.pop(), rng.choice(LFSR_CODES)), {}
+            else:
+                cmd, info = self.draw(now)
+            resp = await self.axil.push(cmd)
+            if resp == AxiResp.OKAY:
+                pushes.append(dict(number=self.next_number, cmd=cmd, info=info, t_push=now))
+                self.phase_numbers.add(self.next_number)
+                self.next_number = (self.next_number + 1) & 0xFFFF
+                bound += self.command_cycles(cmd, info)
+            elif resp == AxiResp.SLVERR:
+                refused += 1
+            else:
+                self.fault(f"push of {cmd.name} answered {resp}")
+            if rng.random() < 0.35:
+                await self.register_traffic()
+            if disable is not None and k == COMMANDS_PER_PHASE // 2:
+                await self.disable_ring(disable)
+        self.progress("%d commands pushed, %d refused with SLVERR", len(pushes), refused)
+        self.overflow_total += refused
+
+        # Release the held rings late, then the FIFO must drain within the bound
+        await ClockCycles(self.dut.core_clk, rng.randrange(200, 2000))
+        self.events.consume = True
+        self.dumps.consume = True
+        released = int(self.dut.core_cycles.value)
+        bound += 2000
+        await self.wait_drained(released, bound)
+        t_idle = await self.sample_count()
+        for push in pushes:
+            push["t_idle"] = t_idle
+        if disable is not None:
+            await self.enable_ring(disable)
+        await self.events.drain()
+        self.check_outcomes(pushes)
+
+        # Quiet commands whose effect on dumps depends on their dispatch time
+        quiet = await self.quiet_commands()
+        await self.events.drain()
+        self.check_outcomes(quiet)
+
+        # Let the channels and jobs run, then read everything back
+        await self.wait_samples(RUN_SAMPLES)
+        await self.settle_jobs()
+        for ring in self.rings:
+            await ring.drain()
+        self.check_jobs(disable == regs.RING_ACQ)
+        await self.check_registers(refused, disable)
+        await self.check_dumps_accounted()
+        foreign = {e.fields()["number"] for e in self.phase_events()
+                   if e.event_type in (records.EV_CMD_REJECTED, records.EV_LATE_START,
+                                       records.EV_CMD_DONE)} - self.phase_numbers
+        if foreign:
+            self.fault(f"dispatcher events for commands {sorted(foreign)}, never accepted")
+        for ring in self.rings:
+            if ring.errors:
+                self.fault(f"ring {ring.ring}: " + "; ".join(ring.errors[:3]))
+                ring.errors.clear()
+
+    async def wait_drained(self, released, bound):
+        """Watchdog on the command FIFO: empty and the dispatcher idle within bound cycles."""
+        while True:
+            status = await self.axil.read(regs.CMD_STATUS)
+            if status & 0x3F == 0 and (status >> 8) & 0xFF == 0:
+                waited = int(self.dut.core_cycles.value) - released
+                self.progress("command FIFO drained %d cycles after the rings were released "
+                              "(bound %d)", waited, bound)
+                return
+            if int(self.dut.core_cycles.value) - released > bound:
+                raise AssertionError(f"command FIFO not drained within {bound} cycles: CMD_STATUS "
+                                     f"0x{status:08x}, STATUS 0x{await self.axil.read(regs.STATUS):08x}")
+            await ClockCycles(self.dut.core_clk, 64)
+
+    async def disable_ring(self, ring_number):
+        ring = self.rings[ring_number]
+        await self.axil.write_ok(ring.reg(regs.RING_CTRL), ring.size_log2 << 1)
+        ring.enabled = False
+        self.progress("ring %d disabled", ring_number)
+
+    async def enable_ring(self, ring_number):
+        ring = self.rings[ring_number]
+        await ClockCycles(self.dut.core_clk, 200)
+        await ring.drain()
+        await ring.setup(ring.base, ring.size_log2, copy_offset=ring.copy_offset)
+        ring.allow_seq_gaps = True
+        self.progress("ring %d enabled again", ring_number)
+
+    async def quiet_commands(self):
+        """Stop or update a running channel with the dispatcher idle, so that the window of
+        its dispatch is known to a few samples."""
+        rng = self.rng
+        quiet = []
+        running = [c for c in CHANNELS if self.block.channels[c].active]
+        for channel in rng.sample(running, min(len(running), 2)):
+            before = await self.sample_count()
+            if rng.random() < 0.5:
+                cmd = commands.chan_stop(channel)
+            else:
+                boundary = self.next_boundary(channel, before + 4)
+                if boundary - before < 24:
+                    continue
+                cmd = commands.chan_update(channel, code_rate=int(rng.uniform(0.25, 0.45) * 2**32),
+                                           spacing=rng.randrange(16), dump_periods=rng.choice((1, 2)))
+            await self.axil.push_ok(cmd)
+            number = self.next_number
+            self.next_number = (self.next_number + 1) & 0xFFFF
+            await self.axil.wait_dispatcher_idle(timeout_cycles=20_000, poll=8)
+            after = await self.sample_count()
+            self.phase_numbers.add(number)
+            quiet.append(dict(number=number, cmd=cmd, info=dict(kind="quiet"), t_push=before,
+                              t_idle=after))
+        return quiet
+
+    async def settle_jobs(self, limit_cycles=40_000):
+        """Wait for the event of every job that must end on its own."""
+        start = int(self.dut.core_cycles.value)
+        while True:
+            await self.events.poll_once()
+            waiting = self.unreported()
+            if not waiting:
+                return
+            if int(self.dut.core_cycles.value) - start > limit_cycles:
+                self.fault(f"jobs without their event {limit_cycles} cycles after the phase: "
+                           f"{waiting[:4]}")
+                return
+            await ClockCycles(self.dut.core_clk, 256)
+
+    def phase_events(self):
+        return self.events.records[self.event_base:]
+
+    def unreported(self):
+        """Accepted jobs that must raise an event and have not yet."""
+        events = self.phase_events()
+        done = {r.fields()["job_id"] for r in events if r.event_type == records.EV_ACQ_DONE}
+        bitsync = [r.channel for r in events if r.event_type == records.EV_BITSYNC]
+        search = [r.channel for r in events if r.event_type == records.EV_SECONDARY]
+        waiting = [("ACQ", j["job_id"]) for j in self.acq_pending
+                   if not j["blocked"] and j["job_id"] not in done]
+        for kind, jobs, seen in (("BITSYNC", self.bitsync_pending, bitsync),
+                                 ("SECONDARY_SEARCH", self.search_pending, search)):
+            left = list(seen)
+            for job in jobs:
+                if job["channel"] in left:
+                    left.remove(job["channel"])
+                else:
+                    waiting.append((kind, job["channel"]))
+        return waiting
+
+    # Outcome of every command
+
+    def variants(self, push, t_high):
+        """Model states for the timing that the test cannot see: the dispatch sample, which
+        acquisition jobs have ended and whether a secondary search still runs."""
+        cmd = push["cmd"]
+        op = cmd.opcode
+        times = [push["t_push"], t_high] if op in (commands.OP_CHAN_START,
+                                                   commands.OP_EPOCH) else [push["t_push"]]
+        acq_sets = [self.acq_certain(), self.acq_possible()]
+        if op not in (commands.OP_ACQ, commands.OP_CHAN_CODE, commands.OP_CODE_LOAD,
+                      commands.OP_LEGENDRE_BUILD):
+            acq_sets = acq_sets[1:]
+        searches = [self.block.secondary_job]
+        if op == commands.OP_SECONDARY_SEARCH and self.block.secondary_job is not None:
+            searches.append(None)
+        found = []
+        for t in times:
+            for jobs in acq_sets:
+                for search in searches:
+                    block = copy.deepcopy(self.block, {id(self.block.memory): self.block.memory})
+                    block.acq_jobs = [(j["number"], j["fields"]) for j in jobs]
+                    block.secondary_job = search
+                    before = len(block.events)
+                    block._execute(t, push["number"], cmd)
+                    outcome = outcome_of(block.events[before:], push["number"])
+                    if op == commands.OP_ACQ and outcome == ("accepted",):
+                        waiting = len(jobs) - 1 if jobs is acq_sets[0] and jobs else len(jobs)
+                        if waiting >= 8:
+                            outcome = ("rejected", commands.REJ_QUEUE_FULL)
+                    found.append((outcome, block, t))
+        return found
+
+    def acq_possible(self):
+        return list(self.acq_pending)
+
+    def acq_certain(self):
+        jobs = self.acq_pending
+        for k, job in enumerate(jobs):
+            if job["capture"]:
+                return jobs[k:]
+        return []
+
+    def check_outcomes(self, pushes):
+        events = self.phase_events()
+        by_number = {}
+        for event in events:
+            if event.event_type in (records.EV_CMD_REJECTED, records.EV_LATE_START,
+                                    records.EV_CMD_DONE):
+                by_number.setdefault(event.fields()["number"], []).append(event)
+        order = [e.fields()["number"] for e in events if e.event_type == records.EV_CMD_REJECTED]
+        if order != sorted(order):
+            self.fault(f"CMD_REJECTED events out of command order: {order}")
+        counts = {}
+        summary = []
+        for push in pushes:
+            number, cmd = push["number"], push["cmd"]
+            seen = by_number.get(number, [])
+            if len(seen) > 1:
+                self.fault(f"command {number} ({cmd.name}) raised {len(seen)} events")
+            observed = outcome_of(seen, number)
+            t_high = push["t_idle"]
+            options = self.variants(push, t_high)
+            allowed = sorted({o for o, _, _ in options})
+            match = [(b, t) for o, b, t in options if o == observed]
+            counts[observed[0]] = counts.get(observed[0], 0) + 1
+            if not match:
+                self.fault(f"command {number} {cmd.name} {commands.fields(cmd)}: {observed}, "
+                           f"allowed {allowed}")
+                continue
+            summary.append(f"{number}:{cmd.name}:{observed[-1]}")
+            if len(allowed) > 1:
+                self.progress("command %d %s: %s, of %s", number, cmd.name, observed, allowed)
+            for event in seen:
+                if event.event_type == records.EV_CMD_REJECTED and \
+                        not push["t_push"] <= event.sample_count <= t_high + 1:
+                    self.fault(f"CMD_REJECTED of {number} at sample {event.sample_count}, "
+                               f"outside {push['t_push']} to {t_high}")
+                if event.event_type in (records.EV_CMD_REJECTED, records.EV_CMD_DONE) and \
+                        event.fields()["opcode"] != cmd.opcode & 0xFF:
+                    self.fault(f"event of {number} names opcode {event.fields()['opcode']:#x}")
+            before = self.block
+            self.block, t = match[0]
+            self.commit(push, observed, before, t, seen)
+            if observed[0] == "rejected":
+                self.reject_total += 1
+        self.progress("outcomes as the model: %s", counts)
+        self.progress("%s", " ".join(summary))
+
+    def commit(self, push, observed, before, t, seen):
+        cmd = push["cmd"]
+        f = commands.fields(cmd)
+        op = cmd.opcode
+        if observed[0] == "late":
+            gen = seen[0].fields()["gen"]
+            if gen != self.block.gen[f["ch"]]:
+                self.fault(f"LATE_START of channel {f['ch']} with generation {gen}, "
+                           f"model {self.block.gen[f['ch']]}")
+            return
+        if observed[0] not in ("accepted", "done"):
+            return
+        if op == commands.OP_CHAN_START:
+            ch = f["ch"]
+            self.scoreboard.start(ch, self.block.started_code[ch], f["start_count"],
+                                  band=f["band"], chip=f["chip"], fraction=f["fraction"],
+                                  code_rate=f["code_rate"], carrier_rate=f["carrier_rate"],
+                                  carrier_phase=f["carrier_phase"], spacing=f["spacing"],
+                                  dump_periods=f["dump_periods"], gen=self.block.gen[ch])
+        elif op == commands.OP_CHAN_STOP and before.channels[f["ch"]].active:
+            ch = f["ch"]
+            end = push["t_idle"] + STOP_SLACK
+            self.scoreboard.stop(ch, end)
+            self.stop_windows.append((ch, self.block.gen[ch], push["t_push"], end))
+        elif op == commands.OP_CHAN_UPDATE:
+            ch = f["ch"]
+            boundary = self.next_boundary(ch, push["t_push"])
+            if boundary > push["t_idle"] + STOP_SLACK:
+                self.scoreboard.update(ch, push["t_push"], code_rate=f["code_rate"],
+                                       spacing=f["spacing"], dump_periods=f["dump_periods"])
+            else:
+                self.progress("update of channel %d too near its boundary; its run is retired", ch)
+                self.scoreboard.stop(ch, push["t_push"])
+                self.stop_windows.append((ch, self.block.gen[ch], push["t_push"], 1 << 62))
+        elif op == commands.OP_ACQ:
+            info = push["info"]
+            self.acq_pending.append(dict(number=push["number"], fields=f, job_id=f["job_id"],
+                                         capture=info["capture"], blocked=False))
+            self.mark_blocked()
+        elif op == commands.OP_BITSYNC:
+            self.bitsync_pending.append(dict(channel=f["ch"]))
+        elif op == commands.OP_SECONDARY_SEARCH:
+            self.search_pending.append(dict(channel=f["ch"]))
+
+    def mark_blocked(self):
+        """Jobs from the first capture on wait behind it, so they never end on their own."""
+        blocked = False
+        for job in self.acq_pending:
+            blocked = blocked or job["capture"]
+            job["blocked"] = blocked
+
+    # Job events
+
+    def check_jobs(self, acq_ring_disabled):
+        events = self.phase_events()
+        engine = acq.AcqEngine()
+        acq_records = {r.ring_seq: r for r in self.rings[regs.RING_ACQ].records}
+        done = [r for r in events if r.event_type == records.EV_ACQ_DONE]
+        expected = [j for j in self.acq_pending if not j["blocked"] or j.get("ended")]
+        if [r.fields()["job_id"] for r in done] != [j["job_id"] for j in expected]:
+            self.fault(f"ACQ_DONE for jobs {[r.fields()['job_id'] for r in done]}, expected "
+                       f"{[j['job_id'] for j in expected]}")
+        for event, job in zip(done, expected):
+            f = job["fields"]
+            status = acq.STATUS_FE_RESET if job.get("ended") else acq.STATUS_REJECTED
+            if status == acq.STATUS_FE_RESET:
+                want = engine.front_end_reset(f["job_id"], f["bins"], f["coh"], f["noncoh"],
+                                              f["first_bin_hz"])
+            else:
+                want = engine.run(f["job_id"], f["band"], f["coh"], f["noncoh"], f["first_bin_hz"],
+                                  f["step_hz"], f["bins"], None, f["chips_per_ms"])
+            seq = event.fields()["acq_seq"]
+            if event.fields()["status"] != status:
+                self.fault(f"job {job['job_id']} ended with status {event.fields()['status']}, "
+                           f"expected {status}")
+            got = acq_records.get(seq)
+            if got is None:
+                if not acq_ring_disabled:
+                    self.fault(f"acquisition record {seq} of job {job['job_id']} not in the ring")
+                continue
+            want.ring_seq = seq
+            if got.encode() != want.encode():
+                self.fault(f"acquisition record {seq}: {got}, model {want}")
+        self.acq_pending = [j for j in self.acq_pending if j["blocked"] and not j.get("ended")]
+        for job in self.acq_pending:
+            job.pop("ended", None)
+
+        # Bit syncs and searches: one event each, with an allowed status
+        for event in events:
+            if event.event_type == records.EV_BITSYNC and event.fields()["status"] not in (1, 2, 3):
+                self.fault(f"BITSYNC event with status {event.fields()['status']}")
+            if event.event_type == records.EV_SECONDARY and event.fields()["status"] not in (1, 3):
+                self.fault(f"SECONDARY event with status {event.fields()['status']}")
+        if self.unreported():
+            self.fault(f"jobs without events: {self.unreported()[:4]}")
+        surplus = len([r for r in events if r.event_type in (records.EV_BITSYNC,
+                                                             records.EV_SECONDARY)]) \
+            - len(self.bitsync_pending) - len(self.search_pending)
+        if surplus > 0:
+            self.fault(f"{surplus} BITSYNC or SECONDARY events more than accepted jobs")
+        self.bitsync_pending = []
+        self.search_pending = []
+        self.block.secondary_job = None
+
+    # Registers and interrupts
+
+    async def check_registers(self, refused, disable):
+        late = any(r.event_type == records.EV_LATE_START for r in self.phase_events())
+        rejected = sum(1 for r in self.phase_events() if r.event_type == records.EV_CMD_REJECTED)
+        overflow = await self.axil.read(regs.CMD_OVERFLOW_COUNT)
+        rejects = await self.axil.read(regs.CMD_REJECT_COUNT)
+        err = await self.axil.read(regs.ERR_STATUS)
+        status = await self.axil.read(regs.CMD_STATUS)
+        if overflow != refused:
+            self.fault(f"CMD_OVERFLOW_COUNT {overflow} after {refused} refused pushes")
+        if rejects != rejected:
+            self.fault(f"CMD_REJECT_COUNT {rejects} after {rejected} CMD_REJECTED events")
+        for bit, want in ((regs.ERR_CMD_OVERFLOW, refused > 0), (regs.ERR_CMD_REJECTED, rejected > 0),
+                          (regs.ERR_LATE_START, late)):
+            if bool(err >> bit & 1) != want:
+                self.fault(f"ERR_STATUS 0x{err:x}: bit {bit} should be {int(want)}")
+        if status != self.next_number << 16:
+            self.fault(f"CMD_STATUS 0x{status:08x} with the dispatcher idle, next command "
+                       f"{self.next_number}")
+        if disable is not None:
+            disabled = [r for r in self.phase_events() if r.event_type == EV_RING_DISABLED]
+            if [r.word1 & 3 for r in disabled] != [disable]:
+                self.fault(f"RING_DISABLED events {[hex(r.word1) for r in disabled]} after "
+                           f"disabling ring {disable}")
+
+        # Set the events ring's interrupt bit with new records
+        threshold = self.coalesce[regs.RING_EVENT] & 0xFFFF or 1
+        await self.axil.write_ok(regs.IRQ_STATUS, 1 << regs.RING_EVENT)
+        for _ in range(threshold):
+            await self.axil.push_ok(commands.Command(0xEE))
+            self.phase_numbers.add(self.next_number)
+            self.next_number = (self.next_number + 1) & 0xFFFF
+        await self.axil.wait_dispatcher_idle(timeout_cycles=20_000, poll=16)
+        await ClockCycles(self.dut.core_clk, 300)
+        irq_status = await self.axil.read(regs.IRQ_STATUS)
+        irq_enable = await self.axil.read(regs.IRQ_ENABLE)
+        await self.axil.read(regs.CMD_REJECT_COUNT)
+        if not irq_status >> regs.RING_EVENT & 1:
+            self.fault(f"IRQ_STATUS 0x{irq_status:x} without the events ring bit after "
+                       f"{threshold} records at a threshold of {threshold}")
+        if bool(irq_status >> regs.IRQ_ERROR & 1) != bool(await self.axil.read(regs.ERR_STATUS)):
+            self.fault(f"IRQ_STATUS 0x{irq_status:x} error bit against ERR_STATUS")
+        if int(self.dut.irq.value) != bool(irq_status & irq_enable):
+            self.fault(f"irq_o {int(self.dut.irq.value)} with IRQ_STATUS 0x{irq_status:x} and "
+                       f"IRQ_ENABLE 0x{irq_enable:x}")
+        await self.events.drain()
+
+    # Dumps against the model, and every missing one counted
+
+    def excused(self, channel, gen, boundary):
+        return any(c == channel and g == gen and low <= boundary < high
+                   for c, g, low, high in self.stop_windows)
+
+    async def check_dumps_accounted(self, final=False):
+        now = await self.sample_count()
+        upto = now - FLIGHT_SAMPLES
+        sb = self.scoreboard
+        sb.advance(now + 1)
+        compared = 0
+        flight = 0
+        for model in sb.retired + list(sb.models.values()):
+            number, gen = model.number, model.gen
+            seen = {r.seq: r for r in sb.dumps[(number, gen)]}
+            expected = {d.seq: d for d in model.dumps}
+            for seq, dump in expected.items():
+                key = (number, gen, seq)
+                if seq in seen:
+                    sb._compare_dump(number, dump, seen[seq])
+                    compared += 1
+                elif self.excused(number, gen, dump.boundary_count) or key in self.accounted:
+                    continue
+                elif dump.boundary_count < upto:
+                    self.accounted.add(key)
+                else:
+                    flight += 1
+            for seq in set(seen) - set(expected):
+                if not self.excused(number, gen, seen[seq].boundary_count):
+                    self.fault(f"channel {number} dump {seq} of generation {gen} that the model "
+                               "never closed")
+        if sb.errors:
+            self.fault("; ".join(sb.errors[:4]))
+            sb.errors.clear()
+
+        # Lost copies, slice losses and disabled-ring drops must count every missing dump
+        counted = 0
+        for channel in CHANNELS:
+            loss = await self.axil.read(regs.chan_loss(channel))
+            counted += (loss & 0xFFFF) + (loss >> 16)
+        counted += await self.axil.read(regs.ring_drop_count(regs.RING_DUMP))
+        self.lost_counted += counted
+        missing = len(self.accounted)
+        self.progress("%d dumps bit-exact, %d missing, %d counted lost or dropped, %d in flight",
+                      compared, missing, self.lost_counted, flight)
+        if not missing <= self.lost_counted <= missing + flight:
+            self.fault(f"{missing} dumps missing (and {flight} in flight) but {self.lost_counted} "
+                       "counted as lost or dropped")
+
+    # Resets between phases
+
+    async def watch_reset_ports(self, flags):
+        """No AXI4-Lite handshake and no AXI4 request in core reset or the quiet cycles after."""
+        dut = self.dut
+        after = None
+        while True:
+            await RisingEdge(dut.core_clk)
+            if not int(dut.core_rst_n.value):
+                after = 0
+            elif after is not None:
+                after += 1
+            if after is None or after > QUIET_AFTER_RELEASE:
+                continue
+            for name in ("aw", "w", "ar"):
+                if int(getattr(dut, f"s_axil_{name}valid").value) and \
+                        int(getattr(dut, f"s_axil_{name}ready").value):
+                    flags.append(f"AXI4-Lite {name} handshake {after} cycles after the reset")
+            if int(dut.m_axi_awvalid.value) or int(dut.m_axi_wvalid.value) or \
+                    int(dut.m_axi_arvalid.value):
+                flags.append(f"AXI4 request {after} cycles after the reset asserted or released")
+
+    async def core_reset_in_traffic(self):
+        """Reset the core with commands queued, dumps in flight and memory stalling."""
+        rng = self.rng
+        self.progress("core reset in traffic")
+        for _ in range(rng.randrange(2, 8)):
+            cmd, _ = self.draw(await self.sample_count())
+            await self.axil.push(cmd)
+        await ClockCycles(self.dut.core_clk, rng.randrange(0, 400))
+        flags = []
+        watch = cocotb.start_soon(self.watch_reset_ports(flags))
+        for ring in self.rings:
+            ring.enabled = False
+        self.dut.player_enable.value = 0
+        release, accept, value = await self.env.reset.first_access_after_core_reset(
+            self.axil, regs.CMD_STATUS, hold_cycles=rng.randrange(2, 20))
+        await ClockCycles(self.dut.core_clk, 8)
+        watch.cancel()
+        if flags:
+            self.fault("; ".join(flags[:3]))
+        if accept - release != QUIET_AFTER_RELEASE + 1:
+            self.fault(f"first access after the core reset accepted at edge {accept - release}")
+        if value != 0:
+            self.fault(f"CMD_STATUS 0x{value:x} after the core reset")
+        for address, expected in ((regs.STATUS, None), (regs.ERR_STATUS, 0), (regs.IRQ_STATUS, 0),
+                                  (regs.CMD_REJECT_COUNT, 0), (regs.CMD_OVERFLOW_COUNT, 0),
+                                  (regs.ring_reg(0, regs.RING_WRITE_INDEX), 0),
+                                  (regs.ring_reg(3, regs.RING_CTRL), 0)):
+            seen = await self.axil.read(address)
+            if expected is not None and seen != expected:
+                self.fault(f"0x{address:03x} reads 0x{seen:x} after the core reset")
+
+        # Start again from sample 0 with a fresh model
+        self.mem.write(SECONDARY_SOURCE, self.mem.read(SECONDARY_SOURCE, 0x400))
+        self.harness.clear_segments()
+        await self.calibrate(base=0)
+        self.scoreboard.build_phase()
+        self.scoreboard.harness = self.harness
+        await self.setup_rings()
+        for ring in self.rings:
+            ring.allow_seq_gaps = True
+        self.new_model()
+
+    async def front_end_reset(self):
+        """Reset the front end alone with a time mark in it: captures end with status 2 and the
+        mark is ignored."""
+        self.progress("front-end reset")
+        await self.events.drain()
+        self.event_base = len(self.events.records)
+        for job in self.acq_pending:
+            if job is self.first_capture():
+                job["ended"] = True
+                job["capture"] = False
+        self.mark_blocked()
+
+        async def during():
+            await self.harness.pulse_time_mark(width_cycles=4)
+            status = await self.axil.read(regs.STATUS)
+            if status & 1:
+                self.fault(f"STATUS 0x{status:x} shows samples flowing in front-end reset")
+
+        frozen = await self.fe_reset_and_recalibrate(hold_cycles=self.rng.randrange(2, 8),
+                                                     during=during)
+        await self.settle_jobs()
+        await self.events.drain()
+        for ring in self.rings:
+            await ring.drain()
+        events = self.phase_events()
+        cuts = [r.word1 for r in events if r.event_type == records.EV_SAMPLE_DISCONTINUITY]
+        marks = [r for r in events if r.event_type == records.EV_TIME_MARK]
+        if cuts != [1]:
+            self.fault(f"SAMPLE_DISCONTINUITY words {cuts} after a front-end reset at {frozen}")
+        if marks:
+            self.fault(f"TIME_MARK event for a mark in front-end reset: {marks[0]}")
+        self.check_jobs(False)
+
+    def first_capture(self):
+        return next((j for j in self.acq_pending if j["capture"]), None)
