@@ -140,7 +140,7 @@ Top-level tests
 ===============
 
 The top-level modules run on ``az_tb`` in the rows of ``dv/tests.txt``. Row ``full`` runs the smoke,
-host, reset and refill modules in the simulator, and row ``full_verilator`` runs the other
+host, reset, refill and random modules in the simulator, and row ``full_verilator`` runs the other
 long modules in Verilator. Rows ``nb1``, ``noweil`` and ``noloop`` run the smoke test on the reduced
 builds, ``noweil_codes`` runs ``test_top_codes`` without az_weil, and ``noloop_firmware`` runs
 ``test_top_firmware`` without az_loop.
@@ -170,6 +170,28 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        mid-record on the dump and events rings, the events ring full during a fault (the
        ``RING_ERROR`` event counted as lost), write-index publication under random backpressure,
        coalescing by count and by timeout
+   * - ``test_top_random``
+     - ``RandomHostTraffic`` runs three phases of constrained-random host traffic on the runner's
+       seed, with a core reset and a front-end reset between them in random order. Each phase
+       draws random busy shares for every AXI4 memory channel and for the host port's responses
+       and requests, then pushes a burst of every opcode with valid and invalid arguments
+       (channel starts ahead of and behind the count, stops, refused updates, loop settings, code
+       and secondary loads with read errors, Legendre builds, acquisition searches and one
+       capture that waits, bit syncs, secondary searches, epochs, PPS and unknown opcodes), with
+       random register writes and read-backs, W1C writes and coalescing settings between pushes.
+       The events ring or the dump ring is held and drained late, and the dump or acquisition ring
+       is disabled in mid-burst. With the events ring held the FIFO must refuse pushes with
+       SLVERR, and after the release it must drain within the sum of the specified preparation
+       and build times plus 64 cycles a command. Every accepted command's outcome (taken, done,
+       rejected with its cause, or a late start) must be one that the block model allows for
+       the dispatch window that the test saw, the counters, ``ERR_STATUS`` bits, ``CMD_STATUS``
+       and the interrupt must agree, every acquisition record and ``ACQ_DONE`` event must equal
+       the model's, every bit sync and search must raise one event, every dump must equal the
+       channel model's, and every missing dump must be counted in ``CHAN_LOSS`` or
+       ``RING_DROP_COUNT``. Stops and updates of running channels are sent with the dispatcher
+       idle. The core reset comes with commands queued and dumps in flight, and no AXI4-Lite
+       handshake or AXI4 request may occur in it or in the four cycles after it. The front-end
+       reset ends the waiting capture with status 2, and a time mark inside it raises no event
    * - ``test_top_timing``
      - The PPS edge against the front-end edge of its sample at several clock phases, period, width
        and stop, time-mark capture, and invalid samples without a change of delay

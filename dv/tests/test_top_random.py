@@ -73,7 +73,7 @@ class RandomHostTraffic(AzTest):
     """Random commands, register traffic, ring stalls, backpressure and resets, checked against
     the block model and the interface specification."""
 
-    rings_log2 = (3, 4, 3, 5)
+    rings_log2 = (3, 4, 3, 3)
 
     def connect_phase(self):
         super().connect_phase()
@@ -154,6 +154,7 @@ class RandomHostTraffic(AzTest):
         self.bitsync_pending = {}
         self.search_pending = []
         self.job_id = 0
+        self.retired_runs = False
 
     async def body(self):
         self.mem.seed(self.seed)
@@ -193,7 +194,7 @@ class RandomHostTraffic(AzTest):
         kind = rng.choices(
             ("code", "start", "stop", "update", "loop", "load", "secondary", "legendre", "acq",
              "capture", "bitsync", "search", "epoch", "pps", "opcode"),
-            weights=(5, 6, 2, 2, 1, 2, 1, 1, 3, 1, 2, 1, 1, 1, 1))[0]
+            weights=(4, 9, 2, 2, 1, 2, 1, 1, 3, 1, 2, 1, 1, 1, 1))[0]
         info = dict(kind=kind)
         channel = rng.choice(CHANNELS + (104, 120) if rng.random() < 0.2 else CHANNELS)
         if kind == "code":
@@ -262,17 +263,17 @@ class RandomHostTraffic(AzTest):
             self.capture_drawn = self.capture_drawn or kind == "capture"
             self.job_id = (self.job_id + 1) & 0xFF
             coh = rng.choice((1, 2, 4))
-            noncoh = rng.choice((1, 2, 4, 0, 17))
-            bins = rng.choice((1, 5, 64, 0, 65))
-            chips = rng.choice((1023, 1023, 31 * 33, 255, 1000))
+            noncoh = rng.choice((1, 2, 4, 1, 0, 17))
+            bins = rng.choice((1, 5, 64, 1, 0, 65))
+            chips = rng.choice((1023, 1023, 31 * 33, 1023, 255, 1000))
             info.update(job_id=self.job_id, coh=coh, noncoh=noncoh, bins=bins,
                         first_bin=-rng.randrange(10000), capture=kind == "capture")
             return commands.acq(rng.randrange(2), coh, noncoh, info["first_bin"], 500, bins,
                                 chips, job_id=self.job_id, capture=kind == "capture",
                                 capture_count=now + (1 << 40)), info
         if kind == "bitsync":
-            ppb = rng.choice((2, 5, 20, 1, 21))
-            minimum = rng.choice((1, 1, 0, 481))
+            ppb = rng.choice((2, 5, 20, 20, 1, 21))
+            minimum = rng.choice((1, 1, 1, 0, 481))
             return commands.bitsync(channel, tint_ms=1, periods_per_bit=ppb, margin=0.0,
                                     min_sums=minimum, max_sums=max(minimum, 1)), info
         if kind == "search":
@@ -358,11 +359,13 @@ class RandomHostTraffic(AzTest):
         pushes = []
         refused = 0
         bound = 0
-        unstaged = [c for c in CHANNELS if c not in self.block.staged]
+        unstaged = [c for c in CHANNELS + (104,) if c not in self.block.staged]
         for k in range(COMMANDS_PER_PHASE):
             now = await self.sample_count()
             if unstaged:
-                cmd, info = commands.chan_code(unstaged.pop(), rng.choice(LFSR_CODES)), {}
+                channel = unstaged.pop()
+                code = CODE_31 if channel == 104 else rng.choice(LFSR_CODES)
+                cmd, info = commands.chan_code(channel, code), {}
             else:
                 cmd, info = self.draw(now)
             resp = await self.axil.push(cmd)
@@ -379,6 +382,30 @@ class RandomHostTraffic(AzTest):
                 await self.register_traffic()
             if disable is not None and k == COMMANDS_PER_PHASE // 2:
                 await self.disable_ring(disable)
+        # With the events ring held the dispatcher stalls, so fill the command FIFO
+        if hold_events:
+            for _ in range(2 * regs.CMD_FIFO_DEPTH + 16):
+                now = await self.sample_count()
+                cmd = commands.Command(0xEE)
+                resp = await self.axil.push(cmd)
+                if resp == AxiResp.OKAY:
+                    pushes.append(dict(number=self.next_number, cmd=cmd, info={}, t_push=now))
+                    self.phase_numbers.add(self.next_number)
+                    self.next_number = (self.next_number + 1) & 0xFFFF
+                    bound += COMMAND_CYCLES
+                elif resp == AxiResp.SLVERR:
+                    refused += 1
+                    if refused >= 2:
+                        break
+                else:
+                    self.fault(f"push answered {resp}")
+            held = [await self.axil.read(self.events.reg(offset))
+                    for offset in (regs.RING_WRITE_INDEX, regs.RING_READ_INDEX)]
+            self.progress("events ring held at write index %d, read index %d, STATUS 0x%x, "
+                          "CMD_STATUS 0x%x", held[0], held[1], await self.axil.read(regs.STATUS),
+                          await self.axil.read(regs.CMD_STATUS))
+            if not refused:
+                self.fault("the command FIFO never refused a push behind a held events ring")
         self.progress("%d commands pushed, %d refused with SLVERR", len(pushes), refused)
         self.overflow_total += refused
 
@@ -456,7 +483,7 @@ class RandomHostTraffic(AzTest):
         running = [c for c in CHANNELS if self.block.channels[c].active]
         for channel in rng.sample(running, min(len(running), 2)):
             before = await self.sample_count()
-            if rng.random() < 0.5:
+            if rng.random() < 0.3:
                 cmd = commands.chan_stop(channel)
             else:
                 boundary = self.next_boundary(channel, before + 4)
@@ -626,10 +653,12 @@ class RandomHostTraffic(AzTest):
             ch = f["ch"]
             boundary = self.next_boundary(ch, push["t_push"])
             if boundary > push["t_idle"] + STOP_SLACK:
-                self.scoreboard.update(ch, push["t_push"], code_rate=f["code_rate"],
+                self.scoreboard.update(ch, push["t_push"], carrier_rate=f["carrier_rate"],
+                                       code_rate=f["code_rate"],
                                        spacing=f["spacing"], dump_periods=f["dump_periods"])
             else:
                 self.progress("update of channel %d too near its boundary; its run is retired", ch)
+                self.retired_runs = True
                 self.scoreboard.stop(ch, push["t_push"])
                 self.stop_windows.append((ch, self.block.gen[ch], push["t_push"], 1 << 62))
         elif op == commands.OP_ACQ:
@@ -763,6 +792,7 @@ class RandomHostTraffic(AzTest):
         sb.advance(now + 1)
         compared = 0
         flight = 0
+        excused = 0
         for model in sb.retired + list(sb.models.values()):
             number, gen = model.number, model.gen
             seen = {r.seq: r for r in sb.dumps[(number, gen)]}
@@ -772,8 +802,10 @@ class RandomHostTraffic(AzTest):
                 if seq in seen:
                     sb._compare_dump(number, dump, seen[seq])
                     compared += 1
-                elif self.excused(number, gen, dump.boundary_count) or key in self.accounted:
+                elif key in self.accounted:
                     continue
+                elif self.excused(number, gen, dump.boundary_count):
+                    excused += 1
                 elif dump.boundary_count < upto:
                     self.accounted.add(key)
                 else:
@@ -794,9 +826,12 @@ class RandomHostTraffic(AzTest):
         counted += await self.axil.read(regs.ring_drop_count(regs.RING_DUMP))
         self.lost_counted += counted
         missing = len(self.accounted)
-        self.progress("%d dumps bit-exact, %d missing, %d counted lost or dropped, %d in flight",
-                      compared, missing, self.lost_counted, flight)
-        if not missing <= self.lost_counted <= missing + flight:
+        self.progress("%d dumps bit-exact, %d missing, %d counted lost or dropped, %d in flight, "
+                      "%d in stop windows", compared, missing, self.lost_counted, flight, excused)
+        # A dump in a stop's window may be lost or discarded, and either is allowed
+        # A retired run's later dumps are in no model, so its losses leave only the lower bound
+        ceiling = None if self.retired_runs else missing + flight + excused
+        if missing > self.lost_counted or ceiling is not None and self.lost_counted > ceiling:
             self.fault(f"{missing} dumps missing (and {flight} in flight) but {self.lost_counted} "
                        "counted as lost or dropped")
 
