@@ -151,7 +151,7 @@ class RandomHostTraffic(AzTest):
         self.stop_windows = []
         self.accounted = set()
         self.lost_counted = 0
-        self.bitsync_pending = {}
+        self.bitsync_pending = []
         self.search_pending = []
         self.job_id = 0
         self.retired_runs = False
