@@ -1003,7 +1003,8 @@ ARG0 and ARG1 give the sample count ``P`` of the first edge, ARG2 [3:0] the core
 12) within that sample's slot, ARG2 [8] stops the output when set, ARG3 the period in samples (0 means
 40,920,000), ARG4 [15:0] the pulse width in samples (1 to 65,535, below the period). ``pps_o`` rises
 phi + 1 core cycles after the start of the slot of sample ``P`` (`Slot sequencer`_), stays high for
-width samples, and rises again every period. Rejections: ``BAD_ARGUMENT``.
+width samples, and rises again every period. Unless ARG2 [8] is set, a phase above 12, a width of 0
+or a width at or above the period is rejected with ``BAD_ARGUMENT``.
 
 Tracking channels
 *****************
