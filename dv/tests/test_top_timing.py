@@ -8,11 +8,21 @@ from env import regs
 from azmodel import codes, commands, records
 from env.env import AzTest
 
-# Slot start edge after the sampling edge, counted in core clock edges
-FE_TO_SLOT = (43,)
-PHASES_PS = (150, 640, 1130, 1720)
+# Interface specification, Slot sequencer: a sample's slot starts at the first core clock edge
+# later than its front-end edge plus 42 core cycles
+SLOT_DELAY_CYCLES = 42
+
+# The outer phases put the front-end edge just after and just before a core edge, so that the
+# delay comes near both ends of its range of 42 to 43 cycles
+PHASES_PS = (20, 150, 640, 1130, 1720, 1860)
 SHORT_CODE = codes.lfsr(5, codes.taps_from_exponents(5, [3]), 0x1F)
 FAST_RATE = int(0.4 * 2**32)
+
+
+def slot_edges(phase_ps):
+    """Core edges from the last one at or before a front-end edge, which comes phase_ps after it,
+    to the first one later than that edge plus SLOT_DELAY_CYCLES."""
+    return (SLOT_DELAY_CYCLES * regs.CORE_PERIOD_PS + phase_ps) // regs.CORE_PERIOD_PS + 1
 
 
 class TimingTest(AzTest):
@@ -32,9 +42,11 @@ class TimingTest(AzTest):
         rise = int(self.dut.pps_rise_cycle.value)
         edge_cycle = self.harness.fe_edge_cycle(self.harness.sample_edge(sample))
         delay = rise - edge_cycle - phase - 1
-        assert delay in FE_TO_SLOT, \
-            f"PPS for sample {sample} phase {phase} rose {rise - edge_cycle} cycles after its " \
-            f"front-end edge, so FE_TO_SLOT = {delay}"
+        want = slot_edges(self.harness.phase_ps)
+        assert delay == want, \
+            f"PPS for sample {sample} phase {phase} rose {rise - edge_cycle} core edges after " \
+            f"its front-end edge at {self.harness.phase_ps} ps, so its slot started {delay} " \
+            f"edges after it, expected {want}"
         return delay, sample, rise
 
     async def change_phase(self, phase_ps):
@@ -59,8 +71,14 @@ class PpsFeToSlot(TimingTest):
                 delay, _, _ = await self.pps_delay(phi)
                 delays.append(delay)
             assert len(set(delays)) == 1, f"FE_TO_SLOT changed with phi at {phase_ps} ps: {delays}"
-            seen[phase_ps] = delays[0]
-            self.progress("clock phase %d ps: FE_TO_SLOT = %d", phase_ps, delays[0])
+
+            # Convert to the delay from the front-end edge itself, which must lie in 42 to 43
+            cycles = (delays[0] * regs.CORE_PERIOD_PS - phase_ps) / regs.CORE_PERIOD_PS
+            assert SLOT_DELAY_CYCLES < cycles <= SLOT_DELAY_CYCLES + 1, \
+                f"FE_TO_SLOT {cycles:.3f} cycles at {phase_ps} ps"
+            seen[phase_ps] = round(cycles, 3)
+            self.progress("clock phase %d ps: slot start %d core edges on, FE_TO_SLOT = %.3f "
+                          "cycles", phase_ps, delays[0], cycles)
 
         # Periodic edges and pulse width
         period, width = 100, 3
@@ -83,9 +101,9 @@ class TimeMarks(TimingTest):
     """A time mark is captured 2 or 3 cycles after its edge as sample count and slot phase."""
 
     async def body(self):
-        await self.bring_up(phase_ps=PHASES_PS[1])
+        await self.bring_up(phase_ps=PHASES_PS[2])
         await self.axil.write_ok(regs.IRQ_ENABLE, 1 << regs.IRQ_TIME_MARK)
-        for index, phase_ps in enumerate(PHASES_PS[1:3]):
+        for index, phase_ps in enumerate(PHASES_PS[2:4]):
             if index:
                 await self.change_phase(phase_ps)
             fe_to_slot, _, _ = await self.pps_delay(0)
