@@ -56,6 +56,22 @@ class Harness:
         self.fe_clock = None
         self.dut.fe_clk.value = 0
 
+    async def pause_core_clock(self, fe_periods):
+        """Hold the core clock low for fe_periods front-end periods, then restart it so that the
+        front-end edges keep their phase."""
+        await FallingEdge(self.dut.core_clk)
+        self.core_clock.stop()
+        self.dut.core_clk.value = 0
+        await ClockCycles(self.dut.fe_clk, fe_periods)
+
+        # Start low, so that the first rising edge comes half a period after the start
+        half = regs.CORE_PERIOD_PS // 2
+        delay = (regs.CORE_PERIOD_PS - self.phase_ps - half) % regs.CORE_PERIOD_PS
+        if delay:
+            await Timer(delay, unit="ps")
+        self.core_clock = Clock(self.dut.core_clk, regs.CORE_PERIOD_PS, unit="ps", impl="gpi")
+        self.core_clock.start(start_high=False)
+
     async def core_cycles(self, n):
         await ClockCycles(self.dut.core_clk, n)
 

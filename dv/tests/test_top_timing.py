@@ -1,11 +1,12 @@
-# Top-level tests of sample timing: FE_TO_SLOT through PPS, time marks and sample gaps
+# Top-level tests of sample timing: FE_TO_SLOT through PPS, time marks, sample gaps and a
+# full sample FIFO
 
 import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from env import regs
-from azmodel import codes, commands, records
+from azmodel import acq, codes, commands, records
 from env.env import AzTest
 
 # Interface specification, Slot sequencer: a sample's slot starts at the first core clock edge
@@ -17,6 +18,25 @@ SLOT_DELAY_CYCLES = 42
 PHASES_PS = (20, 150, 640, 1130, 1720, 1860)
 SHORT_CODE = codes.lfsr(5, codes.taps_from_exponents(5, [3]), 0x1F)
 FAST_RATE = int(0.4 * 2**32)
+GOLD_127 = codes.gold(codes.taps_from_exponents(7, [3]), codes.taps_from_exponents(7, [1, 2, 3]),
+                      0x7F, 0x15, len=127, stages_a=7, stages_b=7)
+TRUNCATED_100 = codes.lfsr(10, codes.taps_from_exponents(10, [3]), 0x2A5, length=100)
+SEARCHED_CODE = codes.gps_ca(5)
+CHIP_RATE = 1 << 30
+FIFO_DEPTH = 16
+ACQ_CHANNEL = 104
+RECORD_TIMEOUT_CYCLES = 40_000
+
+# The FIFO holds about 4 entries while samples flow, so 24 periods fill it and refuse several pushes
+PAUSE_FE_PERIODS = 24
+CHANNEL_LEAD = 300
+CAPTURE_LEAD = 450
+CAPTURE_TAKEN = 100
+AFTER_CUT_SAMPLES = 200
+AFTER_RECALIBRATION_SAMPLES = 450
+CHANNELS = (3, 45, 100)
+
+
 
 
 def slot_edges(phase_ps):
@@ -183,3 +203,133 @@ class SampleGaps(TimingTest):
 
         # Invalid samples enter the correlator as zero
         await self.check_dumps()
+
+
+@pyuvm.test(timeout_time=8_000, timeout_unit="us")
+class CoreClockPaused(TimingTest):
+    """The core clock stops while the front-end clock runs, so that the sample FIFO fills and
+    refuses pushes, and then restarts at its former phase. Channels on both bands and a running
+    capture, with a search queued behind it, meet the loss. The sequencer must raise one
+    SAMPLE_DISCONTINUITY event with word 1 0x4, count it once, set ERR_STATUS[2] and realign. The
+    capture must end with status 3 and the search with status 1, and the channels must go on with
+    consecutive sample counts, bit-exact against the model."""
+
+    async def acq_records(self, count):
+        ring = self.rings[regs.RING_ACQ]
+        for _ in range(RECORD_TIMEOUT_CYCLES // 256):
+            await ring.poll_once()
+            if len(ring.records) >= count:
+                return ring.records
+            await ClockCycles(self.dut.core_clk, 256)
+        raise AssertionError(f"{len(ring.records)} acquisition records, expected {count}")
+
+    async def body(self):
+        await self.bring_up()
+        self.mem.seed(self.seed)
+        self.mem.backpressure("random")
+        band1 = 1 if self.num_bands > 1 else 0
+
+        # Start three channels and a capture of band 0 with a search behind it
+        now = await self.sample_count()
+        start = now + CHANNEL_LEAD
+        await self.start_channel(CHANNELS[0], SHORT_CODE, start, code_rate=FAST_RATE,
+                                 carrier_rate=0x0123_4567, dump_periods=3)
+        await self.start_channel(CHANNELS[1], GOLD_127, start + 17, band=band1,
+                                 code_rate=CHIP_RATE, chip=100, fraction=0x8000_0000,
+                                 carrier_rate=-0x0234_5678 & 0xFFFF_FFFF, spacing=7)
+        await self.start_channel(CHANNELS[2], TRUNCATED_100, start + 41, code_rate=CHIP_RATE + 4321,
+                                 chip=60, fraction=0x1234_5678, carrier_rate=0x0345_6789,
+                                 spacing=3)
+        capture = now + CAPTURE_LEAD
+        await self.command(commands.chan_code(ACQ_CHANNEL, SEARCHED_CODE))
+        await self.command(commands.acq(0, 1, 1, 0, 500, 1, 1023, job_id=1, capture_count=capture))
+        await self.command(commands.acq(0, 1, 1, 500, 500, 1, 1023, job_id=2, capture=False))
+        await self.axil.wait_dispatcher_idle()
+        await self.events.drain()
+        rejected = [r.fields() for r in self.events.records
+                    if r.event_type == records.EV_CMD_REJECTED]
+        assert not rejected, f"commands rejected: {rejected}"
+        await self.wait_count(capture + CAPTURE_TAKEN)
+        await self.rings[regs.RING_ACQ].poll_once()
+        assert not self.rings[regs.RING_ACQ].records, "the capture ended before the pause"
+
+        # Clear the counters and status bits that the check reads. Every sample so far is
+        # valid, so the gap counter will count exactly the samples numbered from the first
+        # invalid one on, which the numbering after the loss needs
+        await self.axil.read(regs.DISCONTINUITY_COUNT)
+        await self.axil.read(regs.SAMPLE_GAP_COUNT)
+        await self.axil.write_ok(regs.ERR_STATUS, 0xFFFF_FFFF)
+        seen = len(self.events.records)
+
+        # Stop the player, and wait until the FIFO holds invalid samples only, so that every
+        # sample lost or numbered after the pause is invalid
+        h = self.harness
+        await FallingEdge(self.dut.fe_clk)
+        self.dut.player_enable.value = 0
+        silent = int(self.dut.fe_edges.value) + 2 - h.sample_zero_edge
+        await self.wait_count(silent)
+        await ClockCycles(self.dut.fe_clk, FIFO_DEPTH + 4)
+        before = await self.sample_count()
+
+        # Stop the core clock long enough to fill the FIFO
+        cycles = int(self.dut.core_cycles.value)
+        edges = int(self.dut.fe_edges.value)
+        await h.pause_core_clock(PAUSE_FE_PERIODS)
+        stopped_edges = int(self.dut.fe_edges.value) - edges
+        ran = int(self.dut.core_cycles.value) - cycles
+        self.progress("core clock stopped for %d front-end edges after sample %d (%d core edges "
+                      "meanwhile)", stopped_edges, before, ran)
+        assert stopped_edges >= PAUSE_FE_PERIODS and ran <= 2, \
+            f"the core clock ran {ran} edges in {stopped_edges} front-end edges"
+
+        # Check the event, the counters and the status bits
+        await self.wait_event(lambda r: r.event_type == records.EV_SAMPLE_DISCONTINUITY
+                              and r.index >= seen)
+        await self.wait_samples(AFTER_CUT_SAMPLES)
+        await self.events.drain()
+        now = await self.sample_count()
+        cuts = [(r.word1, r.sample_count) for r in self.events.records[seen:]
+                if r.event_type == records.EV_SAMPLE_DISCONTINUITY]
+        self.progress("SAMPLE_DISCONTINUITY events (word 1, count): %s; count %d before the "
+                      "pause, %d now", cuts, before, now)
+        assert len(cuts) == 1 and cuts[0][0] == 0x4 and before <= cuts[0][1] <= now, \
+            f"SAMPLE_DISCONTINUITY events {cuts}, expected one with word 1 0x4 between samples " \
+            f"{before} and {now}"
+        assert now >= before + AFTER_CUT_SAMPLES - 2 * PAUSE_FE_PERIODS, \
+            f"sample count {now} after the restart, {before} before the pause"
+        count = await self.axil.read(regs.DISCONTINUITY_COUNT)
+        assert count == 1, f"DISCONTINUITY_COUNT {count} after one full FIFO"
+        err = await self.axil.read(regs.ERR_STATUS)
+        want = 1 << regs.ERR_DISCONTINUITY | 1 << regs.ERR_SAMPLE_GAP
+        assert err == want, f"ERR_STATUS 0x{err:x}, expected 0x{want:x}"
+        status = await self.axil.read(regs.STATUS)
+        assert status & 1, f"STATUS 0x{status:x}: samples not flowing after the restart"
+
+        # The capture ends with status 3, and the search behind it finds no snapshot
+        model = acq.AcqEngine()
+        expected = [model.sample_discontinuity(1, 1, 1, 1, 0, ring_seq=0),
+                    model.run(2, 0, 1, 1, 500, 500, 1, codes.code_chips(SEARCHED_CODE), 1023,
+                              ring_seq=1)]
+        got = await self.acq_records(2)
+        assert got == expected, f"acquisition records {got}, model {expected}"
+        await self.events.drain()
+        done = [r.word1 for r in self.events.records if r.event_type == records.EV_ACQ_DONE]
+        assert done == [r.done_event().word1 for r in expected], \
+            f"ACQ_DONE word 1 {[hex(w) for w in done]}"
+        self.progress("capture ended with status %d, the search behind it with status %d",
+                      got[0].status, got[1].status)
+
+        # Number the samples again from the first invalid one. The check of the count's lag
+        # behind the front end and the PPS delay show that the sequencer realigned
+        await self.calibrate(base=silent)
+        await self.pps_delay(3)
+        self.progress("samples numbered again from %d, PPS delay as specified", silent)
+
+        # The channels went on across the loss with every sample numbered once
+        await self.wait_samples(AFTER_RECALIBRATION_SAMPLES)
+        compared = await self.check_dumps()
+        for channel in CHANNELS:
+            closes = [d.boundary_count for d in self.scoreboard.models[channel].dumps]
+            assert any(c < before for c in closes) and any(c > now for c in closes), \
+                f"channel {channel} has no compared dump on both sides of the loss: {closes}"
+        self.progress("%d dumps bit-exact across the full FIFO", compared)
