@@ -171,8 +171,18 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        ``RING_ERROR`` event counted as lost), write-index publication under random backpressure,
        coalescing by count and by timeout
    * - ``test_top_timing``
-     - The PPS edge against the front-end edge of its sample at several clock phases, period, width
-       and stop, time-mark capture, and invalid samples without a change of delay
+     - ``PpsFeToSlot`` checks the PPS edge against the front-end edge of its sample at six clock
+       phases. The slot must start at the first core clock edge later than the front-end edge
+       plus 42 core cycles, which the phases of 20 ps and 1,860 ps put 42.99 and 42.01 cycles
+       after that edge. It also checks period, width and stop. ``TimeMarks`` checks time-mark
+       capture, and ``SampleGaps`` invalid samples without a change of delay.
+       ``CoreClockPaused`` stops the core clock for 24 front-end periods while the front end
+       runs, with channels on both bands and a capture running. The full sample FIFO must give
+       one ``SAMPLE_DISCONTINUITY`` event (word 1 0x4), ``DISCONTINUITY_COUNT`` at 1 and
+       ``ERR_STATUS[2]``, the capture must end with status 3 and the search queued behind it with
+       status 1, as the model gives. The samples are then numbered from the gap counter, the
+       count's lag behind the front end and the PPS delay must show the sequencer realigned, and
+       the channels' dumps on both sides of the loss must equal the model's
    * - ``test_top_reset``
      - Each reset alone in mid-traffic, with one ``SAMPLE_DISCONTINUITY`` event (word 1 0x1) for
        the front-end reset, and the first AXI4-Lite access after each reset at the fifth core clock
@@ -187,8 +197,14 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        update, a short-cycle restart, a secondary wrap and an epoch on one sample, stop and restart
        with a new code, and epoch measurements
    * - ``test_top_load``
-     - 104 channels on 1,023-chip codes at 10.23 Mcps with a dump every period and AXI write-ready
-       held at 25%: no sample skipped and every dump delivered
+     - ``FullLoad`` runs 104 channels on 1,023-chip codes at 10.23 Mcps with a dump every period
+       and AXI write-ready held at 25%: no sample skipped and every dump delivered. ``SpreadLoad``
+       runs 104 channels at the same write-ready with start samples, start chips, code phases,
+       code rates, code lengths (31 to 1,023 chips) and dump lengths spread. In every slice nine
+       channels of seven code lengths close their dumps in one slice pass every 510 chips, two
+       slices on one sample and two on the next two samples, and the other 32 channels close on
+       samples of their own. Every dump must equal the model's, with no loss, late start or
+       skipped sample
    * - ``test_top_acq``
      - ``AcqBand0Session`` pays for one capture of band 0 and runs on it every case that can follow.
        A front-end reset first cuts a capture while a search of the held snapshot waits behind it.
