@@ -68,7 +68,8 @@ class AcqChipRateLimit(AcqTopTest):
 
         # With a 255-chip code staged, 255 is refused and 510 is taken
         m255 = mseq(8, [6, 5, 4])
-        await self.command_outcome(commands.chan_code(ACQ_CHANNEL, m255))
+        cause = await self.command_outcome(commands.chan_code(ACQ_CHANNEL, m255))
+        assert cause == 0, f"CHAN_CODE of the 255-chip code rejected with cause {cause}"
         cause = await self.command_outcome(commands.acq(0, 1, 1, 0, 500, 1, 255, job_id=70,
                                                         capture=False))
         assert cause == commands.REJ_BAD_ARGUMENT, f"255 chips per ms: cause {cause}"

@@ -139,7 +139,7 @@ class AidingHoldsLock(LoopTest):
         assert seen == want, f"measurements differ from the model: {seen[:2]} against {want[:2]}"
         want = [e.key() for e in model.event_records({records.EV_LOCK})]
         seen = [e.key() for e in self.events_of(records.EV_LOCK, CHANNEL)]
-        assert seen[: len(want)] == want, f"LOCK events {seen}, model {want}"
+        assert want and seen[: len(want)] == want, f"LOCK events {seen}, model {want}"
         self.progress("%d dumps, %d measurements and %d LOCK events equal the model's",
                       len(model.dumps[CHANNEL]), len(meas), len(want))
 

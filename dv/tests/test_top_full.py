@@ -524,6 +524,8 @@ class EverythingAtOnce(FullTest):
         self.progress("%d dumps and %d measurements bit-exact, %d loop boundaries placed, %d bit "
                       "syncs as the model", compared, measured, loops, syncs)
         assert syncs >= 2, f"only {syncs} bit-sync results to compare"
+        assert loops > 0, "no epoch of a loop channel fell before its last dump, so no loop " \
+            "boundary was placed"
 
         # Check the events of the run
         self.check_quiet()

@@ -147,15 +147,23 @@ class TimeMarks(TimingTest):
                     assert event.fields()["phase"] == phase
             self.progress("time marks at phase %d ps captured to one core cycle", phase_ps)
 
-        # Ignore a mark during a front-end reset
+        # Ignore a mark during a front-end reset: no capture, status bit or event
+        await self.events.drain()
+        seen = len(self.events.records)
+        await self.axil.write_ok(regs.IRQ_STATUS, 1 << regs.IRQ_TIME_MARK)
         await FallingEdge(self.dut.fe_clk)
         self.dut.fe_rst_n.value = 0
         before = await self.axil.read64(regs.TIME_MARK_LO)
         await self.harness.pulse_time_mark()
         await ClockCycles(self.dut.core_clk, 20)
         after = await self.axil.read64(regs.TIME_MARK_LO)
+        irq = await self.axil.read(regs.IRQ_STATUS)
         self.dut.fe_rst_n.value = 1
+        await self.events.drain()
+        marks = [r for r in self.events.records[seen:] if r.event_type == records.EV_TIME_MARK]
         assert after == before, "a time mark was captured during a front-end reset"
+        assert not irq >> regs.IRQ_TIME_MARK & 1, f"IRQ_STATUS 0x{irq:x} after a mark in reset"
+        assert not marks, f"TIME_MARK events for a mark in reset: {[r.fields() for r in marks]}"
 
 
 @pyuvm.test(timeout_time=20000, timeout_unit="us")
