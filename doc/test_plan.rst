@@ -175,7 +175,9 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        phases. The slot must start at the first core clock edge later than the front-end edge
        plus 42 core cycles, which the phases of 20 ps and 1,860 ps put 42.99 and 42.01 cycles
        after that edge. It also checks period, width and stop. ``TimeMarks`` checks time-mark
-       capture, and ``SampleGaps`` invalid samples without a change of delay.
+       capture to one core cycle, and that a mark during a front-end reset changes neither the
+       ``TIME_MARK`` registers nor ``IRQ_STATUS[6]`` and raises no event. ``SampleGaps`` checks
+       invalid samples without a change of delay.
        ``CoreClockPaused`` stops the core clock for 24 front-end periods while the front end
        runs, with channels on both bands and a capture running. The full sample FIFO must give
        one ``SAMPLE_DISCONTINUITY`` event (word 1 0x4), ``DISCONTINUITY_COUNT`` at 1 and
