@@ -27,6 +27,16 @@ def test_dc_removal_settles_and_saturates():
     print("DC removal settles on the input mean and saturates at -8 and 7")
 
 
+def test_slot_start_edges():
+    # The slot starts strictly later than 42 core cycles after the front-end edge
+    for phase_ps in (0, 1, 940, 1879):
+        edges = frontend.slot_start_edges(phase_ps)
+        delay_ps = edges * frontend.CORE_PERIOD_PS - phase_ps
+        assert 42 * frontend.CORE_PERIOD_PS < delay_ps <= 43 * frontend.CORE_PERIOD_PS
+        assert edges == 43
+    print("slot start 43 core edges after the last edge at or before the front-end edge")
+
+
 def test_agc_windows():
     rng = np.random.default_rng(1)
     i = rng.integers(-8, 8, 5000)

@@ -6,12 +6,8 @@ import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from env import regs
-from azmodel import acq, codes, commands, records
+from azmodel import acq, codes, commands, frontend, records
 from env.env import AzTest
-
-# Interface specification, Slot sequencer: a sample's slot starts at the first core clock edge
-# later than its front-end edge plus 42 core cycles
-SLOT_DELAY_CYCLES = 42
 
 # The outer phases put the front-end edge just after and just before a core edge, so that the
 # delay comes near both ends of its range of 42 to 43 cycles
@@ -39,12 +35,6 @@ CHANNELS = (3, 45, 100)
 
 
 
-def slot_edges(phase_ps):
-    """Core edges from the last one at or before a front-end edge, which comes phase_ps after it,
-    to the first one later than that edge plus SLOT_DELAY_CYCLES."""
-    return (SLOT_DELAY_CYCLES * regs.CORE_PERIOD_PS + phase_ps) // regs.CORE_PERIOD_PS + 1
-
-
 class TimingTest(AzTest):
     async def pps_delay(self, phase, ahead=64, period=0, width=2):
         """Program PPS for a sample ahead of now and return (FE_TO_SLOT, sample, rise cycle)."""
@@ -62,7 +52,7 @@ class TimingTest(AzTest):
         rise = int(self.dut.pps_rise_cycle.value)
         edge_cycle = self.harness.fe_edge_cycle(self.harness.sample_edge(sample))
         delay = rise - edge_cycle - phase - 1
-        want = slot_edges(self.harness.phase_ps)
+        want = frontend.slot_start_edges(self.harness.phase_ps)
         assert delay == want, \
             f"PPS for sample {sample} phase {phase} rose {rise - edge_cycle} core edges after " \
             f"its front-end edge at {self.harness.phase_ps} ps, so its slot started {delay} " \
@@ -94,7 +84,7 @@ class PpsFeToSlot(TimingTest):
 
             # Convert to the delay from the front-end edge itself, which must lie in 42 to 43
             cycles = (delays[0] * regs.CORE_PERIOD_PS - phase_ps) / regs.CORE_PERIOD_PS
-            assert SLOT_DELAY_CYCLES < cycles <= SLOT_DELAY_CYCLES + 1, \
+            assert frontend.SLOT_DELAY_CYCLES < cycles <= frontend.SLOT_DELAY_CYCLES + 1, \
                 f"FE_TO_SLOT {cycles:.3f} cycles at {phase_ps} ps"
             seen[phase_ps] = round(cycles, 3)
             self.progress("clock phase %d ps: slot start %d core edges on, FE_TO_SLOT = %.3f "
@@ -324,6 +314,8 @@ class CoreClockPaused(TimingTest):
         done = [r.word1 for r in self.events.records if r.event_type == records.EV_ACQ_DONE]
         assert done == [r.done_event().word1 for r in expected], \
             f"ACQ_DONE word 1 {[hex(w) for w in done]}"
+        status = await self.axil.read(regs.STATUS)
+        assert not status >> 12 & 1, f"STATUS 0x{status:x}: acquisition busy after both records"
         self.progress("capture ended with status %d, the search behind it with status %d",
                       got[0].status, got[1].status)
 

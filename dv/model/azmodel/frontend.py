@@ -6,6 +6,18 @@ SAMPLE_MIN = -8
 SAMPLE_MAX = 7
 DC_SHIFT = 11
 FS = 40.92e6
+CORE_PERIOD_PS = 1880
+FE_RATIO = 13
+SLOT_DELAY_CYCLES = 42
+
+
+def slot_start_edges(phase_ps, core_period_ps=CORE_PERIOD_PS):
+    """Core clock edges from the last one at or before a front-end edge, which comes phase_ps
+    after it, to the first one later than that edge plus SLOT_DELAY_CYCLES, which starts the
+    slot of the sample taken on that edge."""
+    if not 0 <= phase_ps < core_period_ps:
+        raise ValueError("the phase lies within one core period")
+    return (SLOT_DELAY_CYCLES * core_period_ps + phase_ps) // core_period_ps + 1
 
 
 def _wrap16(x):
