@@ -33,8 +33,6 @@ AFTER_RECALIBRATION_SAMPLES = 450
 CHANNELS = (3, 45, 100)
 
 
-
-
 class TimingTest(AzTest):
     async def pps_delay(self, phase, ahead=64, period=0, width=2):
         """Program PPS for a sample ahead of now and return (FE_TO_SLOT, sample, rise cycle)."""
