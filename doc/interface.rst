@@ -184,7 +184,11 @@ alignment until the next reset, and every sample after an alignment has the same
 If the FIFO is empty at a slot start or full at a push, a sample is lost. The sequencer then raises
 ``SAMPLE_DISCONTINUITY``, counts it in ``DISCONTINUITY_COUNT``, empties the FIFO and realigns. The
 event of an empty slot carries the count of the last sample popped before it, the value that
-``SAMPLE_COUNT`` reads until the next sample arrives. This cannot happen with locked clocks and is reported, never hidden. It also ends an acquisition job
+``SAMPLE_COUNT`` reads until the next sample arrives. A push refused by a full FIFO marks the next
+sample that the FIFO takes, and refused pushes in a row mark that one sample only, so they raise one
+event. The samples ahead of the marked one are popped as usual. The marked sample is discarded at its
+slot start, where the event is raised with the count of the last sample popped before it, and the
+FIFO is emptied behind it. This cannot happen with locked clocks and is reported, never hidden. It also ends an acquisition job
 whose capture it meets, with status 3 (`Snapshot capture`_).
 
 Sample numbering
