@@ -188,8 +188,8 @@ event of an empty slot carries the count of the last sample popped before it, th
 sample that the FIFO takes, and refused pushes in a row mark that one sample only, so they raise one
 event. The samples ahead of the marked one are popped as usual. The marked sample is discarded at its
 slot start, where the event is raised with the count of the last sample popped before it, and the
-FIFO is emptied behind it. This cannot happen with locked clocks and is reported, never hidden. It also ends an acquisition job
-whose capture it meets, with status 3 (`Snapshot capture`_).
+FIFO is emptied behind it. This cannot happen with locked clocks and is reported, never hidden. It
+also ends an acquisition job whose capture it meets, with status 3 (`Snapshot capture`_).
 
 Sample numbering
 ================
