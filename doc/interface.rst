@@ -177,9 +177,10 @@ front-end clock cannot shorten one.
 
 The sample presented on front-end rising edge t (the edge that samples ``fe_valid_i`` and
 ``fe_sample_i``) has its slot start at the first core clock edge later than t + 42 core cycles, so
-between 42 and 43 core cycles after t (``FE_TO_SLOT``). In silicon a synchronizer can resolve one
-cycle late at the alignment, so the delay is stated to within one core cycle, but it is fixed from the
-alignment until the next reset, and every sample after an alignment has the same delay.
+between 42 and 43 core cycles after t (``FE_TO_SLOT``) in simulation. In silicon a synchronizer can
+resolve one cycle late at the alignment, so the slot can start one core cycle later (up to 44 cycles
+after t), but the delay is fixed from the alignment until the next reset, and every sample after an
+alignment has the same delay.
 
 If the FIFO is empty at a slot start or full at a push, a sample is lost. The sequencer then raises
 ``SAMPLE_DISCONTINUITY``, counts it in ``DISCONTINUITY_COUNT``, empties the FIFO and realigns. The
