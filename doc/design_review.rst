@@ -60,7 +60,9 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        Coefficients travel in order with the dumps, selected by the update tag.
      - ``corr_2x2`` test_boc_and_secondary, test_secondary_phase; ``test_top_track`` LfsrCodes;
        ``loop_directed`` tag_rule_picks_the_settings (settings bound to a tag apply from the first
-       dump that carries it); ``test_top_loop`` LoopUpdateAtCoincidence
+       dump that carries it); ``test_top_loop`` LoopUpdateAtCoincidence;
+       ``test_top_loop_updates`` UpdatesWhileTracking (new settings bound while the loop runs, and
+       a second bind that replaces the first before any dump carries its tag)
    * - DR-05
      - A memory code's spectrum is cached, the slot is reloaded, and the next search uses the old
        spectrum without an error.
@@ -248,7 +250,7 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        dump of that tag the filter is reseeded from them, and rate writes of older dumps are dropped
        while the reseed waits.
      - ``loop_directed`` rate_update_reseeds_the_filter; ``test_top_aiding`` AidingHoldsLock;
-       ``test_top_loop`` LoopUpdateAtCoincidence
+       ``test_top_loop`` LoopUpdateAtCoincidence; ``test_top_loop_updates`` UpdatesWhileTracking
    * - CR-9
      - ``CODE_REFILL_MAX`` timed a refill only inside the code engine, 12 to 21 cycles at the top
        level where refills took up to 352 cycles end to end. The code engine's own maximum then

@@ -233,6 +233,19 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        carrier rate at the step. The commanded rate holds until the loop's first write of the
        update's tag, the loop stays locked, and every dump, measurement and ``LOCK`` event is
        bit-exact against the model
+   * - ``test_top_loop_updates``
+     - ``UpdatesWhileTracking`` changes the loops of three channels while they track synthetic
+       signals. One channel takes a carrier rate alone, new settings, a code rate alone, and a
+       bind with a carrier rate that a second bind with a code rate replaces before any dump
+       carries its tag. A second channel takes a bind with both rates on the sample where its
+       dump boundary, a short-cycle restart, its secondary wrap and an epoch coincide. A third,
+       with two-period dumps and a pilot discriminator, gets its first settings inside a dump
+       and a carrier rate at the next boundary, so that the set applies on a short dump while
+       the reseed waits for a later one. Each command is pushed inside one code period and
+       replayed into the block model, which closes the loops on its own dumps. Every dump,
+       measurement and ``LOCK`` event, and ``CHAN_STATUS`` read after C/N0 windows have ended,
+       must equal the model's, and each commanded rate must hold in the measurements until the
+       loop's first write of the update's tag
    * - ``test_top_secondary``
      - A second ``SECONDARY_SEARCH``, a ``SECONDARY_LOAD`` of the slot and an index past its length
        are refused from the accepted search with apply, while it runs, after its event and after
