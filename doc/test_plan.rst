@@ -237,8 +237,9 @@ than for a fixed time, and fails when they have not arrived within a set limit.
      - ``UpdatesWhileTracking`` changes the loops of three channels while they track synthetic
        signals. One channel takes a carrier rate alone, new settings, a code rate alone, and a
        bind with a carrier rate that a second bind with a code rate replaces before any dump
-       carries its tag. A second channel takes a bind with both rates on the sample where its
-       dump boundary, a short-cycle restart, its secondary wrap and an epoch coincide. A third,
+       carries its tag. A second channel takes a bind and an update of both rates on the sample
+       where its dump boundary, a short-cycle restart, its secondary wrap and an epoch coincide,
+       so that its dumps carry the later tag. A third,
        with two-period dumps and a pilot discriminator, gets its first settings inside a dump
        and a carrier rate at the next boundary, so that the set applies on a short dump while
        the reseed waits for a later one. Each command is pushed inside one code period and

@@ -63,11 +63,12 @@ class UpdatesWhileTracking(FullTest):
 
     The steered channel gets a carrier rate alone, new settings, a code rate alone, and a second
     bind before any dump carries the first one's tag. The grid channel keeps its code rate, so
-    its boundaries stay on the epoch grid, and takes a bind with both rates on the sample where
-    its dump boundary, a short-cycle restart, its secondary wrap and an epoch coincide. The pilot
-    channel runs two-period dumps and gets its first settings only while it runs, with a carrier
-    rate at the next boundary, so that the bound set applies on a short dump while the reseed
-    waits for a later one, and a bind where the reseeded dump closes shows which set ran it."""
+    its boundaries stay on the epoch grid, and takes a bind and an update of both rates on the
+    sample where its dump boundary, a short-cycle restart, its secondary wrap and an epoch
+    coincide. The pilot channel runs two-period dumps and gets its first settings only while it
+    runs, with a carrier rate at the next boundary, so that the bound set applies on a short dump
+    while the reseed waits for a later one, and a bind where the reseeded dump closes shows which
+    set ran it."""
 
     player_index = LoopTest.player_index
 
@@ -146,7 +147,9 @@ class UpdatesWhileTracking(FullTest):
         assert second_at == replaced_at + PERIOD, \
             f"binds at {replaced_at} and {second_at}, not one period apart"
 
-        # Bind with both rates on the grid channel's boundary at its secondary wrap and an epoch
+        # Bind, and command both rates in a second update, for the grid channel's boundary at
+        # its secondary wrap and an epoch. The dumps carry the later tag, which reaches the
+        # bind's own
         grid_carrier = hz(GRID_STEP_HZ, 0)
 
         def at_wrap(model, boundary):
@@ -155,8 +158,8 @@ class UpdatesWhileTracking(FullTest):
 
         wrap_at = await self.push_in_period(
             GRID, [settings(GRID, 400.0, 0.0, fll_bw=100.0, window=3),
-                   commands.chan_update(GRID, carrier_rate=grid_carrier, code_rate=CODE_RATE,
-                                        loop=True)],
+                   commands.chan_update(GRID, loop=True),
+                   commands.chan_update(GRID, carrier_rate=grid_carrier, code_rate=CODE_RATE)],
             accept=at_wrap, after=second_at)
         self.progress("pilot bind at %d, reseed at %d and rebind at %d; steered carrier at %d, "
                       "settings at %d, code at %d, binds at %d and %d; grid wrap at %d",
@@ -359,7 +362,9 @@ class UpdatesWhileTracking(FullTest):
         """On the update sample the epoch latches the rates before the update, one period later
         the commanded carrier rate, and the secondary index restarts at 0."""
         model = self.loop_model.channels[GRID]
-        self.applied_tag(GRID, wrap_at)
+        updates = [p for n, applying in model.applied if n == wrap_at for p in applying
+                   if p.source == "command"]
+        assert len(updates) == 2, f"grid channel: {len(updates)} updates applied at {wrap_at}"
         closing = [d for d in self.loop_model.dumps[GRID] if d.boundary_count == wrap_at]
         assert closing and closing[0].periods == 1 and not closing[0].short, \
             f"grid dump closing at {wrap_at}: {closing}"
