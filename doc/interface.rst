@@ -456,7 +456,8 @@ Channel registers
      - RO
      - 0
      - [0] active, [4:1] generation, [5] phase lock, [6] code lock, [7] bit sync running,
-       [15:8] update tag, [31:16] C/N0 estimate in units of 1/256 dB-Hz (0 without az_loop)
+       [15:8] update tag that the channel's dumps carry (it changes at the boundary where an
+       update applies), [31:16] C/N0 estimate in units of 1/256 dB-Hz (0 without az_loop)
    * - 0x600 + 4c
      - ``CHAN_LOSS`` (channel c)
      - RC
