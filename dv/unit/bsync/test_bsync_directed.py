@@ -222,6 +222,46 @@ async def stop_aborts(dut):
 
 
 @cocotb.test()
+async def stop_meets_decision(dut):
+    """A stop in any cycle around the deciding step gives a decided event or a clean abort."""
+    bench = Bench(dut, 11)
+    await bench.start()
+
+    async def run(channel, stop_after=None):
+        await bench.start_bitsync(channel, 1, margin=256, min_sums=13, max_sums=13)
+        await bench.dump(channel, 1, 0)
+        for value in worked_prompts(12_000):
+            await bench.dump(channel, 1, value)
+        waited = 0
+        while not int(dut.ev_valid_o.value) and waited != stop_after and waited < 2000:
+            await bench.cycles(1)
+            waited += 1
+        if stop_after is not None:
+            await bench.command(op=BSYNC_OP_STOP, channel=channel, gen=1)
+        assert await bench.wait_for(lambda: bench.bitsync_events(channel), 2000), "no event"
+        return waited, bench.bitsync_events(channel)[0]
+
+    # Time the decision without a stop, then stop in each cycle around it
+    rise, event = await run(70)
+    assert event["status"] == DECIDED, event
+    dut._log.info("decision event %d cycles after the last dump", rise)
+    statuses = set()
+    wrong = []
+    for index, stop_after in enumerate(range(rise - 8, rise + 2)):
+        _, event = await run(71 + index, stop_after)
+        dut._log.info("stop %d cycles after the last dump: %s", stop_after, event)
+        statuses.add(event["status"])
+        if event["status"] == DECIDED:
+            good = event["edge"] == 7 and event["signs"] == 0b010
+        else:
+            good = event["status"] == ABORTED and event["edge"] == 0 and event["signs"] == 0
+        if not good:
+            wrong.append((stop_after, event))
+    assert statuses == {DECIDED, ABORTED}, f"the stops did not straddle the decision: {statuses}"
+    assert not wrong, f"events that are neither decided nor a clean abort: {wrong}"
+
+
+@cocotb.test()
 async def sequence_gap_aborts(dut):
     """A missing dump sequence number ends the slot with status aborted."""
     bench = Bench(dut, 4)
