@@ -196,3 +196,20 @@ async def test_pps_width_every_phase(dut):
                     or offsets != [phi] * 4:
                 failures.append((phi, width, offsets, highs))
     assert not failures, f"PPS pulses wrong (phase, width, rise offsets, high cycles): {failures}"
+
+
+@cocotb.test()
+async def test_pps_first_is_next_sample(dut):
+    """A PPS command whose first sample P is the next one and that reaches the time base on the
+    last cycle of a slot must rise on P and then every period."""
+    period = 4
+    bench = ScheduleBench(dut)
+    await bench.start()
+    first = 20
+    await drive_config(bench, "pps", slot_cycle(first - 1, 12), pps_word(first, 3, period, 1))
+    await bench.until(slot_cycle(first + 3 * period + 1, 0))
+    levels = bench.pps
+    rises = [c for c in range(1, len(levels)) if levels[c] and not levels[c - 1]]
+    expected = [slot_cycle(first + k * period, 3) for k in range(4)]
+    dut._log.info("PPS rises on cycles %s, expected %s", rises, expected)
+    assert rises == expected, f"PPS rises on cycles {rises}, expected {expected}"
