@@ -37,6 +37,13 @@ Unit tests
    * - ``time_epoch``
      - The epoch schedule of the time base: epochs on E + kN, their numbers from 0 after each
        ``EPOCH``, their counts and events, and a stop with N = 0
+   * - ``fe_full``
+     - A sample FIFO that refuses pushes while the core clock stands still: one discontinuity, and
+       the sample taken after the refused pushes is discarded at its slot start
+   * - ``time_schedules``
+     - An ``EPOCH`` or ``PPS`` command that reaches the time base on the last cycle of a slot or on
+       its start, next to its own first sample or to an epoch of the old schedule, and the PPS pulse
+       width at every slot phase
    * - ``codeng``
      - LFSR codes of degree 2 to 17 against galois and the model, GPS C/A PRNs 1 to 8, truncated
        and short-cycled codes, codes of 2 to 31 chips, slews, setup and teardown with refills in
