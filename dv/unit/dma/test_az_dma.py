@@ -959,6 +959,71 @@ async def disable_case(dut, ring, length, hold_writes, seed):
     env.bus.check()
 
 
+
+def read_at(env, ring, address):
+    data = env.memory.read(address, RECORD_BYTES[ring])
+    return [int.from_bytes(data[4 * k:4 * k + 4], "little") for k in range(len(data) // 4)]
+
+
+@cocotb.test()
+async def test_ring_base_taken_at_start(dut):
+    """A base written while the ring runs waits for the next start, so records stay in place."""
+    env = DmaEnv(dut)
+    await env.start()
+    old_base = env.cfg[DUMP]["base"]
+    await env.enable(DUMP, size_log2=3)
+    rng = random.Random(21)
+    dumps = [random_dump(rng) for _ in range(4)]
+    for item in dumps[:2]:
+        env.send(DUMP, item)
+    await env.wait_index(DUMP, 2)
+    dut._log.info("two records published at base 0x%x", old_base)
+
+    # Move the base while the ring stays enabled
+    env.configure(DUMP, base=0x0030_0000)
+    await env.settle(10)
+    for item in dumps[2:]:
+        env.send(DUMP, item)
+    await env.wait_index(DUMP, 4)
+    for index in range(2, 4):
+        got = read_at(env, DUMP, old_base + index * RECORD_BYTES[DUMP])
+        want = expected_words(DUMP, dumps[index], index)
+        bursts = [hex(address) for address, _ in env.bus.write_bursts[-2:]]
+        assert got == want, (f"record {index} is not at the base the ring started with, "
+                             f"last bursts went to {bursts}")
+    dut._log.info("records 2 and 3 written at the base the ring started with")
+    env.bus.check()
+
+
+@cocotb.test()
+async def test_ring_size_taken_at_start(dut):
+    """A RING_CTRL write that keeps the ring enabled leaves its size until the next start."""
+    env = DmaEnv(dut)
+    await env.start()
+    await env.enable(DUMP, size_log2=3)
+    rng = random.Random(22)
+    dumps = [random_dump(rng) for _ in range(5)]
+    for item in dumps[:2]:
+        env.send(DUMP, item)
+    await env.wait_index(DUMP, 2)
+    dut._log.info("two of eight slots published")
+
+    # Shrink the size with the enable bit still set
+    env.configure(DUMP, size_log2=1)
+    await env.settle(10)
+    for item in dumps[2:]:
+        env.send(DUMP, item)
+    await env.wait_index(DUMP, 5, timeout=4000)
+    await env.settle(50)
+    assert env.status(DUMP)["full"] == 0, "ring of eight slots full after five records"
+    base = env.cfg[DUMP]["base"]
+    for index, item in enumerate(dumps):
+        got = read_at(env, DUMP, base + index * RECORD_BYTES[DUMP])
+        assert got == expected_words(DUMP, item, index), f"record {index} not in slot {index}"
+    dut._log.info("five records published into the eight slots the ring started with")
+    env.bus.check()
+
+
 for case_ring, case_name in ((DUMP, "dumps"), (MEAS, "meas"), (ACQ, "acq"), (EVENTS, "events")):
     for case_length, case_hold, case_label in ((1, True, "one_cycle"),
                                                (3, case_ring == EVENTS, "short"),
