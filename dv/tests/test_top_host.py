@@ -563,3 +563,81 @@ class Coalescing(HostTest):
         waited = int(self.dut.core_cycles.value) - published
         assert 512 - 40 <= waited <= 512 + 100, f"bit set {waited} cycles after the record"
         self.progress("timeout fired %d cycles after the record was seen", waited)
+
+
+@pyuvm.test(timeout_time=3000, timeout_unit="us")
+class StopThenStart(HostTest):
+    """A CHAN_START right behind the CHAN_STOP of its channel finds the channel stopped."""
+
+    async def body(self):
+        await self.bring_up()
+        channels = (0, 12, 103)
+        for channel in channels:
+            await self.start_fast_channel(channel)
+        await self.wait_samples(2 * START_LEAD)
+        first = (await self.axil.read(regs.CMD_STATUS)) >> 16
+        for channel in channels:
+            now = await self.sample_count()
+            start = commands.chan_start(channel, 0, 0, FAST_RATE, 0, 0, now + START_LEAD)
+
+            # Share the start's argument words, so that the two opcode writes follow each other
+            await self.axil.push_ok(commands.Command(commands.OP_CHAN_STOP, start.args))
+            await self.axil.push_ok(start)
+            self.progress("channel %d: CHAN_STOP and CHAN_START pushed back to back", channel)
+        await self.axil.wait_dispatcher_idle()
+        await self.events.drain()
+        refused = [r.fields() for r in self.events.records
+                   if rejected(r) and r.fields()["number"] >= first]
+        assert not refused, f"restarts refused: {refused}"
+        for channel in channels:
+            status = await self.axil.read(regs.chan_status(channel))
+            assert status & 1, f"channel {channel} not active after its restart"
+        self.progress("%d channels restarted right behind their stops", len(channels))
+
+
+@pyuvm.test(timeout_time=3000, timeout_unit="us")
+class DumpCopyLostOncePerErrorBit(HostTest):
+    """DUMP_COPY_LOST is raised only when ERR_STATUS[5] goes from 0 to 1."""
+
+    rings_log2 = (2, 8, 4, 6)
+
+    async def lose_copies(self, fulls_before):
+        """Stop consuming dumps until the ring fills once more and its queue overflows."""
+        self.dumps.consume = False
+        await self.wait_event(lambda r: r.event_type == records.EV_RING_FULL
+                              and r.fields()["ring"] == regs.RING_DUMP
+                              and r.sample_count > fulls_before, 400_000)
+        await self.wait_samples(800)
+        lost = 0
+        for channel in (0, 13):
+            lost += (await self.axil.read(regs.chan_loss(channel))) >> 16
+        return lost
+
+    async def body(self):
+        await self.bring_up()
+        self.dumps.allow_seq_gaps = True
+        await self.start_fast_channel(0)
+        await self.start_fast_channel(13, band=1 if self.num_bands > 1 else 0)
+        first = await self.lose_copies(-1)
+        assert first > 0, "no dump copy lost at the full dump ring"
+        err = await self.axil.read(regs.ERR_STATUS)
+        assert err >> regs.ERR_DUMP_COPY_LOST & 1, f"ERR_STATUS 0x{err:x}"
+        self.progress("%d copies lost with the ring full, ERR_STATUS[5] set and left set", first)
+
+        # Drain, so that copies are written again, then fill the ring and lose copies once more
+        self.dumps.consume = True
+        await self.dumps.poll_once()
+        await self.wait_samples(600)
+        now = await self.sample_count()
+        second = await self.lose_copies(now)
+        assert second > 0, "no dump copy lost at the second filling"
+        err = await self.axil.read(regs.ERR_STATUS)
+        assert err >> regs.ERR_DUMP_COPY_LOST & 1, f"ERR_STATUS 0x{err:x} lost bit 5"
+        self.progress("%d more copies lost after the drain, ERR_STATUS[5] never cleared", second)
+
+        self.dumps.consume = True
+        await self.events.drain()
+        copies = [r.sample_count for r in self.events.records
+                  if r.event_type == records.EV_DUMP_COPY_LOST]
+        assert len(copies) == 1, (f"{len(copies)} DUMP_COPY_LOST events at samples {copies} "
+                                  "while ERR_STATUS[5] stayed set")
