@@ -9,7 +9,8 @@ plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-1
 review of the feature-complete block, and each of them held against the RTL as it then stood,
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
 transforms, and both held. Rows KI-1 to KI-3 come from the known issues of the finished block, and
-each held against the RTL as it then stood.
+each held against the RTL as it then stood. Rows TR-1 to TR-5 come from a review of the block before
+tape-out, and each held against the RTL as it then stood.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -332,3 +333,42 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        which fails on the former wiring with an assertion of the sample FIFO);
        ``wrap_async_fifo_verilator`` (the FIFO alone from the same start); ``make pnr UNIT=az_fe``
        (the reset crossings fall under the synchronizer exceptions, no constraint gap)
+   * - TR-1
+     - An ``EPOCH`` whose first sample ``E`` is the next one reaches the time base on the last cycle
+       of a slot. The epoch match was registered a cycle ahead from the old schedule, so ``E`` was
+       never marked. Next to an epoch of the old schedule, that sample was marked as epoch 0 of the
+       new one and ``E`` skipped, and on the slot start itself the sample was marked without an
+       ``EPOCH`` event. The dispatcher also judged ``E`` against a count taken up to three cycles
+       before the setting arrived, so an accepted ``E`` could already lie behind the count.
+     - high
+     - A setting decides every sample from the cycle it arrives in, and its match bypasses the
+       schedule registers. Every marked sample raises its event. The dispatcher judges ``E``
+       against the last sample that the old schedule decides, from the slot phase at its reading
+       of the count, as the specification's ``EPOCH`` section states.
+     - ``time_schedules`` test_epoch_first_is_next_sample, test_epoch_replaced_next_to_old_epoch,
+       test_settings_on_first_slot_start; ``host`` test_dispatch::test_schedule_first_sample_rule,
+       test_schedule_first_sample_fires
+   * - TR-2
+     - A ``PPS`` whose first sample ``P`` is the next one reaches the time base on the last cycle of
+       a slot. The rise match came from the old schedule, so ``pps_o`` never rose.
+     - high
+     - The rise match bypasses the schedule registers as in TR-1, and ``P`` is judged like ``E``.
+     - ``time_schedules`` test_pps_first_is_next_sample, test_settings_on_first_slot_start
+   * - TR-3
+     - ``PPS`` with phase 12 and a width of one sample. The fall match needed ``pps_o`` already
+       high, which it was not yet when the next sample was compared, so the pulse stayed high for
+       period + 1 samples and every second rise was lost.
+     - high
+     - The fall match waits for the taken rise instead of the output level.
+     - ``time_schedules`` test_pps_width_every_phase
+   * - TR-5
+     - A ``PPS`` command during a pulse, or one whose ``P`` already lies behind the count. The
+       specification did not say whether the pulse is cut or whether such a ``P`` ever fires (it
+       never did).
+     - low
+     - A ``PPS`` command cuts a pulse in progress and drops an armed edge of the old schedule, and
+       a ``P`` behind the count is rejected with ``BAD_ARGUMENT``, as the specification's ``PPS``
+       section states. The model does the same.
+     - ``time_schedules`` test_pps_command_cuts_pulse; ``host``
+       test_dispatch::test_schedule_first_sample_rule; ``model``
+       test_model_block::test_pps_command_cuts_pulse, test_time_base_first_samples

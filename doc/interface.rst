@@ -998,9 +998,18 @@ EPOCH
 =====
 
 ARG0 and ARG1 give the period N in samples (low and high word, 0 stops the epoch), ARG2 and ARG3 the
-sample count ``E`` of the first epoch. Epochs fall on samples ``E`` + kN. A new ``EPOCH`` replaces the
-old schedule from the next sample. ``E`` must be greater than the current sample count, or the
-command is rejected with ``BAD_ARGUMENT`` (unless N is 0).
+sample count ``E`` of the first epoch. Epochs fall on samples ``E`` + kN and are numbered from 0.
+Every epoch sample is marked in its token, latches the measurements and raises one ``EPOCH`` event.
+
+A new setting reaches the time base three core cycles after the dispatcher reads the sample count
+(the value of ``SAMPLE_COUNT``) for its check. It decides every sample whose slot starts in that
+cycle or later, and the old schedule decides, marks and reports the samples before. ``E`` is judged
+against the count of the last sample that the old schedule decides. That is the count read, or one
+more when a slot starts in the cycle of the reading or in the two cycles after it (the slot
+sequencer's counter at 0, 11 or 12 at the reading). While the slot sequencer is not running, every cycle counts as a possible slot
+start. ``E`` must be greater than that count, or the command is rejected with ``BAD_ARGUMENT``
+(unless N is 0), so an accepted ``E`` always gets its epoch. You cannot see when the dispatcher
+runs a command, so leave a margin for the commands queued ahead of it.
 
 PPS
 ===
@@ -1009,8 +1018,13 @@ ARG0 and ARG1 give the sample count ``P`` of the first edge, ARG2 [3:0] the core
 12) within that sample's slot, ARG2 [8] stops the output when set, ARG3 the period in samples (0 means
 40,920,000), ARG4 [15:0] the pulse width in samples (1 to 65,535, below the period). ``pps_o`` rises
 phi + 1 core cycles after the start of the slot of sample ``P`` (`Slot sequencer`_), stays high for
-width samples, and rises again every period. Unless ARG2 [8] is set, a phase above 12, a width of 0
-or a width at or above the period is rejected with ``BAD_ARGUMENT``.
+width samples, and rises again every period. Unless ARG2 [8] is set, a phase above 12, a width of 0,
+a width at or above the period, or a ``P`` that is not greater than the count against which `EPOCH`_
+judges ``E`` is rejected with ``BAD_ARGUMENT``. An accepted ``P`` therefore always rises.
+
+A ``PPS`` command, a stop included, replaces the running schedule when it reaches the time base. A
+pulse in progress ends there (``pps_o`` falls in the next core cycle), and an edge of the old
+schedule that has not risen yet never rises. After a stop ``pps_o`` stays low.
 
 Tracking channels
 *****************
@@ -2363,6 +2377,11 @@ Requests that meet
    * - A pending write and the boundary's apply in the same cycle
      - The apply takes the pending set as it stood before the write. The write stays pending for the
        next boundary.
+   * - ``EPOCH`` and an epoch of the old schedule on one sample
+     - The schedule that decides the sample (`EPOCH`_) marks it or not. A marked sample always
+       raises its ``EPOCH`` event, numbered by the schedule that marked it.
+   * - ``PPS`` and a pulse in progress
+     - The pulse ends when the command reaches the time base (`PPS`_).
    * - ``CHAN_UPDATE``, a short-cycle restart, a secondary wrap and an epoch on one sample
      - The epoch latches the values before the update. The update applies on that sample, which is
        also the first sample of the next dump.

@@ -42,8 +42,9 @@ Unit tests
        the sample taken after the refused pushes is discarded at its slot start
    * - ``time_schedules``
      - An ``EPOCH`` or ``PPS`` command that reaches the time base on the last cycle of a slot or on
-       its start, next to its own first sample or to an epoch of the old schedule, and the PPS pulse
-       width at every slot phase
+       its start, next to its own first sample or to an epoch of the old schedule, the PPS pulse
+       width at every slot phase, and a ``PPS`` command that cuts a pulse in progress or drops an
+       armed edge
    * - ``codeng``
      - LFSR codes of degree 2 to 17 against galois and the model, GPS C/A PRNs 1 to 8, truncated
        and short-cycled codes, codes of 2 to 31 chips, slews, setup and teardown with refills in
@@ -66,7 +67,8 @@ Unit tests
      - Register reset values and access types, strobes, latching reads, counters with a clearing
        read in the same cycle, W1C against a new set, interrupts, the command FIFO, write address
        and data offered independently, each ring's ``RING_DROP_COUNT`` with drops on one ring at a
-       time, and every dispatcher check and rejection against stubbed units
+       time, every dispatcher check and rejection against stubbed units, and the first sample of
+       ``EPOCH`` and ``PPS`` at every slot phase and against running slots
    * - ``host_verilator``
      - The drop counts with drops on one ring at a time, run in Verilator as well, because the long
        top-level tests run there and rely on its reading of the register block's assertions

@@ -22,6 +22,7 @@ module az_dispatch
     output logic             reject_o,
 
     input logic         [     COUNT_W-1:0] sample_count_i,
+    input logic         [SLOT_PHASE_W-1:0] slot_phase_i,
     input chan_status_t [NUM_CHANNELS-1:0] chan_status_i,
 
     output logic        codeng_cmd_valid_o,
@@ -279,16 +280,31 @@ module az_dispatch
     end
   end
 
-  // Register the sample count, since the epoch check compares all 64 bits of it
+  // Register the sample count, since the time base checks compare all 64 bits of it
+  localparam int unsigned SETTING_LAG = 3;
+
   logic [COUNT_W-1:0] sample_count_q;
+  logic [COUNT_W-1:0] sample_count_next_q;
+  logic [SLOT_PHASE_W-1:0] slot_phase_q;
+  logic slot_due;
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
-      sample_count_q <= '0;
+      sample_count_q      <= '0;
+      sample_count_next_q <= COUNT_W'(1);
+      slot_phase_q        <= '0;
     end else begin
-      sample_count_q <= sample_count_i;
+      sample_count_q      <= sample_count_i;
+      sample_count_next_q <= sample_count_i + 1'b1;
+      slot_phase_q        <= slot_phase_i;
     end
   end
+
+  // A setting reaches the time base SETTING_LAG cycles after the count that the check reads, so
+  // a slot that starts in between still takes its sample under the old schedule. The sequencer
+  // holds phase 0 while it is not running, and its first slot can then start on any cycle.
+  assign slot_due = (slot_phase_q == '0)
+      || (slot_phase_q > SLOT_PHASE_W'(SLOT_CYCLES - SETTING_LAG));
 
   // Check the command
   logic [SEC_LENGTH_W-1:0] start_sec_length;
@@ -320,6 +336,8 @@ module az_dispatch
       .bsync_slots_full_i (bsync_slots_full_i),
       .bsync_search_busy_i(bsync_search_busy_i),
       .sample_count_i     (sample_count_q),
+      .sample_count_next_i(sample_count_next_q),
+      .slot_due_i         (slot_due),
       .cause_o            (cause_d),
       .staged_cfg_o       (staged_cfg)
   );

@@ -28,6 +28,8 @@ module az_dispatch_check
     input  logic                             bsync_slots_full_i,
     input  logic                             bsync_search_busy_i,
     input  logic          [     COUNT_W-1:0] sample_count_i,
+    input  logic          [     COUNT_W-1:0] sample_count_next_i,
+    input  logic                             slot_due_i,
     output reject_cause_e                    cause_o,
     output code_cfg_t                        staged_cfg_o
 );
@@ -178,6 +180,14 @@ module az_dispatch_check
   assign epoch_first  = {arg3, arg2};
   assign pps_period   = (arg3 == '0) ? PPS_DEFAULT_PERIOD : arg3;
 
+  // Judge the first sample against the last one that the old schedule takes
+  logic [COUNT_W-1:0] schedule_first;
+  logic schedule_late;
+
+  assign schedule_first = (entry_i.opcode == OP_PPS) ? {arg1, arg0} : epoch_first;
+  assign schedule_late = (schedule_first <= sample_count_i)
+      || (slot_due_i && schedule_first == sample_count_next_i);
+
   // Take the first failing check: channel, unit, arguments, staged code, channel state, slot,
   // queue; an argument check that needs the staged code or the running channel comes after
   // the check of that code or channel
@@ -318,13 +328,13 @@ module az_dispatch_check
         end
       end
       OP_EPOCH: begin
-        if (epoch_period != '0 && epoch_first <= sample_count_i) begin
+        if (epoch_period != '0 && schedule_late) begin
           cause_o = REJ_BAD_ARGUMENT;
         end
       end
       OP_PPS: begin
         if (!arg2[PPS_STOP_BIT] && (32'(arg2[3:0]) > MAX_SLOT_PHASE || arg4[15:0] == '0
-                                    || 32'(arg4[15:0]) >= pps_period)) begin
+                                    || 32'(arg4[15:0]) >= pps_period || schedule_late)) begin
           cause_o = REJ_BAD_ARGUMENT;
         end
       end

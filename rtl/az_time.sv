@@ -104,26 +104,60 @@ module az_time
   logic pps_fall_match_q;
   logic pps_rise_armed_q;
   logic pps_fall_armed_q;
+  logic pps_fall_due_q;
   logic pps_q;
 
+  logic take_sample;
+  logic epoch_setting_match;
+  logic pps_setting_match;
+
+  assign take_sample = slot_start_i && slot_i.present;
+  assign epoch_setting_match = epoch_cfg_i.valid && (epoch_cfg_i.period != '0)
+      && (count == epoch_cfg_i.first);
+  assign pps_setting_match = pps_cfg_i.valid && (count == pps_cfg_i.first);
+
+  // A new setting decides every sample from the cycle it arrives in. Its match bypasses the
+  // schedule registers, which still hold the old schedule in that cycle.
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
       epoch_match_q    <= 1'b0;
       pps_rise_match_q <= 1'b0;
       pps_fall_match_q <= 1'b0;
     end else begin
-      epoch_match_q    <= epoch_enable_q && (count == epoch_next_q);
-      pps_rise_match_q <= pps_enable_q && (count == pps_next_q);
-      pps_fall_match_q <= pps_q && (count == pps_end_q);
+      if (epoch_cfg_valid_i) begin
+        epoch_match_q <= epoch_setting_match;
+      end else begin
+        epoch_match_q <= epoch_enable_q && (count == epoch_next_q);
+      end
+
+      if (pps_cfg_valid_i) begin
+        pps_rise_match_q <= pps_setting_match;
+        pps_fall_match_q <= 1'b0;
+      end else begin
+        pps_rise_match_q <= pps_enable_q && (count == pps_next_q);
+        pps_fall_match_q <= pps_fall_due_q && (count == pps_end_q);
+      end
     end
   end
+
+  // Decide the sample under way
+  logic epoch_mark;
+  logic pps_rise_take;
+  logic pps_fall_take;
+  logic [SLOT_PHASE_W-1:0] pps_phase;
+  logic [31:0] pps_period;
+  logic [15:0] pps_width;
+
+  assign epoch_mark = take_sample && (epoch_cfg_valid_i ? epoch_setting_match : epoch_match_q);
+  assign pps_rise_take = take_sample && (pps_cfg_valid_i ? pps_setting_match : pps_rise_match_q);
+  assign pps_fall_take = take_sample && !pps_cfg_valid_i && pps_fall_match_q;
+  assign pps_phase = pps_cfg_valid_i ? pps_cfg_i.phase : pps_phase_q;
+  assign pps_period = pps_cfg_valid_i ? pps_cfg_i.period : pps_period_q;
+  assign pps_width = pps_cfg_valid_i ? pps_cfg_i.width : pps_width_q;
 
   // Emit the token
   logic token_valid_q;
   slot_token_t token_q;
-  logic take_sample;
-
-  assign take_sample = slot_start_i && slot_i.present;
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
@@ -134,7 +168,7 @@ module az_time
       if (take_sample) begin
         token_q.present <= 1'b1;
         token_q.gap     <= slot_i.gap;
-        token_q.epoch   <= epoch_match_q;
+        token_q.epoch   <= epoch_mark;
         token_q.sample  <= slot_i.sample;
         token_q.count   <= count;
       end
@@ -158,17 +192,27 @@ module az_time
       epoch_count_q   <= '0;
     end else begin
       epoch_advance_q <= 1'b0;
+
+      // Record every marked sample
+      if (epoch_mark) begin
+        epoch_number_q <= epoch_cfg_valid_i ? '0 : epoch_serial_q;
+        epoch_count_q  <= count;
+      end
+
       if (epoch_cfg_valid_i) begin
         epoch_enable_q <= epoch_cfg_i.valid && (epoch_cfg_i.period != '0);
         epoch_next_q   <= epoch_cfg_i.first;
         epoch_period_q <= epoch_cfg_i.period;
         epoch_serial_q <= '0;
+        if (epoch_mark) begin
+          epoch_partial_q <= add_low(epoch_cfg_i.first, epoch_cfg_i.period);
+          epoch_advance_q <= 1'b1;
+          epoch_serial_q  <= EPOCH_NUMBER_W'(1);
+        end
       end else if (take_sample && epoch_match_q) begin
         epoch_partial_q <= add_low(epoch_next_q, epoch_period_q);
         epoch_advance_q <= 1'b1;
-        epoch_number_q  <= epoch_serial_q;
         epoch_serial_q  <= epoch_serial_q + 1'b1;
-        epoch_count_q   <= count;
       end else if (epoch_advance_q) begin
         epoch_next_q <= add_high(epoch_partial_q);
       end
@@ -192,10 +236,12 @@ module az_time
       pps_advance_q     <= 1'b0;
       pps_rise_armed_q  <= 1'b0;
       pps_fall_armed_q  <= 1'b0;
+      pps_fall_due_q    <= 1'b0;
       pps_q             <= 1'b0;
     end else begin
       pps_advance_q <= 1'b0;
 
+      // Cut a pulse in progress and drop an armed edge of the old schedule
       if (pps_cfg_valid_i) begin
         pps_enable_q     <= pps_cfg_i.valid;
         pps_next_q       <= pps_cfg_i.first;
@@ -204,32 +250,37 @@ module az_time
         pps_width_q      <= pps_cfg_i.width;
         pps_rise_armed_q <= 1'b0;
         pps_fall_armed_q <= 1'b0;
+        pps_fall_due_q   <= 1'b0;
         pps_q            <= 1'b0;
-      end else begin
-        if (take_sample && pps_rise_match_q) begin
-          pps_rise_armed_q  <= 1'b1;
-          pps_partial_q     <= add_low(pps_next_q, COUNT_W'(pps_period_q));
-          pps_end_partial_q <= add_low(pps_next_q, COUNT_W'(pps_width_q));
-          pps_advance_q     <= 1'b1;
-        end else if (pps_advance_q) begin
-          pps_next_q <= add_high(pps_partial_q);
-          pps_end_q  <= add_high(pps_end_partial_q);
-        end
+      end else if (pps_advance_q) begin
+        pps_next_q <= add_high(pps_partial_q);
+        pps_end_q  <= add_high(pps_end_partial_q);
+      end
 
-        if (take_sample && pps_fall_match_q) begin
-          pps_fall_armed_q <= 1'b1;
-        end
+      // Look for the fall once the rise is taken, not once the output is high, because with
+      // phase 12 the output rises in the cycle that compares the next sample
+      if (pps_rise_take) begin
+        pps_rise_armed_q  <= 1'b1;
+        pps_fall_due_q    <= 1'b1;
+        pps_partial_q     <= add_low(count, COUNT_W'(pps_period));
+        pps_end_partial_q <= add_low(count, COUNT_W'(pps_width));
+        pps_advance_q     <= 1'b1;
+      end
 
-        // Change the output on the programmed cycle of the slot
-        if (slot_phase_i == pps_phase_q) begin
-          if (pps_rise_armed_q || (take_sample && pps_rise_match_q && pps_phase_q == '0)) begin
-            pps_q            <= 1'b1;
-            pps_rise_armed_q <= 1'b0;
-          end else if (pps_fall_armed_q
-                       || (take_sample && pps_fall_match_q && pps_phase_q == '0)) begin
-            pps_q            <= 1'b0;
-            pps_fall_armed_q <= 1'b0;
-          end
+      if (pps_fall_take) begin
+        pps_fall_armed_q <= 1'b1;
+        pps_fall_due_q   <= 1'b0;
+      end
+
+      // Change the output on the programmed cycle of the slot
+      if (slot_phase_i == pps_phase) begin
+        if ((pps_rise_armed_q && !pps_cfg_valid_i) || (pps_rise_take && pps_phase == '0)) begin
+          pps_q            <= 1'b1;
+          pps_rise_armed_q <= 1'b0;
+        end else if ((pps_fall_armed_q && !pps_cfg_valid_i)
+                     || (pps_fall_take && pps_phase == '0)) begin
+          pps_q            <= 1'b0;
+          pps_fall_armed_q <= 1'b0;
         end
       end
     end
@@ -309,7 +360,7 @@ module az_time
       epoch_event_valid_q <= 1'b0;
       pending_mark_q      <= 1'b0;
     end else begin
-      epoch_event_valid_q <= take_sample && epoch_match_q && !epoch_cfg_valid_i;
+      epoch_event_valid_q <= epoch_mark;
       pending_mark_q      <= mark_capture_q && epoch_event_valid_q;
     end
   end
@@ -322,6 +373,9 @@ module az_time
 
   `AZ_ASSERT(token_follows_slot, core_clk_i, core_rst_ni, token_valid_q |-> $past
                                                           (slot_start_i && slot_i.present))
+
+  `AZ_ASSERT(epoch_mark_has_event, core_clk_i, core_rst_ni,
+             token_valid_q && token_q.epoch |-> epoch_event_valid_q)
 
   `AZ_COVER(epoch_marked, core_clk_i, core_rst_ni, token_valid_q && token_q.epoch)
 

@@ -626,6 +626,7 @@ module az_top
       .opcode_o           (dispatch_opcode),
       .reject_o           (cmd_reject),
       .sample_count_i     (sample_count),
+      .slot_phase_i       (slot_phase),
       .chan_status_i      (chan_status),
       .codeng_cmd_valid_o (codeng_cmd_valid),
       .codeng_cmd_o       (codeng_cmd),

@@ -368,6 +368,31 @@ def test_bitsync_rejections():
     print("BITSYNC rejects its stated argument faults")
 
 
+def test_time_base_first_samples():
+    rng = np.random.default_rng(27)
+    plan = [(100, commands.epoch(1000, 99)),
+            (100, commands.pps(99, 3, 1000, 10)),
+            (100, commands.epoch(1000, 100)),
+            (100, commands.pps(100, 3, 1000, 10)),
+            (100, commands.pps_stop())]
+    block, numbers = short_block(frontend.noise(rng, 1500), plan)
+    assert rejections(block) == [(numbers[0], commands.REJ_BAD_ARGUMENT),
+                                 (numbers[1], commands.REJ_BAD_ARGUMENT)]
+    epochs = [e.fields() for e in block.events if e.event_type == records.EV_EPOCH]
+    assert [(e["number"], e["count"]) for e in epochs] == [(0, 100), (1, 1100)]
+    print("EPOCH and PPS accept a first sample at the next one and reject one behind it")
+
+
+def test_pps_command_cuts_pulse():
+    rng = np.random.default_rng(28)
+    plan = [(100, commands.pps(200, 3, 1000, 50)),
+            (220, commands.pps(5000, 7, 2000, 4)),
+            (6000, commands.pps_stop())]
+    block, _ = short_block(frontend.noise(rng, 9000), plan)
+    assert block.pps_pulses(9000) == [(200, 3, 220, True), (5000, 7, 5004, False)]
+    print("A PPS command cuts the pulse in progress, and a stop ends the schedule")
+
+
 def test_loop_set_by_tag_rule_and_reseeded():
     rng = np.random.default_rng(26)
     start_rate, commanded = 3_000_000, -5_000_000

@@ -115,7 +115,7 @@ class Block:
         self.epoch_next = None
         self.epoch_number = 0
         self.epoch_count = 0
-        self.pps_cfg = None
+        self.pps_settings = []
         self.uncertain = []
 
     # Host side
@@ -569,8 +569,9 @@ class Block:
         if f["apply"]:
             self.sec_applying.add(ch)
 
+    # A setting decides every sample from t on, so its first sample must not lie behind t
     def _epoch(self, t, number, f):
-        _check(f["period"] == 0 or f["first"] > t, REJ_BAD_ARGUMENT)
+        _check(f["period"] == 0 or f["first"] >= t, REJ_BAD_ARGUMENT)
         self.epoch_period = f["period"]
         self.epoch_next = f["first"] if f["period"] else None
         self.epoch_number = 0
@@ -578,15 +579,30 @@ class Block:
     def _pps(self, t, number, f):
         stop = bool(f["stop"])
         period = f["period"] or DEFAULT_PPS_PERIOD
-        _check(stop or (f["phase"] <= 12 and 1 <= f["width"] < period), REJ_BAD_ARGUMENT)
-        self.pps_cfg = None if stop else f
+        _check(stop or (f["phase"] <= 12 and 1 <= f["width"] < period and f["first"] >= t),
+               REJ_BAD_ARGUMENT)
+        self.pps_settings.append((t, None if stop else dict(f, period=period)))
 
-    def pps_edges(self, until):
-        if self.pps_cfg is None:
-            return []
-        period = self.pps_cfg["period"] or DEFAULT_PPS_PERIOD
-        first = self.pps_cfg["first"]
-        return [(s, self.pps_cfg["phase"]) for s in range(first, until, period)]
+    def pps_pulses(self, until):
+        """PPS pulses that rise before sample until, as (rise, phase, fall, cut).
+
+        A pulse rises phase + 1 core cycles after the slot start of sample rise and falls at the
+        same phase of sample fall. A later PPS command cuts a pulse in progress: cut is then True
+        and fall is the sample before which the command took effect. A pulse of sample fall - 1
+        that is cut may not rise at all, because the command can arrive before its phase.
+        """
+        pulses = []
+        for index, (start, f) in enumerate(self.pps_settings):
+            if f is None:
+                continue
+            end = self.pps_settings[index + 1][0] if index + 1 < len(self.pps_settings) else None
+            for rise in range(f["first"], until, f["period"]):
+                if end is not None and rise >= end:
+                    break
+                fall = rise + f["width"]
+                cut = end is not None and fall >= end
+                pulses.append((rise, f["phase"], end if cut else fall, cut))
+        return pulses
 
     HANDLERS = {
         OP_CHAN_CODE: _chan_code, OP_CHAN_START: _chan_start, OP_CHAN_STOP: _chan_stop,

@@ -131,9 +131,9 @@ async def test_epoch_first_is_next_sample(dut):
         bench = ScheduleBench(dut)
         await bench.start()
         await bench.until(slot_cycle(10, 0))
-        first = 20 if phase == 12 else 21
-        await drive_config(bench, "epoch", slot_cycle(20, phase) if phase == 12
-                           else slot_cycle(21, 0), epoch_word(period, first))
+        first = 21
+        await drive_config(bench, "epoch", slot_cycle(first - 1, 12) if phase == 12
+                           else slot_cycle(first, 0), epoch_word(period, first))
         await bench.until(slot_cycle(first + 4 * period + 2, 0))
         expected = [first + k * period for k in range(0 if first_counts else 1, 5)]
         marked = [m for m in bench.marks if m >= first + (0 if first_counts else 1)]
@@ -213,3 +213,61 @@ async def test_pps_first_is_next_sample(dut):
     expected = [slot_cycle(first + k * period, 3) for k in range(4)]
     dut._log.info("PPS rises on cycles %s, expected %s", rises, expected)
     assert rises == expected, f"PPS rises on cycles {rises}, expected {expected}"
+
+
+@cocotb.test()
+async def test_settings_on_first_slot_start(dut):
+    """A setting that reaches the time base on the slot start of its own first sample decides
+    that sample: EPOCH marks it as epoch 0 with its event, and PPS rises on it at every phase."""
+    failures = []
+    bench = ScheduleBench(dut)
+    await bench.start()
+    first = 21
+    period = 5
+    await drive_config(bench, "epoch", slot_cycle(first, 0), epoch_word(period, first))
+    await bench.until(slot_cycle(first + 2 * period + 2, 0))
+    expected = [(k, first + k * period) for k in range(3)]
+    dut._log.info("EPOCH on the slot start of E %d: events %s", first, bench.events)
+    if bench.events != expected or bench.marks != [count for _, count in expected]:
+        failures.append(f"EPOCH: events {bench.events}, marks {bench.marks}, expected {expected}")
+
+    for phi in (0, 5, 12):
+        bench = ScheduleBench(dut)
+        await bench.start()
+        await drive_config(bench, "pps", slot_cycle(first, 0), pps_word(first, phi, 4, 1))
+        await bench.until(slot_cycle(first + 2 * 4 + 1, 0))
+        levels = bench.pps
+        rises = [c for c in range(1, len(levels)) if levels[c] and not levels[c - 1]]
+        expected_rises = [slot_cycle(first + k * 4, phi) for k in range(3)]
+        dut._log.info("PPS on the slot start of P %d, phase %d: rises on %s", first, phi, rises)
+        if rises != expected_rises:
+            failures.append(f"PPS phase {phi}: rises on {rises}, expected {expected_rises}")
+    assert not failures, "; ".join(failures)
+
+
+@cocotb.test()
+async def test_pps_command_cuts_pulse(dut):
+    """A PPS command ends a pulse in progress in the cycle after it reaches the time base, and an
+    edge of the old schedule that is armed but has not risen yet never rises."""
+    phi = 9
+    failures = []
+    for name, cycle in [("high", slot_cycle(11, 4)), ("armed", slot_cycle(10, 4))]:
+        bench = ScheduleBench(dut)
+        await bench.start()
+        await drive_config(bench, "pps", slot_cycle(5, 6), pps_word(10, phi, 8, 4))
+        await drive_config(bench, "pps", cycle, pps_word(30, 2, 8, 1))
+        await bench.until(slot_cycle(31, 0))
+        levels = bench.pps
+        rises = [c for c in range(1, len(levels)) if levels[c] and not levels[c - 1]]
+        falls = [c for c in range(1, len(levels)) if not levels[c] and levels[c - 1]]
+        dut._log.info("PPS command while the pulse is %s: rises %s, falls %s", name, rises, falls)
+        if name == "high":
+            expected_rises = [slot_cycle(10, phi), slot_cycle(30, 2)]
+            expected_falls = [cycle]
+        else:
+            expected_rises = [slot_cycle(30, 2)]
+            expected_falls = []
+        if rises != expected_rises or falls != expected_falls:
+            failures.append(f"{name}: rises {rises}, falls {falls}, expected {expected_rises} and "
+                            f"{expected_falls}")
+    assert not failures, "; ".join(failures)

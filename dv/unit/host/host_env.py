@@ -175,7 +175,7 @@ class HostEnv:
     def drive_defaults(self):
         dut = self.dut
         for name in ["running_i", "gap_i", "discontinuity_i", "agc_mag0_i", "agc_mag1_i",
-                     "agc_sat0_i", "agc_sat1_i", "dc0_i", "dc1_i", "sample_count_i",
+                     "agc_sat0_i", "agc_sat1_i", "dc0_i", "dc1_i", "sample_count_i", "slot_phase_i",
                      "epoch_count_i", "time_mark_count_i", "time_mark_phase_i", "pps_irq_i",
                      "time_mark_irq_i", "ring_status_i", "ring_irq_i", "ring_error_i",
                      "events_lost_i", "chan_status_i", "phase_lock_i", "code_lock_i",

@@ -47,6 +47,7 @@ module tb_host
     input  logic [             15:0] dc1_i,
 
     input logic [     COUNT_W-1:0] sample_count_i,
+    input logic [SLOT_PHASE_W-1:0] slot_phase_i,
     input logic [     COUNT_W-1:0] epoch_count_i,
     input logic [     COUNT_W-1:0] time_mark_count_i,
     input logic [SLOT_PHASE_W-1:0] time_mark_phase_i,
@@ -237,6 +238,7 @@ module tb_host
       .opcode_o           (dispatch_opcode),
       .reject_o           (cmd_reject),
       .sample_count_i     (sample_count_i),
+      .slot_phase_i       (slot_phase_i),
       .chan_status_i      (chan_status_i),
       .codeng_cmd_valid_o (codeng_cmd_valid_o),
       .codeng_cmd_o       (codeng_cmd_o),

@@ -405,3 +405,91 @@ async def test_epoch_and_pps(dut):
     await expect_accept(env, PPS, [0, 0, 1 << 8, 0, 0])
     assert env.pps_cfgs[-1]["valid"] == 0
     assert len(env.pps_cfgs) == 3
+
+
+def schedule_args(opcode, first):
+    """EPOCH with N = 1000, or PPS with phase 3, period 1000 and width 1, from sample first."""
+    if opcode == EPOCH:
+        return [1000, 0, first & 0xFFFFFFFF, first >> 32]
+    return [first & 0xFFFFFFFF, first >> 32, 3, 1000, 1]
+
+
+@cocotb.test()
+async def test_schedule_first_sample_rule(dut):
+    """EPOCH and PPS accept a first sample above the count of the last slot that starts within
+    two cycles after the check's reading of SAMPLE_COUNT, with a held slot phase."""
+    env = HostEnv(dut)
+    await env.start()
+    count = 0x1_FFFF_FFFF
+    dut.sample_count_i.value = count
+    for opcode in (EPOCH, PPS):
+        for phase in range(13):
+            dut.slot_phase_i.value = phase
+            due = phase in (0, 11, 12)
+            dut._log.info("opcode %#x, slot phase %d: first sample %s %#x", opcode, phase,
+                          "above" if due else "at", count + 1)
+            await expect_reject(env, opcode, schedule_args(opcode, count), BAD_ARGUMENT)
+            if due:
+                await expect_reject(env, opcode, schedule_args(opcode, count + 1), BAD_ARGUMENT)
+                await expect_accept(env, opcode, schedule_args(opcode, count + 2))
+            else:
+                await expect_accept(env, opcode, schedule_args(opcode, count + 1))
+    dut.slot_phase_i.value = 0
+
+
+@cocotb.test()
+async def test_schedule_first_sample_fires(dut):
+    """With slots running, every accepted EPOCH or PPS names a first sample that the new setting
+    decides: above the count that the time base shows in the cycle the setting arrives."""
+    env = HostEnv(dut)
+    await env.start()
+    rng = random.Random(21)
+    trials = 200
+    settings = []
+    count = 5000
+
+    async def slots():
+        nonlocal count
+        cycle = 0
+        while True:
+            await FallingEdge(dut.core_clk_i)
+            phase = cycle % 13
+            dut.slot_phase_i.value = phase
+            # The time base shows the count of a sample from the cycle after its slot start
+            if phase == 1:
+                count += 1
+                dut.sample_count_i.value = count
+            cycle += 1
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.core_clk_i)
+            for opcode, valid, cfg, offset in ((EPOCH, dut.epoch_cfg_valid_o, dut.epoch_cfg_o, 0),
+                                               (PPS, dut.pps_cfg_valid_o, dut.pps_cfg_o, 52)):
+                if int(valid.value):
+                    first = (int(cfg.value) >> offset) & ((1 << 64) - 1)
+                    settings.append((opcode, first, int(dut.sample_count_i.value)))
+
+    dut.sample_count_i.value = count
+    cocotb.start_soon(slots())
+    cocotb.start_soon(watch())
+    tight = 0
+    rejected = 0
+    for trial in range(trials):
+        opcode = EPOCH if trial % 2 == 0 else PPS
+        await ClockCycles(dut.core_clk_i, rng.randrange(1, 40))
+        before = len(env.events)
+        # Aim near the count at the check, since the argument writes take several slots
+        assert await env.command(opcode, schedule_args(opcode, count + rng.randrange(1, 4))) == 0
+        await env.idle()
+        if len(env.events) > before:
+            assert env.events[-1]["event_type"] == EV_CMD_REJECTED, env.events[-1]
+            rejected += 1
+    for opcode, first, shown in settings:
+        assert first > shown, f"opcode {opcode:#x} accepted first sample {first}, but the time " \
+            f"base showed {shown} when the setting arrived"
+        tight += first == shown + 1
+    dut._log.info("%d settings accepted (%d on the next sample), %d rejected", len(settings),
+                  tight, rejected)
+    assert len(settings) + rejected == trials
+    assert tight > 0 and rejected > 0, "the trials never met the boundary"
