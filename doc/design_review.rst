@@ -361,6 +361,13 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - high
      - The fall match waits for the taken rise instead of the output level.
      - ``time_schedules`` test_pps_width_every_phase
+   * - TR-4
+     - The core clock stops until the sample FIFO refuses pushes. The sample marked by the refused
+       push was presented at its slot start, counted and correlated, so every later sample was
+       numbered one higher than the specification gives.
+     - medium
+     - The slot sequencer discards the marked sample and only realigns on its slot start.
+     - ``fe_full`` test_marked_sample_discarded; ``test_top_timing`` CoreClockPaused
    * - TR-5
      - A ``PPS`` command during a pulse, or one whose ``P`` already lies behind the count. The
        specification did not say whether the pulse is cut or whether such a ``P`` ever fires (it

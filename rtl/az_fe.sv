@@ -57,6 +57,11 @@ module az_fe
   localparam int unsigned INPUTS_W = $clog2(ACQ_MAX_MS * MS_INPUTS + 1);
   localparam int unsigned HALF_COUNT_W = COUNT_W / 2;
   localparam int unsigned HALF_PHASE_W = PHASE_W / 2;
+  localparam int unsigned GROUP_W = $clog2(DECIMATION);
+  localparam int unsigned CAUSE_W = 3;
+  localparam int unsigned CAUSE_FE_RESET = 0;
+  localparam int unsigned CAUSE_EMPTY = 1;
+  localparam int unsigned CAUSE_FULL = 2;
 
   typedef struct packed {
     logic     lost_before;
@@ -151,7 +156,7 @@ module az_fe
   logic ran_q;
   logic ran_d;
   logic discontinuity;
-  logic [2:0] discontinuity_cause;
+  logic [CAUSE_W-1:0] discontinuity_cause;
 
   assign slot_due = (state_q == SEQ_ALIGN && core_level >= LEVEL_W'(FE_START_LEVEL))
       || (state_q == SEQ_RUN && phase_q == LAST_PHASE);
@@ -193,13 +198,13 @@ module az_fe
           if (core_empty) begin
             state_d = SEQ_FLUSH;
             discontinuity = 1'b1;
-            discontinuity_cause[1] = 1'b1;
+            discontinuity_cause[CAUSE_EMPTY] = 1'b1;
           end else begin
             core_pop = 1'b1;
             if (core_entry.lost_before) begin
               state_d = SEQ_FLUSH;
               discontinuity = 1'b1;
-              discontinuity_cause[2] = 1'b1;
+              discontinuity_cause[CAUSE_FULL] = 1'b1;
             end
           end
         end
@@ -214,7 +219,7 @@ module az_fe
       core_pop = 1'b0;
     end else if (state_q == SEQ_IDLE && ran_q) begin
       discontinuity = 1'b1;
-      discontinuity_cause[0] = 1'b1;
+      discontinuity_cause[CAUSE_FE_RESET] = 1'b1;
     end
   end
 
@@ -241,8 +246,9 @@ module az_fe
   logic slot_take;
   logic slot_present;
 
+  // Discard the sample marked by a refused push, whose slot start only realigns the sequencer
   assign slot_take = core_pop && (state_q != SEQ_FLUSH);
-  assign slot_present = slot_take && !core_empty;
+  assign slot_present = slot_take && !core_empty && !(state_q == SEQ_RUN && core_entry.lost_before);
 
   function automatic logic signed [SAMPLE_W-1:0] saturate(logic signed [SAMPLE_W+1:0] value);
     if (value > 7) begin
@@ -368,7 +374,7 @@ module az_fe
 
   // Report discontinuities
   logic discontinuity_q;
-  logic [2:0] discontinuity_cause_q;
+  logic [CAUSE_W-1:0] discontinuity_cause_q;
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
@@ -435,8 +441,8 @@ module az_fe
 
   assign capture_pending = (capture_state_q != CAPTURE_IDLE);
   assign reset_abort = fe_in_reset_o && capture_pending;
-  assign discontinuity_abort = discontinuity_q && (discontinuity_cause_q[2:1] != '0) &&
-      capture_pending;
+  assign discontinuity_abort = discontinuity_q
+      && (discontinuity_cause_q[CAUSE_FULL:CAUSE_EMPTY] != '0) && capture_pending;
   assign capture_abort = reset_abort || discontinuity_abort;
 
   // Take the slot's sample once the time base has counted it
@@ -633,7 +639,7 @@ module az_fe
   end
 
   // Sum groups of five input samples
-  logic [2:0] group_q;
+  logic [GROUP_W-1:0] group_q;
   group_sum_t sum_i_q;
   group_sum_t sum_q_q;
   logic sum_valid_q;
@@ -645,9 +651,9 @@ module az_fe
       sum_q_q <= '0;
       sum_valid_q <= 1'b0;
     end else begin
-      sum_valid_q <= s5_valid_q && group_q == 3'(DECIMATION - 1) && !capture_abort;
+      sum_valid_q <= s5_valid_q && group_q == GROUP_W'(DECIMATION - 1) && !capture_abort;
       if (s5_valid_q) begin
-        group_q <= (group_q == 3'(DECIMATION - 1)) ? '0 : group_q + 1'b1;
+        group_q <= (group_q == GROUP_W'(DECIMATION - 1)) ? '0 : group_q + 1'b1;
         sum_i_q <= ((group_q == '0) ? '0 : sum_i_q) + group_sum_t'(s5_i_q);
         sum_q_q <= ((group_q == '0) ? '0 : sum_q_q) + group_sum_t'(s5_q_q);
       end
