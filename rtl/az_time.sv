@@ -90,6 +90,7 @@ module az_time
   logic [EPOCH_NUMBER_W-1:0] epoch_serial_q;
   logic [EPOCH_NUMBER_W-1:0] epoch_number_q;
   logic [COUNT_W-1:0] epoch_count_q;
+  logic epoch_catch_up_q;
 
   logic pps_enable_q;
   logic [COUNT_W-1:0] pps_next_q;
@@ -105,6 +106,7 @@ module az_time
   logic pps_rise_armed_q;
   logic pps_fall_armed_q;
   logic pps_fall_due_q;
+  logic pps_catch_up_q;
   logic pps_q;
 
   logic take_sample;
@@ -145,15 +147,11 @@ module az_time
   logic pps_rise_take;
   logic pps_fall_take;
   logic [SLOT_PHASE_W-1:0] pps_phase;
-  logic [31:0] pps_period;
-  logic [15:0] pps_width;
 
   assign epoch_mark = take_sample && (epoch_cfg_valid_i ? epoch_setting_match : epoch_match_q);
   assign pps_rise_take = take_sample && (pps_cfg_valid_i ? pps_setting_match : pps_rise_match_q);
   assign pps_fall_take = take_sample && !pps_cfg_valid_i && pps_fall_match_q;
   assign pps_phase = pps_cfg_valid_i ? pps_cfg_i.phase : pps_phase_q;
-  assign pps_period = pps_cfg_valid_i ? pps_cfg_i.period : pps_period_q;
-  assign pps_width = pps_cfg_valid_i ? pps_cfg_i.width : pps_width_q;
 
   // Emit the token
   logic token_valid_q;
@@ -189,9 +187,11 @@ module az_time
       epoch_advance_q <= 1'b0;
       epoch_serial_q  <= '0;
       epoch_number_q  <= '0;
-      epoch_count_q   <= '0;
+      epoch_count_q    <= '0;
+      epoch_catch_up_q <= 1'b0;
     end else begin
-      epoch_advance_q <= 1'b0;
+      epoch_advance_q  <= 1'b0;
+      epoch_catch_up_q <= 1'b0;
 
       // Record every marked sample
       if (epoch_mark) begin
@@ -204,15 +204,20 @@ module az_time
         epoch_next_q   <= epoch_cfg_i.first;
         epoch_period_q <= epoch_cfg_i.period;
         epoch_serial_q <= '0;
+
+        // Step past a first sample marked on arrival a cycle later, to keep the add off the
+        // setting's input path
         if (epoch_mark) begin
-          epoch_partial_q <= add_low(epoch_cfg_i.first, epoch_cfg_i.period);
-          epoch_advance_q <= 1'b1;
-          epoch_serial_q  <= EPOCH_NUMBER_W'(1);
+          epoch_serial_q   <= EPOCH_NUMBER_W'(1);
+          epoch_catch_up_q <= 1'b1;
         end
       end else if (take_sample && epoch_match_q) begin
         epoch_partial_q <= add_low(epoch_next_q, epoch_period_q);
         epoch_advance_q <= 1'b1;
         epoch_serial_q  <= epoch_serial_q + 1'b1;
+      end else if (epoch_catch_up_q) begin
+        epoch_partial_q <= add_low(epoch_next_q, epoch_period_q);
+        epoch_advance_q <= 1'b1;
       end else if (epoch_advance_q) begin
         epoch_next_q <= add_high(epoch_partial_q);
       end
@@ -237,9 +242,11 @@ module az_time
       pps_rise_armed_q  <= 1'b0;
       pps_fall_armed_q  <= 1'b0;
       pps_fall_due_q    <= 1'b0;
+      pps_catch_up_q    <= 1'b0;
       pps_q             <= 1'b0;
     end else begin
-      pps_advance_q <= 1'b0;
+      pps_advance_q  <= 1'b0;
+      pps_catch_up_q <= 1'b0;
 
       // Cut a pulse in progress and drop an armed edge of the old schedule
       if (pps_cfg_valid_i) begin
@@ -260,10 +267,15 @@ module az_time
       // Look for the fall once the rise is taken, not once the output is high, because with
       // phase 12 the output rises in the cycle that compares the next sample
       if (pps_rise_take) begin
-        pps_rise_armed_q  <= 1'b1;
-        pps_fall_due_q    <= 1'b1;
-        pps_partial_q     <= add_low(count, COUNT_W'(pps_period));
-        pps_end_partial_q <= add_low(count, COUNT_W'(pps_width));
+        pps_rise_armed_q <= 1'b1;
+        pps_fall_due_q   <= 1'b1;
+        pps_catch_up_q   <= pps_cfg_valid_i;
+      end
+
+      // Step a rise taken on arrival a cycle later, to keep the adds off the setting's input path
+      if ((take_sample && pps_rise_match_q && !pps_cfg_valid_i) || pps_catch_up_q) begin
+        pps_partial_q     <= add_low(pps_next_q, COUNT_W'(pps_period_q));
+        pps_end_partial_q <= add_low(pps_next_q, COUNT_W'(pps_width_q));
         pps_advance_q     <= 1'b1;
       end
 
