@@ -9,7 +9,7 @@ plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-1
 review of the feature-complete block, and each of them held against the RTL as it then stood,
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
 transforms, and both held. Rows KI-1 to KI-3 come from the known issues of the finished block, and
-each held against the RTL as it then stood. Rows TR-1 to TR-5 come from a review of the block before
+each held against the RTL as it then stood. Rows TR-1 to TR-6 come from a review of the block before
 tape-out, and each held against the RTL as it then stood.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
@@ -379,3 +379,11 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - ``time_schedules`` test_pps_command_cuts_pulse; ``host``
        test_dispatch::test_schedule_first_sample_rule; ``model``
        test_model_block::test_pps_command_cuts_pulse, test_time_base_first_samples
+   * - TR-6
+     - The Gray pointers and the word of the sample FIFO were false paths, so after layout nothing
+       bounded the skew between pointer bits or the word against the pointer that covers it.
+     - medium
+     - They are bounded by one period of the reading clock, with clock latency left out and no
+       hold check. Only the reset crossings into the reset synchronizers stay cut. The layout
+       report times each direction of the crossing.
+     - ``make pnr UNIT=az_fe PNR_CORES=2`` (crossings met at both corners, no constraint gap)

@@ -66,6 +66,9 @@ Checks
    * - worst setup and hold slack, slow and fast corner
      - None is negative. Paths are timed on parasitics extracted from the routed wires, with
        propagated clocks, and include recovery and removal of the asynchronous resets.
+   * - bounded crossings, slow and fast corner
+     - In a unit with both clocks, the worst path from each clock into the other is timed and
+       its slack is not negative.
    * - constraint gaps
      - The timer finds no unclocked register, no port without a minimum or maximum delay, no
        unconstrained endpoint and no combinational loop.
@@ -104,6 +107,8 @@ The folder of each unit holds these results, below ``build/pnr/<unit>/``:
      - every figure of the checks, and the misses
    * - ``flow/reports/asap7/azurite/base/pnr_worst_<setup|hold>_<WC|BC>.txt``
      - the worst path of each check at each corner
+   * - ``flow/reports/asap7/azurite/base/pnr_crossing_<fe_clk|core_clk>_<WC|BC>.txt``
+     - the worst crossing path from each clock at each corner, in a unit with both clocks
    * - ``flow/reports/asap7/azurite/base/pnr_check_setup.txt``
      - the constraint gaps, by pin
    * - ``flow/results/asap7/azurite/base/6_final.v``, ``6_final.def``, ``6_final.gds``
@@ -121,11 +126,12 @@ corner, including the reset's recovery and removal checks. The wall time is that
 target on a machine shared with other jobs, so it can differ by a factor of two between runs of the
 same size.
 
-Every row is from the current RTL and ``syn/unit.sdc``. Every row but
-those of ``az_time`` and ``az_dma`` is also from the current ``syn/config.mk``, which keeps a halo
-of 4 um round each macro. Those two units were laid out with the former halo of 2 um, and their RTL
-has not changed since. They have no macros, and the flow reads the halo only when a unit has
-macros, so their rows hold for the current configuration too (``az_acq_peak``, which has none
+Every row is from the current RTL and ``syn/unit.sdc``. The crossing exceptions of
+``syn/unit.sdc`` apply only to a unit with a front-end clock, so of these rows only that of ``az_fe``
+depends on them. Every row but that of ``az_dma`` is also from the current ``syn/config.mk``, which
+keeps a halo of 4 um round each macro. ``az_dma`` was laid out with the former halo of 2 um, and its
+RTL has not changed since. It has no macros, and the flow reads the halo only when a unit has
+macros, so its row holds for the current configuration too (``az_acq_peak``, which has none
 either, gave the same cells and slacks at both halos). At 2 um the macro placer set two of the four
 register files of the loop engine's dump queue 2.3 um apart with their pin edges facing, and the
 router ended ``az_loop`` with 367 violations, all at those pins. The same RTL at 4 um routes with
@@ -150,12 +156,12 @@ none.
      - proved, 59 s
      - 231 s
    * - ``make pnr UNIT=az_fe PNR_CORES=2``
-     - 4,666
-     - 5,739 (0)
-     - +333.4, +673.9
-     - +28.4, +15.1
-     - proved, 6 s
-     - 86 s
+     - 4,625
+     - 5,682 (0)
+     - +303.8, +674.5
+     - +28.5, +14.3
+     - proved, 15 s
+     - 231 s
    * - ``make pnr UNIT=az_time``
      - 3,345
      - 4,497 (0)
@@ -269,11 +275,16 @@ values open, so those proofs let the netlist take any value there. The proof of 
 clocks and leaves out the guard against glitches.
 
 ``az_fe`` is timed in both of its clocks. Its front-end side (``fe_clk_i``) is clocked at 13 core
-periods, and the paths between the two clocks are cut only into the synchronizer wrappers and from
-the word of the sample FIFO, as in ``syn/constraints.sdc``. Both reset ports (``fe_rst_ni`` and
-``core_port_rst_ni``) reach the reset synchronizers of both sides of the sample FIFO, and those
-exceptions cut these paths too. The timer finds no constraint gap, and the unit passes ``make
-pnr``.
+periods. The Gray pointers and the word of the sample FIFO are bounded by one period of the clock
+that reads them (1,880 ps into the core clock, 24,440 ps into the front-end clock), with clock
+latency left out and no hold check, as in ``syn/constraints.sdc``. The bound keeps the skew between
+pointer bits below one read period, and it makes a word settle before the write pointer that covers
+it has passed the two synchronizer stages. Both reset ports (``fe_rst_ni`` and ``core_port_rst_ni``)
+reach the reset synchronizers of both sides of the sample FIFO, and only those paths are cut. The
+timer finds no constraint gap. The worst crossing into the core clock is the FIFO word into the DC
+removal accumulator, with 567.7 ps to spare at the slow corner and 1,237.6 ps at the fast corner,
+and the worst into the front-end clock is a read pointer bit, with 24,311.1 ps and 24,381.5 ps
+(``make pnr UNIT=az_fe PNR_CORES=2``).
 
 Every row passes ``make pnr``. The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373
 um and a clock tree of about 300 ps at the slow corner and 180 ps at the fast corner, while the

@@ -80,6 +80,30 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Time the bounded crossings of a unit with both clocks, which the worst slack can hide
+if {[llength [get_clocks -quiet fe_clk]] > 0} {
+  foreach corner $::env(CORNERS) {
+    foreach {from to} {fe_clk core_clk core_clk fe_clk} {
+      set paths [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] \
+        -path_delay max -corner $corner]
+      if {[llength $paths] == 0} {
+        record $channel "crossing_${from}_$corner" missing
+        lappend misses "no timed crossing from $from to $to at $corner"
+        continue
+      }
+      set slack [get_property [lindex $paths 0] slack]
+      record $channel "crossing_${from}_$corner" [format "%.1f ps" $slack]
+      if {$slack < 0} {
+        lappend misses [format "crossing from %s at %s short by %.1f ps" $from $corner \
+          [expr {-$slack}]]
+      }
+      report_checks -from [get_clocks $from] -to [get_clocks $to] -path_delay max \
+        -corner $corner -format full -fields {net fanout} -digits 1 \
+        > $reports/pnr_crossing_${from}_$corner.txt
+    }
+  }
+}
+
 # Check that every register is clocked and every port has both delays
 check_setup -verbose -no_input_delay -no_output_delay -no_clock -unconstrained_endpoints \
   -loops > $reports/pnr_check_setup.txt

@@ -38,13 +38,22 @@ if {[llength $fe_clock_port] > 0} {
   set_input_delay -max [expr {0.30 * $fe_period}] -clock fe_clk $fe_inputs
   set_input_delay -min [expr {0.05 * $fe_period}] -clock fe_clk $fe_inputs
 
-  # Cross between the clocks only into the synchronizer wrappers (instances named u_*_sync). Both
-  # reset ports reach the reset synchronizers of the two sides of the sample FIFO directly, so
-  # these exceptions also cover the reset crossings.
-  set_false_path -from [get_clocks fe_clk] -to [get_cells -hierarchical *_sync.*]
-  set_false_path -from [get_clocks core_clk] -to [get_cells -hierarchical *_sync.*]
+  # Cut the reset crossings into the reset synchronizers (instances named u_*reset*_sync). Both
+  # reset ports reach the reset synchronizers of the two sides of the sample FIFO directly.
+  set_false_path -from [get_clocks fe_clk] -to [get_cells -hierarchical *_reset*_sync.*]
+  set_false_path -from [get_clocks core_clk] -to [get_cells -hierarchical *_reset*_sync.*]
 
-  # The sample FIFO word is read two synchronizer stages after its write, so it is stable by then
-  set_false_path -from [get_clocks fe_clk] -through [get_pins -hierarchical *memory_q*/Q*] \
-    -to [get_clocks core_clk]
+  # Bound the Gray pointers and the sample FIFO word by one period of the reading clock instead of
+  # cutting them. Every pointer bit then reaches its synchronizer within one read period, so the
+  # read side never sees two bits change, and a word settles before the write pointer that covers
+  # it passes the two synchronizer stages. Clock latency is left out and hold is not checked,
+  # because the phase between the clocks is unknown.
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks fe_clk] \
+    -to [get_cells -hierarchical *_wr_gray_sync.*]
+  set_max_delay -ignore_clock_latency $fe_period -from [get_clocks core_clk] \
+    -to [get_cells -hierarchical *_rd_gray_sync.*]
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks fe_clk] \
+    -through [get_pins -hierarchical *memory_q*/Q*] -to [get_clocks core_clk]
+  set_false_path -hold -from [get_clocks fe_clk] -to [get_clocks core_clk]
+  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks fe_clk]
 }
