@@ -116,9 +116,9 @@ The folder of each unit holds these results, below ``build/pnr/<unit>/``:
    * - ``equivalence/run.log``
      - the proof
 
-You can reproduce each row with the command in it. The rows of ``az_codeng``, ``az_dispatch`` and
-of ``az_acq`` with its parts ran with ``PNR_CORES=4`` added, ``az_fe`` and ``az_regs`` on 2 cores
-(``PNR_CORES=2``), and the others on the default 3. Every unit but ``az_acq`` was laid
+You can reproduce each row with the command in it. The rows of ``az_codeng`` and of ``az_acq`` with its
+parts ran with ``PNR_CORES=4`` added, ``az_fe``, ``az_time``, ``az_dispatch`` and ``az_regs`` on 2
+cores (``PNR_CORES=2``), and the others on the default 3. Every unit but ``az_acq`` was laid
 out whole, with the parameters that it has inside the full design. One correlator slice stands for
 all eight, and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of
 every unit is routed, with no router DRC violation. Slacks are the worst over all paths of the
@@ -162,13 +162,13 @@ none.
      - +28.5, +14.3
      - proved, 15 s
      - 231 s
-   * - ``make pnr UNIT=az_time``
-     - 3,345
-     - 4,497 (0)
-     - +121.4, +915.8
-     - +26.2, +15.8
-     - proved, 6 s
-     - 163 s
+   * - ``make pnr UNIT=az_time PNR_CORES=2``
+     - 3,529
+     - 4,728 (0)
+     - +116.1, +852.1
+     - +25.6, +15.7
+     - proved, 10 s
+     - 196 s
    * - ``make pnr UNIT=az_dma``
      - 43,898
      - 64,731 (0)
@@ -183,13 +183,13 @@ none.
      - +58.1, +18.8
      - proved, 59 s
      - 308 s
-   * - ``make pnr UNIT=az_dispatch``
-     - 15,082
-     - 20,555 (3)
-     - +275.2, +564.5
-     - +43.8, +19.0
-     - proved, 16 s
-     - 181 s
+   * - ``make pnr UNIT=az_dispatch PNR_CORES=2``
+     - 15,424
+     - 20,648 (3)
+     - +199.5, +553.4
+     - +35.7, +17.2
+     - proved, 25 s
+     - 336 s
    * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=0"``
      - 62,778
      - 69,784 (29)

@@ -107,8 +107,12 @@ macros, and counters that synthesis merged across pipeline stages.
 The ``az_acq`` row is from the current RTL, with the product's 18-bit parts. Its worst path before
 repair runs from the bin's rate register into the sample feed's phase accumulator.
 
-The dispatcher and the front end meet the clock in the netlist before repair, by 107 ps (``make
-synth-unit UNIT=az_dispatch``, 15,082 cells) and 53 ps (``make synth-unit UNIT=az_fe``, 4,666 cells).
+The front end meets the clock in the netlist before repair by 24 ps (``make synth-unit UNIT=az_fe``,
+4,625 cells). The dispatcher misses it before repair by 134 ps (``make synth-unit
+UNIT=az_dispatch``, 15,424 cells), in the increment of the sample count input that the first-sample
+check of ``EPOCH`` and ``PPS`` compares. The path starts at the input with 30% of the period
+already spent, and the layout of the unit meets the clock with 199.5 ps to spare (``make pnr
+UNIT=az_dispatch PNR_CORES=2``).
 
 Synthesis spends spare time on area, so the slack of a unit that meets the clock ends close to zero.
 The figures show that every path fits the period, not how much margin the logic leaves. In the slice
