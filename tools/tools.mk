@@ -24,6 +24,9 @@ SYNTH_CMD = gatesyn tools/synth.tcl $(1) $(3) $(or $(6),syn/constraints.sdc) $(5
 ASAP7_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
 GATES_SIM_OPTIONS := -nospecify --build-threads=2 --threads=2
 
+# A routed unit is small enough for one thread a job
+ROUTED_SIM_OPTIONS := -nospecify
+
 # Synthesize as SYNTH_CMD does and write the inner stages that guide the equivalence checker: the
 # same words, then the stages folder
 SYNTH_STAGES_CMD = $(subst gatesyn tools/synth.tcl,gatesyn tools/synth_stages.tcl $(7),$(call SYNTH_CMD,$(1),$(2),$(3),$(4),$(5),$(6)))
