@@ -28,6 +28,7 @@ pnr: syn/unit.sdc syn/config.mk pnr/report.tcl $(MACROS)
 	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/flow $(if $(PNR_BOXES),$(PNR_DIR)/lifted $(PNR_DIR)/restored)
 	@date +%s > $(PNR_DIR)/start_time
+	@echo '$(PARAMS)' > $(PNR_DIR)/params.txt
 
 # Read one copy of the sources in synthesis and in the proof, so that edits in rtl/ during
 # the run cannot part the two
