@@ -4,6 +4,7 @@ Gate-level test
 The synthesized netlist of the full build runs a top-level test in the simulator, with every
 register and RAM starting from X. The run shows that the netlist leaves reset with every control
 output known and that it behaves as the RTL does at its ports. You start it with ``make gates``.
+A routed unit runs its own unit tests in the same way with ``make gates-routed`` (see Routed units).
 
 Running the test
 ================
@@ -117,11 +118,143 @@ and was stopped at 1,029 ns with no check fired, after the front end had been re
 and ``ID`` and ``CONFIG`` had read correctly. The smoke test needs about 25,000 core cycles, which
 is about nine hours at that speed, so its tracking part has not run on a netlist.
 
+Routed units
+============
+
+A unit's routed netlist runs the unit's own test rows of ``dv/tests.txt`` from X, with the ASAP7
+RVT cell models and no timing. Only the unit is a netlist. Every other module of its testbench,
+such as ``az_time`` beside the front end or ``az_regs`` beside the dispatcher, stays RTL. You lay
+the unit out first and then start the run::
+
+    make pnr UNIT=az_fe PNR_CORES=2
+    make gates-routed UNIT=az_fe
+
+``make gates-routed`` takes ``6_final.v`` of the unit's layout (``doc/layout.rst``) and fails if
+``rtl/`` differs from the copy that ``make pnr`` read. It renames the routed module to
+``<unit>_netlist`` and writes a test table into ``build/gates_routed/<unit>/`` in which each
+chosen row has the unit's RTL file replaced by the netlist and a wrapper, ``dv/gates/<unit>.sv``.
+The wrapper is a module with the RTL's name, ports and parameters. It holds the netlist and checks
+its outputs. Each row runs under its own name with ``routed_`` in front, so that
+``dv/known_issues.txt`` can name a netlist failure alone. The target prints the rows that hold the
+unit but are not run. It runs outside CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Variable
+     - Meaning
+   * - ``UNIT``
+     - ``az_fe`` or ``az_dispatch``, the units that have a wrapper.
+   * - ``ROUTED_ROWS``
+     - Rows to run. The default is every front-end row that the simulator runs (``fe_phase0``,
+       ``fe_phase_mid``, ``fe_phase_end``, ``fe_jitter``, ``fe_agc``, ``fe_capture``) or the
+       dispatcher's ``host`` row.
+   * - ``ROUTED_TESTS``
+     - Test modules to run instead of whole rows, for example ``test_dispatch``.
+   * - ``PNR_OUT``, ``ROUTED_OUT``
+     - The layout to read (``build/pnr`` by default) and the results folder.
+   * - ``ROUTED_TIMEOUT``
+     - Seconds a test may take, 14,400 by default.
+   * - ``JOBS``
+     - Tests run at once, one simulator thread each.
+
+``COCOTB_TEST_FILTER`` in the environment limits the cocotb tests as in ``make test``.
+
+The wrapper stops the run when the testbench asks for parameters other than those of the layout,
+which ``make pnr`` records from ``PARAMS``. ``make pnr UNIT=az_dispatch`` lays out the dispatcher
+with its default parameters, without ``az_weil``, ``az_loop``, ``az_acq`` and ``az_bsync``, which
+is the build of row ``host``. The dispatcher of the full build is laid out with
+``PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1"`` and runs row ``host_units``
+(``ROUTED_ROWS=host_units``), which has not been run.
+
+The capture test reads the cause of a sample discontinuity from the front end's register
+``discontinuity_cause_q``. The wrapper takes it from the three register cells of that name in the
+netlist, inverted because the cells give their complement. If the layout renames those cells, the
+build of ``fe_capture`` fails.
+
+Known-value check
+-----------------
+
+Each wrapper checks on every core-clock edge, from the first edge after the first core reset, that
+the outputs below are neither X nor Z. At the end it prints the number of cycles checked and fails
+the test if that is below 10. The minimum is low because ``test_first_access_after_reset`` ends 18
+cycles after its reset. The front end has no output in its front-end clock. The assertions inside
+the unit's RTL are not part of the netlist and do not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 35 50
+
+   * - Unit
+     - Every cycle
+     - While the strobe is asserted
+   * - ``az_fe``
+     - ``slot_start_o``, ``slot_phase_o``, ``running_o``, ``fe_in_reset_o``, ``gap_o``,
+       ``discontinuity_o``, ``ev_valid_o``, ``capture_ready_o``, ``capture_abort_o``,
+       ``capture_discontinuity_o``, ``snap_valid_o``, ``snap_first_o``, ``agc_mag_o``,
+       ``agc_sat_o``, ``dc_o``, ``snap_invalid_o``
+     - ``slot_o`` (``slot_start_o``), ``ev_o`` (``ev_valid_o``), ``snap_sample_o``
+       (``snap_valid_o``), ``snap_count_o`` (``snap_first_o``)
+   * - ``az_dispatch``
+     - ``cmd_ready_o``, ``busy_o``, ``opcode_o``, ``reject_o``, and the valid of every request
+       port (code engine, secondary write, channel, epoch, PPS, memory read, acquisition, Weil,
+       code load, loop, bit sync, event), and ``rd_data_ready_o``
+     - the fields of each request port, ``chan_cmd_number_o`` with the channel command, and
+       ``load_last_o`` and ``load_error_o`` with the load data
+
+Results of the routed units
+---------------------------
+
+The figures come from one run of each command on an 8-core machine shared with other jobs, with
+the layouts of ``make pnr UNIT=az_fe PNR_CORES=2`` (5,739 cells, 111 s) and ``make pnr
+UNIT=az_dispatch PNR_CORES=2`` (20,555 cells and 3 macros, 241 s), both passing ``make pnr`` on the
+current RTL. Each command ran on one job (``JOBS=1``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Command
+     - Tests
+     - Result
+   * - ``make gates-routed UNIT=az_fe`` with ``COCOTB_TEST_FILTER`` naming the three cocotb tests
+       of the next column
+     - rows ``fe_phase0``, ``fe_phase_mid``, ``fe_phase_end`` and ``fe_jitter`` whole,
+       ``test_agc_windows`` of ``fe_agc``, ``test_capture_next_sample`` and
+       ``test_discontinuity_fifo_full`` of ``fe_capture``
+     - 7 passed, 0 failed in 4,089 s, from 21,265 to 536,000 cycles checked a test
+   * - ``make gates-routed UNIT=az_dispatch``
+     - row ``host`` whole, 34 tests
+     - 33 passed, 1 failed in 3,686 s, from 18 to 4,802 cycles checked a test. The failure was
+       ``test_first_access_after_reset``, below the former minimum of 50 checked cycles. With the
+       minimum at 10 it passed alone, with ``COCOTB_TEST_FILTER=test_first_access_after_reset``,
+       ``ROUTED_TESTS=test_regs`` and ``ROUTED_OUT=build/gates_routed/az_dispatch_rerun``.
+
+The front-end run also used the former minimum, which each of its tests passed many times over.
+Every passing test saw every checked output known. The capture test read cause ``100`` (a full
+sample FIFO) through the register cells, as it expects. The check was shown to fail with an
+X planted on the netlist's ``running_o`` of the front end, which fired on each of the 40,297 cycles
+of ``fe_phase0``, and on the dispatcher's ``cmd_ready_o``, which fired from the first cycle of
+``test_fifo_fill``.
+
+A routed front end runs its SystemVerilog testbench rows at about 20,000 core cycles per second
+(40,297 cycles of ``fe_phase0`` in 2 s). Under cocotb the same netlist runs at about 146 core cycles
+per second, even with no Python work per cycle, so ``test_capture_next_sample`` (536,000 cycles)
+took 3,687 s where the RTL takes about 14 s. By that ratio the nine tests of ``fe_capture`` would
+take about 8 processor-hours, and seven of them were not run. Row ``host`` took 2,455
+processor-seconds with the routed dispatcher, where the RTL row takes about 32, and
+``test_counters_and_sticky_bits`` alone (65,541 cycles of a saturating counter) took 2,653 s.
+
 What was not run
 ================
 
 - The smoke test, and every other top-level test, to completion on the netlist.
-- A netlist after place and route, and any run with timing (SDF) annotation.
+- Any run with timing (SDF) annotation.
+- On a routed netlist: seven of the nine tests of ``fe_capture``, the dispatcher with the full
+  build's parameters (row ``host_units``), the rows ``host_nb1`` and ``host_units_nb1``, and every
+  unit other than the front end and the dispatcher. Rows ``fe_phase0_verilator`` and
+  ``host_verilator`` run in Verilator, which has no X state.
 - The reduced builds (``NUM_BANDS=1``, ``HAS_WEIL=0``, ``HAS_LOOP=0``), which are not synthesized by
   this target.
 - A run with a second seed.

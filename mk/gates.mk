@@ -1,4 +1,4 @@
-# Gate-level test of the synthesized top
+# Gate-level tests of the synthesized top and of routed units
 
 GATES_OUT := build/gates
 # The smoke test needs about 25,000 core cycles, nine hours at the netlist's speed, so the default is
@@ -39,8 +39,8 @@ $(GATES_OUT)/netlist.f: $(GATES_OUT)/az_top.v tools/tools.mk
 	  echo $(GATES_OUT)/$(TOP)_netlist.v; } > $@
 
 # Unit tests on a routed unit, outside CI, for example make gates-routed UNIT=az_fe after
-# make pnr UNIT=az_fe. Only the unit is a netlist; the rest of its testbench stays RTL.
-ROUTED_OUT = build/gates_routed/$(UNIT)
+# make pnr UNIT=az_fe. Only the unit is a netlist, and the rest of its testbench stays RTL.
+ROUTED_OUT ?= build/gates_routed/$(UNIT)
 ROUTED_TIMEOUT ?= 14400
 ROUTED_ROWS_az_fe := fe_phase0 fe_phase_mid fe_phase_end fe_jitter fe_agc fe_capture
 ROUTED_ROWS_az_dispatch := host

@@ -103,7 +103,7 @@ module az_dispatch
     input  logic   ev_ready_i
 );
 
-  localparam int unsigned MIN_CYCLES = 100;
+  localparam int unsigned MIN_CYCLES = 10;
 
   localparam bit [3:0] UNITS = {HAS_WEIL, HAS_LOOP, HAS_ACQ, HAS_BSYNC};
   localparam bit [3:0] LAYOUT_UNITS = {

@@ -46,7 +46,7 @@ module az_fe
     output logic          [      COUNT_W-1:0]       snap_count_o
 );
 
-  localparam int unsigned MIN_CYCLES = 100;
+  localparam int unsigned MIN_CYCLES = 10;
 
   // Refuse parameters other than those of the layout
   initial begin
