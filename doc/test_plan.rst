@@ -49,7 +49,8 @@ Unit tests
      - Correlator dumps and measurements bit-exact against the channel model: every spacing, BOC,
        secondary codes, multi-period dumps, updates inside a dump, an update written in the cycle
        of its boundary's apply, loop rate writes, secondary phase writes, stop and restart with a
-       refill in flight, a stop just after a boundary, epochs, late start, full dump FIFOs, a smoke
+       refill in flight, a stop just after a boundary, the same stop with the next start right
+       behind it, epochs, late start, full dump FIFOs, a smoke
        test at 8 slices of 13 contexts, and one 20 ms dump of full-scale input whose sums must be
        exact
    * - ``corr_refill_max``

@@ -366,6 +366,66 @@ async def test_stop_after_boundary(dut):
     check_stopped(bench, closing)
 
 
+def restart_after(bench, channel, edge, delay, chips, lead, **kwargs):
+    """Stop a channel in the slot after a boundary and queue its next start right behind the stop,
+    so that the start finds the context idle as soon as the stop has applied."""
+    bench.runs[channel][-1].stop = edge + 1
+    random_start(bench, channel, chips, edge + 1 + lead, lead=lead + 1, **kwargs)
+    issue_start = bench.actions[edge].pop()
+    stop_word = CMD.pack(op=OP_STOP, channel=channel)
+
+    def issue_both():
+        bench.cmd_queue.append(stop_word)
+        issue_start()
+    bench.at(edge, lambda: bench.after(delay, issue_both))
+
+
+@cocotb.test()
+async def test_restart_after_boundary(dut):
+    """A stop in the slot after a boundary, with the next start right behind it, still delivers
+    the dump closed there under the old generation, and the new run starts at sequence 0"""
+    rounds = 5
+    lead = 50
+    bench = make_bench(dut, 22, 300 * rounds + 400)
+    await bench.reset()
+    chips = m_sequence(5, [3])
+    later = {}
+    for c in channel_list(bench):
+        random_start(bench, c, chips, 60 + 3 * c, spacing=7)
+        later[c] = 61 + 3 * c
+
+    # Restart every channel once a round, so that each context sees the stop at cycles 0 to 9 of
+    # the slot over its two slices
+    _, contexts = slice_shape(dut)
+    closing = {c: [] for c in channel_list(bench)}
+    for r in range(rounds):
+        for c in channel_list(bench):
+            edge = bench.boundaries(c, later[c] + 1, later[c] + 400)[1]
+            delay = (2 * r + c // contexts) % 10
+            restart_after(bench, c, edge, delay, chips, lead, spacing=(r + c) % 16)
+            closing[c].append((edge, (bench.gen[c] - 1) & 0xF))
+            later[c] = edge + 1 + lead
+    assert max(later.values()) + 200 < bench.total
+    dut._log.info(f"running {bench.total} samples, {rounds} restarts on each of "
+                  f"{bench.channels} channels")
+    await bench.run()
+    bench.check_branches()
+    for c in channel_list(bench):
+        got, _ = bench.check_channel(c)
+        by_boundary = {d["boundary_count"]: n for n, d in enumerate(got)}
+        for edge, gen in closing[c]:
+            assert edge in by_boundary, f"channel {c}: no dump closed at {edge}"
+            n = by_boundary[edge]
+            assert got[n]["gen"] == gen, \
+                f"channel {c}: dump at {edge} has generation {got[n]['gen']}"
+            following = got[n + 1]
+            assert following["gen"] == (gen + 1) & 0xF and following["seq"] == 0, \
+                f"channel {c}: dump after {edge} is {following['gen']}/{following['seq']}"
+        assert len({d["gen"] for d in got}) == rounds + 1
+        assert bench.status(c)["active"] == 1
+    assert bench.late_pulses == 0 and not bench.events
+
+
 @cocotb.test()
 async def test_refill_maximum(dut):
     """CODE_REFILL_MAX is the longest refill from the slice's request to the window's arrival"""
