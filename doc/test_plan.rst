@@ -90,8 +90,9 @@ Unit tests
      - 20 captured snapshots searched bit-exact against the model in every record field, a 1,023-chip
        code at 8 samples per chip, coh 2 at -9,500 Hz, coh x noncoh = 16, a peak at the circular
        wrap, two signals in one bin, the held snapshot (other band, too few milliseconds), a job
-       rejected at start, the full queue, a reset in mid-job and the spectrum cache refetch after a
-       code RAM write
+       rejected at start, the full queue, a reset in mid-job, and a memory code's cached spectrum
+       reused, then fetched again after a code RAM write between jobs and after one at the start of
+       its spectrum pass
    * - ``acq_directed``, ``acq_directed_budget``
      - Queue level and ``QUEUE_FULL``, rejection at start, segments and bins exactly 8,192 cycles
        apart, back-to-back jobs, cache hit and invalidation, reset in mid-job, captures ended by a

@@ -56,6 +56,10 @@ def code_fields(code):
     return fields
 
 
+def definition(code):
+    return pack(CODE_FIELDS, code_fields(code))
+
+
 def lo_rate_word(hz):
     return round(hz / FS * 2**32) & M32
 
@@ -150,7 +154,10 @@ class Bench:
         self.busy_since_idle = 0
         self.outstanding = 0
         self.requests = 0
+        self.restarts = 0
         self.written_pulse = False
+        self.write_delay = None
+        self.write_at = None
 
     async def start(self):
         dut = self.dut
@@ -213,6 +220,7 @@ class Bench:
 
     def pulse_code_ram_written(self):
         self.written_pulse = True
+        self.model.code_ram_written()
         self.wake.set()
 
     def chips_for(self, cfg_word):
@@ -223,7 +231,7 @@ class Bench:
         return self.code_ram[cfg_word]
 
     def register_code(self, job):
-        self.code_ram[pack(CODE_FIELDS, code_fields(job.code))] = job.chips
+        self.code_ram[definition(job.code)] = job.chips
 
     async def run(self):
         dut = self.dut
@@ -248,7 +256,8 @@ class Bench:
     def quiet(self):
         dut = self.dut
         return not (self.jobs or self.job_valid or self.snap_queue or self.code_rsp
-                    or self.written_pulse or self.held_capture is not None
+                    or self.written_pulse or self.write_at is not None
+                    or self.held_capture is not None
                     or self.held_code_req is not None or self.held_result is not None
                     or int(dut.capture_valid_o.value) or int(dut.code_req_valid_o.value)
                     or int(dut.result_valid_o.value) or self.done.waiting())
@@ -299,6 +308,11 @@ class Bench:
         else:
             dut.code_rsp_valid_i.value = 0
 
+        if self.write_at is not None and self.cycle >= self.write_at:
+            self.dut._log.info("code RAM write %d cycles after the job was accepted",
+                               self.cycle - self.write_at + self.write_delay)
+            self.written_pulse = True
+            self.write_at = None
         dut.code_ram_written_i.value = int(self.written_pulse)
         self.written_pulse = False
         dut.result_ready_i.value = int(rng.random() < self.result_ready_rate)
@@ -314,6 +328,8 @@ class Bench:
             self.sent.append(self.current_job)
             self.outstanding += 1
             self.job_valid = False
+            if self.write_delay is not None:
+                self.write_at = self.cycle + self.write_delay
             self.dut._log.info("job %d accepted at cycle %d", self.current_job.job_id, self.cycle)
 
         # Capture request
@@ -390,6 +406,7 @@ class Bench:
     def answer_code_request(self, word):
         restart = word >> CODE_W
         cfg = word & ((1 << CODE_W) - 1)
+        self.restarts += int(restart)
         if restart or self.code_cfg != cfg:
             if not restart:
                 self.error("a code request changed the definition without restart")
@@ -411,7 +428,14 @@ class Bench:
             self.model.snapshot = acq.Snapshot(job.band, job.snapshot_count, job.ms,
                                                *job.snapshot)
         return self.model.run(job.job_id, job.band, job.coh, job.noncoh, job.first_bin_hz,
-                              job.step_hz, job.bins, job.chips, job.chips_per_ms)
+                              job.step_hz, job.bins, job.chips, job.chips_per_ms,
+                              code_tag=definition(job.code),
+                              in_code_ram=job.code.code_type != codes.CODE_LFSR)
+
+    def cached(self, job):
+        """True when the model holds the job's spectrum, so that the job must request no chips."""
+        tag = (definition(job.code), job.chips_per_ms)
+        return any(entry is not None and entry[0] == tag for entry in self.model.spectra)
 
     async def wait_results(self, count, budget):
         for _ in range(budget // 1000 + 1):
@@ -688,20 +712,41 @@ async def test_reset_in_mid_job(dut):
 
 @cocotb.test()
 async def test_code_ram_write_invalidates_spectrum(dut):
-    """A memory code searched twice is fetched again after the code RAM is written."""
+    """A memory code's spectrum is reused until the code RAM is written. The reloaded code is then
+    fetched again, and a write at the start of that spectrum pass drops the spectrum it builds"""
     bench = await start_bench(dut, 111)
     rng = random.Random(111)
     old = codes.code_chips(codes.gps_ca(5))
     new = codes.code_chips(codes.gps_ca(6))
-    code = codes.mem(9, 1023)
-    first = make_job(bench, rng, 111, code, old, 1023, 0, 500, 1,
-                     signals=[(old, 0.0, 200.0, 48.0), (new, 0.0, 700.0, 48.0)])
-    await run_jobs(bench, [first])
-    requests = bench.requests
-    bench.code_ram[pack(CODE_FIELDS, code_fields(code))] = new
+    memory = codes.mem(9, 1023)
+    signals = [(old, 0.0, 200.0, 48.0), (new, 0.0, 700.0, 48.0)]
+
+    async def search(job_id, chips, hit, capture=False):
+        job = make_job(bench, rng, job_id, memory, chips, 1023, 0, 500, 1,
+                       signals=signals if capture else (), capture=capture)
+        assert bench.cached(job) == hit, f"job {job_id}: the model's cache disagrees with the plan"
+        requests, restarts = bench.requests, bench.restarts
+        await run_jobs(bench, [job], first=len(bench.results))
+        fetched = bench.requests - requests
+        dut._log.info("job %d: %s expected, %d code requests, %d restarts", job_id,
+                      "hit" if hit else "miss", fetched, bench.restarts - restarts)
+        if hit:
+            assert fetched == 0, f"job {job_id}: a cached spectrum fetched chips again"
+        else:
+            assert bench.restarts - restarts == 1 and fetched > 0, \
+                f"job {job_id}: the spectrum pass did not fetch the code once"
+
+    # Cache the spectrum and reuse it
+    await search(111, old, hit=False, capture=True)
+    await search(112, old, hit=True)
+
+    # Reload the slot between jobs, and write again while the next job's spectrum is being built,
+    # three cycles after the job is accepted and one before its first code request
+    bench.code_ram[definition(memory)] = new
     bench.pulse_code_ram_written()
-    second = make_job(bench, rng, 112, code, new, 1023, 0, 500, 1, capture=False)
-    await run_jobs(bench, [second], first=1)
-    dut._log.info("%d code requests before the write, %d after", requests,
-                  bench.requests - requests)
-    assert bench.requests > requests
+    await ClockCycles(dut.core_clk_i, 20)
+    bench.write_delay = 3
+    await search(113, new, hit=False)
+    bench.write_delay = None
+    bench.model.code_ram_written()
+    await search(114, new, hit=False)
