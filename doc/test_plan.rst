@@ -47,12 +47,12 @@ Unit tests
        Gold or single-register codes
    * - ``corr_2x2``, ``corr_full``, ``corr_fullscale``
      - Correlator dumps and measurements bit-exact against the channel model: every spacing, BOC,
-       secondary codes, multi-period dumps, updates inside a dump, an update written in the cycle
-       of its boundary's apply, loop rate writes, secondary phase writes, stop and restart with a
-       refill in flight, a stop just after a boundary, the same stop with the next start right
-       behind it, epochs, late start, full dump FIFOs, a smoke
-       test at 8 slices of 13 contexts, and one 20 ms dump of full-scale input whose sums must be
-       exact
+       secondary codes, multi-period dumps, updates inside a dump, two updates that reach one
+       boundary with their fields merged, an update written in the cycle of its boundary's apply,
+       loop rate writes, secondary phase writes, stop and restart with a refill in flight, a stop
+       just after a boundary, the same stop with the next start right behind it, epochs, late start,
+       full dump FIFOs, a smoke test at 8 slices of 13 contexts, and one 20 ms dump of full-scale
+       input whose sums must be exact
    * - ``corr_refill_max``
      - The correlator's refill maximum at the limits of its field: a refill that wraps the slice's
        cycle count and one that saturates at 0xFFFF

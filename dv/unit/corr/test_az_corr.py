@@ -130,6 +130,37 @@ async def test_update_and_loop_rates(dut):
 
 
 @cocotb.test()
+async def test_updates_meet_at_boundary(dut):
+    """Two updates that reach the same boundary apply together: a field set by both takes the
+    later value, a field set by one keeps it, and the dumps carry the later tag"""
+    bench = make_bench(dut, 23, 1000)
+    await bench.reset()
+    chips = gold31(0x0B)
+    for c in channel_list(bench):
+        random_start(bench, c, chips, 70 + 2 * c, dump_periods=3, spacing=6)
+
+    # Alternate the fields that each update sets, so that every field is set by the second update
+    # on one channel and left to the first on another
+    for c in channel_list(bench):
+        n = bench.quiet(c, 500 + 20 * c, margin=10)
+        if c % 2 == 0:
+            bench.update(c, n - 5, tag=1, carrier_rate=0x0123_4567, spacing=3, dump_periods=1)
+            bench.update(c, n + 5, tag=2, code_rate=RATE - 0x12_3456)
+        else:
+            bench.update(c, n - 5, tag=1, code_rate=RATE + 0x9_8765, dump_periods=5)
+            bench.update(c, n + 5, tag=2, carrier_rate=0x0765_4321 + 0x100 * c, spacing=11 - c,
+                         dump_periods=1)
+    await bench.run()
+    bench.check_branches()
+    for c in channel_list(bench):
+        got, _ = bench.check_channel(c)
+        tags = [d["tag"] for d in got if d["seq"] > 0]
+        assert 1 not in tags, f"channel {c}: a dump carries the earlier tag"
+        assert tags[-1] == 2 and got[-1]["periods"] == 1
+    assert not bench.events
+
+
+@cocotb.test()
 async def test_secondary_phase(dut):
     """A secondary phase from a search and an update of the index close the dump short"""
     bench = make_bench(dut, 14, 3000)
