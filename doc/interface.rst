@@ -177,15 +177,20 @@ front-end clock cannot shorten one.
 
 The sample presented on front-end rising edge t (the edge that samples ``fe_valid_i`` and
 ``fe_sample_i``) has its slot start at the first core clock edge later than t + 42 core cycles, so
-between 42 and 43 core cycles after t (``FE_TO_SLOT``). In silicon a synchronizer can resolve one
-cycle late at the alignment, so the delay is stated to within one core cycle, but it is fixed from the
-alignment until the next reset, and every sample after an alignment has the same delay.
+between 42 and 43 core cycles after t (``FE_TO_SLOT``) in simulation. In silicon a synchronizer can
+resolve one cycle late at the alignment, so the slot can start one core cycle later (up to 44 cycles
+after t), but the delay is fixed from the alignment until the next reset, and every sample after an
+alignment has the same delay.
 
 If the FIFO is empty at a slot start or full at a push, a sample is lost. The sequencer then raises
 ``SAMPLE_DISCONTINUITY``, counts it in ``DISCONTINUITY_COUNT``, empties the FIFO and realigns. The
 event of an empty slot carries the count of the last sample popped before it, the value that
-``SAMPLE_COUNT`` reads until the next sample arrives. This cannot happen with locked clocks and is reported, never hidden. It also ends an acquisition job
-whose capture it meets, with status 3 (`Snapshot capture`_).
+``SAMPLE_COUNT`` reads until the next sample arrives. A push refused by a full FIFO marks the next
+sample that the FIFO takes, and refused pushes in a row mark that one sample only, so they raise one
+event. The samples ahead of the marked one are popped as usual. The marked sample is discarded at its
+slot start, where the event is raised with the count of the last sample popped before it, and the
+FIFO is emptied behind it. This cannot happen with locked clocks and is reported, never hidden. It
+also ends an acquisition job whose capture it meets, with status 3 (`Snapshot capture`_).
 
 Sample numbering
 ================
@@ -451,7 +456,8 @@ Channel registers
      - RO
      - 0
      - [0] active, [4:1] generation, [5] phase lock, [6] code lock, [7] bit sync running,
-       [15:8] update tag, [31:16] C/N0 estimate in units of 1/256 dB-Hz (0 without az_loop)
+       [15:8] update tag that the channel's dumps carry (it changes at the boundary where an
+       update applies), [31:16] C/N0 estimate in units of 1/256 dB-Hz (0 without az_loop)
    * - 0x600 + 4c
      - ``CHAN_LOSS`` (channel c)
      - RC
@@ -1003,7 +1009,8 @@ ARG0 and ARG1 give the sample count ``P`` of the first edge, ARG2 [3:0] the core
 12) within that sample's slot, ARG2 [8] stops the output when set, ARG3 the period in samples (0 means
 40,920,000), ARG4 [15:0] the pulse width in samples (1 to 65,535, below the period). ``pps_o`` rises
 phi + 1 core cycles after the start of the slot of sample ``P`` (`Slot sequencer`_), stays high for
-width samples, and rises again every period. Rejections: ``BAD_ARGUMENT``.
+width samples, and rises again every period. Unless ARG2 [8] is set, a phase above 12, a width of 0
+or a width at or above the period is rejected with ``BAD_ARGUMENT``.
 
 Tracking channels
 *****************

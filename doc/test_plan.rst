@@ -142,7 +142,7 @@ Top-level tests
 ===============
 
 The top-level modules run on ``az_tb`` in the rows of ``dv/tests.txt``. Row ``full`` runs the smoke,
-host, reset and refill modules in the simulator, and row ``full_verilator`` runs the other
+host, reset, refill and random modules in the simulator, and row ``full_verilator`` runs the other
 long modules in Verilator. Rows ``nb1``, ``noweil`` and ``noloop`` run the smoke test on the reduced
 builds, ``noweil_codes`` runs ``test_top_codes`` without az_weil, and ``noloop_firmware`` runs
 ``test_top_firmware`` without az_loop.
@@ -172,9 +172,43 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        mid-record on the dump and events rings, the events ring full during a fault (the
        ``RING_ERROR`` event counted as lost), write-index publication under random backpressure,
        coalescing by count and by timeout
+   * - ``test_top_random``
+     - ``RandomHostTraffic`` runs three phases of constrained-random host traffic on the runner's
+       seed, with a core reset and a front-end reset between them in random order. Each phase
+       draws random busy shares for every AXI4 memory channel and for the host port's responses
+       and requests, then pushes a burst of every opcode with valid and invalid arguments
+       (channel starts ahead of and behind the count, stops, refused updates, loop settings, code
+       and secondary loads with read errors, Legendre builds, acquisition searches and one
+       capture that waits, bit syncs, secondary searches, epochs, PPS and unknown opcodes), with
+       random register writes and read-backs, W1C writes and coalescing settings between pushes.
+       The events ring or the dump ring is held and drained late, and the dump or acquisition ring
+       is disabled in mid-burst. With the events ring held the FIFO must refuse pushes with
+       SLVERR, and after the release it must drain within the sum of the specified preparation
+       and build times plus 64 cycles a command. Every accepted command's outcome (taken, done,
+       rejected with its cause, or a late start) must be one that the block model allows for
+       the dispatch window that the test saw, the counters, ``ERR_STATUS`` bits, ``CMD_STATUS``
+       and the interrupt must agree, every acquisition record and ``ACQ_DONE`` event must equal
+       the model's, every bit sync and search must raise one event, every dump must equal the
+       channel model's, and every missing dump must be counted in ``CHAN_LOSS`` or
+       ``RING_DROP_COUNT``. Stops and updates of running channels are sent with the dispatcher
+       idle. The core reset comes with commands queued and dumps in flight, and no AXI4-Lite
+       handshake or AXI4 request may occur in it or in the four cycles after it. The front-end
+       reset ends the waiting capture with status 2, and a time mark inside it raises no event
    * - ``test_top_timing``
-     - The PPS edge against the front-end edge of its sample at several clock phases, period, width
-       and stop, time-mark capture, and invalid samples without a change of delay
+     - ``PpsFeToSlot`` checks the PPS edge against the front-end edge of its sample at six clock
+       phases. The slot must start at the first core clock edge later than the front-end edge
+       plus 42 core cycles, which the phases of 20 ps and 1,860 ps put 42.99 and 42.01 cycles
+       after that edge. It also checks period, width and stop. ``TimeMarks`` checks time-mark
+       capture to one core cycle, and that a mark during a front-end reset changes neither the
+       ``TIME_MARK`` registers nor ``IRQ_STATUS[6]`` and raises no event. ``SampleGaps`` checks
+       invalid samples without a change of delay.
+       ``CoreClockPaused`` stops the core clock for 24 front-end periods while the front end
+       runs, with channels on both bands and a capture running. The full sample FIFO must give
+       one ``SAMPLE_DISCONTINUITY`` event (word 1 0x4), ``DISCONTINUITY_COUNT`` at 1 and
+       ``ERR_STATUS[2]``, the capture must end with status 3 and the search queued behind it with
+       status 1, as the model gives. The samples are then numbered from the gap counter, the
+       count's lag behind the front end and the PPS delay must show the sequencer realigned, and
+       the channels' dumps on both sides of the loss must equal the model's
    * - ``test_top_reset``
      - Each reset alone in mid-traffic, with one ``SAMPLE_DISCONTINUITY`` event (word 1 0x1) for
        the front-end reset, and the first AXI4-Lite access after each reset at the fifth core clock
@@ -189,8 +223,14 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        update, a short-cycle restart, a secondary wrap and an epoch on one sample, stop and restart
        with a new code, and epoch measurements
    * - ``test_top_load``
-     - 104 channels on 1,023-chip codes at 10.23 Mcps with a dump every period and AXI write-ready
-       held at 25%: no sample skipped and every dump delivered
+     - ``FullLoad`` runs 104 channels on 1,023-chip codes at 10.23 Mcps with a dump every period
+       and AXI write-ready held at 25%: no sample skipped and every dump delivered. ``SpreadLoad``
+       runs 104 channels at the same write-ready with start samples, start chips, code phases,
+       code rates, code lengths (31 to 1,023 chips) and dump lengths spread. In every slice nine
+       channels of seven code lengths close their dumps in one slice pass every 510 chips, two
+       slices on one sample and two on the next two samples, and the other 32 channels close on
+       samples of their own. Every dump must equal the model's, with no loss, late start or
+       skipped sample
    * - ``test_top_acq``
      - ``AcqBand0Session`` pays for one capture of band 0 and runs on it every case that can follow.
        A front-end reset first cuts a capture while a search of the held snapshot waits behind it.
@@ -235,6 +275,20 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        carrier rate at the step. The commanded rate holds until the loop's first write of the
        update's tag, the loop stays locked, and every dump, measurement and ``LOCK`` event is
        bit-exact against the model
+   * - ``test_top_loop_updates``
+     - ``UpdatesWhileTracking`` changes the loops of three channels while they track synthetic
+       signals. One channel takes a carrier rate alone, new settings, a code rate alone, and a
+       bind with a carrier rate that a second bind with a code rate replaces before any dump
+       carries its tag. A second channel takes a bind and an update of both rates on the sample
+       where its dump boundary, a short-cycle restart, its secondary wrap and an epoch coincide,
+       so that its dumps carry the later tag. A third,
+       with two-period dumps and a pilot discriminator, gets its first settings inside a dump
+       and a carrier rate at the next boundary, so that the set applies on a short dump while
+       the reseed waits for a later one. Each command is pushed inside one code period and
+       replayed into the block model, which closes the loops on its own dumps. Every dump,
+       measurement and ``LOCK`` event, and ``CHAN_STATUS`` read after C/N0 windows have ended,
+       must equal the model's, and each commanded rate must hold in the measurements until the
+       loop's first write of the update's tag
    * - ``test_top_secondary``
      - A second ``SECONDARY_SEARCH``, a ``SECONDARY_LOAD`` of the slot and an index past its length
        are refused from the accepted search with apply, while it runs, after its event and after
