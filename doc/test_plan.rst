@@ -119,7 +119,8 @@ Unit tests
      - The worked sequence, constant streams undecided, the trellis against exhaustive search for up
        to 10 bits, seeded 27 dB-Hz trials bit-exact against the model (all 500 under ``make
        bsync-trials``), stops, sequence gaps, the 32 slots, the first-dump rule, the secondary search
-       and its apply, a dump every cycle, and reset in traffic
+       and its apply, the search's first-dump and sequence rules, its event held by the receiver and
+       a stop during its pass, a dump every cycle, and reset in traffic
    * - ``host_units``, ``host_units_nb1``
      - The dispatcher's loop, code RAM, acquisition and bit-sync commands against testbench models
        of the units: checks in order, waits, slot in use, the remainder check of ACQ, and a reset in

@@ -455,3 +455,78 @@ async def reset_in_traffic(dut):
     event = bench.bitsync_events(4)[0]
     assert event["status"] == DECIDED and event["edge"] == 7 and event["signs"] == 0b010, event
     dut._log.info("after a reset in traffic: %s", event)
+
+
+@cocotb.test()
+async def secondary_search_rules(dut):
+    """The search skips dumps closed before its command, keeps its event until the receiver takes
+    it, and ends with status aborted on a sequence gap and on a stop during its pass"""
+    bench = Bench(dut, 10)
+    await bench.start()
+    chips = [bench.rng.randrange(2) for _ in range(1023)]
+    await bench.load_secondary(1, chips)
+
+    # Dumps closed before the command carry the opposite signs, so summing them moves the phase
+    channel, gen, periods, phase = 110, 4, 40, 333
+    signs = [1 - 2 * chips[(phase + k) % len(chips)] for k in range(periods)]
+    now = 20 * MS_SAMPLES + MS_SAMPLES // 2
+    bench.boundary[channel] = now - 3 * MS_SAMPLES - MS_SAMPLES // 2
+    await bench.command(op=BSYNC_OP_SEARCH, channel=channel, gen=gen, sample_count=now, apply=1,
+                        periods=periods, sec_slot=1, sec_length_m1=len(chips) - 1)
+    for sign in signs[:3]:
+        await bench.dump(channel, gen, -6000 * sign, gap=1)
+    await bench.dump(channel, gen, 99, gap=1)
+    assert bench.boundary[channel] > now
+    bench.event.ready_share = 0.0
+    for sign in signs:
+        await bench.dump(channel, gen, 6000 * sign, gap=1)
+    last_boundary = bench.boundary[channel]
+    pass_cycles = len(chips) * (-(-periods // 64) + 1) + 10 + 66 * (16 + 2)
+    await bench.cycles(pass_cycles + 600)
+    assert not bench.events and int(dut.ev_valid_o.value), "the event was not held for its receiver"
+    bench.event.ready_share = 1.0
+    assert await bench.wait_for(lambda: bench.secondary_events(), 100), "no SECONDARY"
+    event = bench.secondary_events()[0]
+    dut._log.info("dumps before the command skipped, event held: %s", event)
+    expected_phase, magnitude = correlate(signs, chips)
+    assert expected_phase == phase
+    assert event["status"] == FOUND and event["phase"] == phase and event["magnitude"] == magnitude
+    assert event["count"] == last_boundary and event["applied"] == 1
+    await bench.wait_for(lambda: bench.phases, 100)
+    assert bench.phases == [dict(channel=channel, gen=gen,
+                                 sec_index=(phase + periods + 1) % len(chips))], bench.phases
+    bench.events.clear()
+    bench.phases.clear()
+
+    # A missing sequence number ends the search
+    channel = 111
+    await bench.command(op=BSYNC_OP_SEARCH, channel=channel, gen=gen, sample_count=0, apply=1,
+                        periods=periods, sec_slot=1, sec_length_m1=len(chips) - 1)
+    for _ in range(10):
+        await bench.dump(channel, gen, 1000, gap=1)
+    bench.seq[channel] += 1
+    await bench.dump(channel, gen, 1000, gap=1)
+    assert await bench.wait_for(lambda: bench.secondary_events(), 500), "no event after a gap"
+    event = bench.secondary_events()[0]
+    dut._log.info("sequence gap: %s", event)
+    assert event["status"] == ABORTED and event["applied"] == 0 and not bench.phases
+    assert event["count"] == bench.boundary[channel]
+    bench.events.clear()
+
+    # A stop after the last dump, while the pass runs
+    channel = 112
+    await bench.command(op=BSYNC_OP_SEARCH, channel=channel, gen=gen, sample_count=0, apply=1,
+                        periods=periods, sec_slot=1, sec_length_m1=len(chips) - 1)
+    await bench.dump(channel, gen, 99, gap=1)
+    for sign in signs:
+        await bench.dump(channel, gen, 6000 * sign, gap=1)
+    await bench.cycles(pass_cycles // 2)
+    assert int(dut.search_busy_o.value) and not bench.events, "the search ended early"
+    await bench.command(op=BSYNC_OP_STOP, channel=channel, gen=gen)
+    assert await bench.wait_for(lambda: bench.secondary_events(), 500), "no event after a stop"
+    event = bench.secondary_events()[0]
+    dut._log.info("stop during the pass: %s", event)
+    assert event["status"] == ABORTED and event["applied"] == 0 and not bench.phases
+    assert event["count"] == bench.boundary[channel]
+    await bench.cycles(2)
+    assert not int(dut.search_busy_o.value)
