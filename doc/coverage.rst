@@ -281,6 +281,39 @@ saturating functions of ``az_fe.sv``, ``az_acq_accum.sv``, ``az_acq_product.sv``
 - single arms of ``az_acq_accum.sv`` (an alignment past its limit), ``az_acq_peak.sv``,
   ``az_loop_filter.sv`` (the frequency error of a pilot channel) and ``az_loop_monitor.sv``.
 
+Four unit tests reach some of these cases. They are not in the totals above, because they were run
+under coverage with their own rows only, by ``make coverage COVERAGE_ROWS="corr_2x2 acq_model
+acq_directed" COVERAGE_JOBS=1`` and ``make coverage COVERAGE_ROWS="bsync_directed bsync_model"
+COVERAGE_JOBS=1``. Each case was uncovered in the same rows without its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Test
+     - Row
+     - Case
+   * - ``test_restart_after_boundary``
+     - ``corr_2x2``
+     - a dump that closes after its context was restarted with a new generation, reached by a stop
+       in the slot after a boundary with the next start queued right behind it
+   * - ``test_updates_meet_at_boundary``
+     - ``corr_2x2``
+     - the rate, spacing and dump-length fields of an update that meets a pending one
+   * - ``test_code_ram_write_invalidates_spectrum``
+     - ``acq_model``
+     - a search that caches the spectrum of a memory code, reached by a code RAM write three cycles
+       after the job is accepted, one cycle before its first code request
+   * - ``secondary_search_rules``
+     - ``bsync_directed``
+     - an abort of the secondary-code search in its pass state, and two arms of its dump checks
+
+The correlator test reaches its case in 5 of its 20 restarts, and it is the stop's cycle within the
+slot that decides which. Neither that test nor the acquisition test checks inside the design that
+its case occurred. The acquisition test relies on the four cycles from a job's acceptance to its
+first code request, so a change of that latency can move its write out of the case. The search's
+abort in its drain state is still not reached.
+
 Differences from the simulator
 ==============================
 
