@@ -55,11 +55,12 @@ Unit tests
        Gold or single-register codes
    * - ``corr_2x2``, ``corr_full``, ``corr_fullscale``
      - Correlator dumps and measurements bit-exact against the channel model: every spacing, BOC,
-       secondary codes, multi-period dumps, updates inside a dump, an update written in the cycle
-       of its boundary's apply, loop rate writes, secondary phase writes, stop and restart with a
-       refill in flight, a stop just after a boundary, epochs, late start, full dump FIFOs, a smoke
-       test at 8 slices of 13 contexts, and one 20 ms dump of full-scale input whose sums must be
-       exact
+       secondary codes, multi-period dumps, updates inside a dump, two updates that reach one
+       boundary with their fields merged, an update written in the cycle of its boundary's apply,
+       loop rate writes, secondary phase writes, stop and restart with a refill in flight, a stop
+       just after a boundary, the same stop with the next start right behind it, epochs, late start,
+       full dump FIFOs, a smoke test at 8 slices of 13 contexts, and one 20 ms dump of full-scale
+       input whose sums must be exact
    * - ``corr_refill_max``
      - The correlator's refill maximum at the limits of its field: a refill that wraps the slice's
        cycle count and one that saturates at 0xFFFF
@@ -98,8 +99,9 @@ Unit tests
      - 20 captured snapshots searched bit-exact against the model in every record field, a 1,023-chip
        code at 8 samples per chip, coh 2 at -9,500 Hz, coh x noncoh = 16, a peak at the circular
        wrap, two signals in one bin, the held snapshot (other band, too few milliseconds), a job
-       rejected at start, the full queue, a reset in mid-job and the spectrum cache refetch after a
-       code RAM write
+       rejected at start, the full queue, a reset in mid-job, and a memory code's cached spectrum
+       reused, then fetched again after a code RAM write between jobs and after one at the start of
+       its spectrum pass
    * - ``acq_directed``, ``acq_directed_budget``
      - Queue level and ``QUEUE_FULL``, rejection at start, segments and bins exactly 8,192 cycles
        apart, back-to-back jobs, cache hit and invalidation, reset in mid-job, captures ended by a
@@ -126,7 +128,8 @@ Unit tests
      - The worked sequence, constant streams undecided, the trellis against exhaustive search for up
        to 10 bits, seeded 27 dB-Hz trials bit-exact against the model (all 500 under ``make
        bsync-trials``), stops, sequence gaps, the 32 slots, the first-dump rule, the secondary search
-       and its apply, a dump every cycle, and reset in traffic
+       and its apply, the search's first-dump and sequence rules, its event held by the receiver and
+       a stop during its pass, a dump every cycle, and reset in traffic
    * - ``host_units``, ``host_units_nb1``
      - The dispatcher's loop, code RAM, acquisition and bit-sync commands against testbench models
        of the units: checks in order, waits, slot in use, the remainder check of ACQ, and a reset in
