@@ -2207,8 +2207,9 @@ Dump record (ring 0, 64 bytes)
    * - 0
      - [15:0] ring sequence, [23:16] type 0x01, [30:24] channel
    * - 1
-     - [3:0] generation, [4] short, [5] long, [6] a previous dump of this channel was lost,
-       [15:8] update tag, [23:16] periods in the dump
+     - [3:0] generation, [4] short, [5] long, [6] the dump before this one in the same run was
+       lost (0 in the first dump after ``CHAN_START``), [15:8] update tag, [23:16] periods in the
+       dump
    * - 2
      - [15:0] channel dump sequence number (0 for the first dump after ``CHAN_START``, counting lost
        dumps too)
