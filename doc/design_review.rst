@@ -9,7 +9,8 @@ plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-1
 review of the feature-complete block, and each of them held against the RTL as it then stood,
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
 transforms, and both held. Rows KI-1 to KI-3 come from the known issues of the finished block, and
-each held against the RTL as it then stood.
+each held against the RTL as it then stood. Row TR-1 comes from a tape-out review of the RTL, and it
+held.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -332,3 +333,13 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        which fails on the former wiring with an assertion of the sample FIFO);
        ``wrap_async_fifo_verilator`` (the FIFO alone from the same start); ``make pnr UNIT=az_fe``
        (the reset crossings fall under the synchronizer exceptions, no constraint gap)
+   * - TR-1
+     - A slice whose measurement FIFO stays full while every context latches on each sample loses
+       measurements faster than the loss port reports them. Its pending count stopped at 65,535,
+       the further losses were dropped, and the count then drained into ``MEAS_LOST_COUNT``, which
+       read fewer losses than occurred.
+     - medium
+     - A loss that finds the pending count full sets an overflow flag. The slice reports it as a
+       loss of its own kind, which sets ``MEAS_LOST_COUNT`` to 0xFFFF_FFFF, and restarts its count.
+     - ``corr_meas_loss`` test_pending_count_saturates (a 4-bit pending count, which failed on the
+       former RTL with 172 reports for 285 losses); ``host`` test_counters_and_sticky_bits

@@ -330,7 +330,10 @@ Global registers
      - ``MEAS_LOST_COUNT``
      - RC
      - 0
-     - Measurement records lost because a slice measurement FIFO was full
+     - Measurement records lost because a slice measurement FIFO was full (saturates at
+       0xFFFF_FFFF). Each slice holds up to 65,535 losses that are not yet counted here. A
+       further loss in that slice sets the count to 0xFFFF_FFFF instead, and the losses that the
+       slice held are not counted again.
    * - 0x070
      - ``TIME_MARK_LO``
      - RO

@@ -62,11 +62,17 @@ Unit tests
    * - ``corr_refill_max``
      - The correlator's refill maximum at the limits of its field: a refill that wraps the slice's
        cycle count and one that saturates at 0xFFFF
+   * - ``corr_meas_loss``
+     - The measurement-loss report of the slices at 2 slices of 13 contexts, built with a 4-bit
+       pending count (``MEAS_LOSS_COUNT_W=4``) so that it fills within twelve epochs instead of the
+       65,535 losses of the shipped width: a group of epochs that must overflow a slice saturates
+       ``MEAS_LOST_COUNT``, and a later group counts exactly
    * - ``host``, ``host_nb1``
      - Register reset values and access types, strobes, latching reads, counters with a clearing
-       read in the same cycle, W1C against a new set, interrupts, the command FIFO, write address
-       and data offered independently, each ring's ``RING_DROP_COUNT`` with drops on one ring at a
-       time, and every dispatcher check and rejection against stubbed units
+       read in the same cycle, a slice's measurement-loss overflow, W1C against a new set,
+       interrupts, the command FIFO, write address and data offered independently, each ring's
+       ``RING_DROP_COUNT`` with drops on one ring at a time, and every dispatcher check and
+       rejection against stubbed units
    * - ``host_verilator``
      - The drop counts with drops on one ring at a time, run in Verilator as well, because the long
        top-level tests run there and rely on its reading of the register block's assertions

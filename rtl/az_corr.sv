@@ -10,6 +10,7 @@ module az_corr
     parameter int unsigned NUM_SLICES = 8,
     parameter int unsigned CONTEXTS_PER_SLICE = 13,
     parameter int unsigned NUM_BANDS = 2,
+    parameter int unsigned MEAS_LOSS_COUNT_W = 16,
     localparam int unsigned NUM_CHANNELS = NUM_SLICES * CONTEXTS_PER_SLICE
 ) (
     input logic core_clk_i,
@@ -181,9 +182,10 @@ module az_corr
   // Build the slices
   for (genvar s = 0; s < NUM_SLICES; s++) begin : gen_slice
     az_corr_slice #(
-        .SLICE_INDEX(s),
-        .CONTEXTS   (C),
-        .NUM_BANDS  (NUM_BANDS)
+        .SLICE_INDEX      (s),
+        .CONTEXTS         (C),
+        .NUM_BANDS        (NUM_BANDS),
+        .MEAS_LOSS_COUNT_W(MEAS_LOSS_COUNT_W)
     ) u_slice (
         .clk_i               (core_clk_i),
         .rst_ni              (core_rst_ni),

@@ -9,6 +9,7 @@ module az_corr_slice
     parameter int unsigned SLICE_INDEX = 0,
     parameter int unsigned CONTEXTS = 13,
     parameter int unsigned NUM_BANDS = 2,
+    parameter int unsigned MEAS_LOSS_COUNT_W = 16,
     localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
 ) (
     input logic clk_i,
@@ -65,7 +66,6 @@ module az_corr_slice
   localparam int unsigned DUMP_FIFO_DEPTH = 16;
   localparam int unsigned MEAS_FIFO_DEPTH = 13;
   localparam int unsigned EVENT_FIFO_DEPTH = 2;
-  localparam int unsigned LOSS_COUNT_W = 16;
   localparam int unsigned CONTEXT_ENTRIES = context_entries(CONTEXTS);
 
   // Context settings
@@ -144,7 +144,9 @@ module az_corr_slice
   logic                                        event_in_valid;
   logic                                        event_in_ready;
   event_t                                      event_in;
-  logic       [              LOSS_COUNT_W-1:0] meas_loss_count_q;
+  logic       [         MEAS_LOSS_COUNT_W-1:0] meas_loss_count_q;
+  logic                                        meas_loss_overflow_q;
+  logic                                        meas_loss_any;
   logic       [                 CHANNEL_W-1:0] meas_loss_channel_q;
   logic       [                     GEN_W-1:0] meas_loss_gen_q;
 
@@ -546,12 +548,20 @@ module az_corr_slice
   // Count measurements lost to a full FIFO
   assign meas_lost = meas_in_valid && !meas_in_ready;
 
+  // A loss that finds the count full sets the overflow flag instead. The overflow report then
+  // stands for every loss still counted, which saturates the host's counter, so the count restarts.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meas_loss_count_q <= '0;
+      meas_loss_overflow_q <= 1'b0;
+    end else if (loss_take_meas && meas_loss_overflow_q) begin
+      meas_loss_count_q <= MEAS_LOSS_COUNT_W'(meas_lost);
+      meas_loss_overflow_q <= 1'b0;
     end else if (meas_lost && !loss_take_meas) begin
       if (meas_loss_count_q != '1) begin
         meas_loss_count_q <= meas_loss_count_q + 1'b1;
+      end else begin
+        meas_loss_overflow_q <= 1'b1;
       end
     end else if (loss_take_meas && !meas_lost) begin
       meas_loss_count_q <= meas_loss_count_q - 1'b1;
@@ -577,9 +587,10 @@ module az_corr_slice
       .index_o  (loss_dump_context)
   );
 
-  assign loss_valid_o   = loss_any_dump || meas_loss_count_q != '0;
+  assign meas_loss_any  = meas_loss_count_q != '0 || meas_loss_overflow_q;
+  assign loss_valid_o   = loss_any_dump || meas_loss_any;
   assign loss_take_dump = loss_ready_i && loss_any_dump;
-  assign loss_take_meas = loss_ready_i && !loss_any_dump && meas_loss_count_q != '0;
+  assign loss_take_meas = loss_ready_i && !loss_any_dump && meas_loss_any;
 
   always_comb begin
     if (loss_any_dump) begin
@@ -589,7 +600,11 @@ module az_corr_slice
           gen: gen[loss_dump_context]
       };
     end else begin
-      loss_o = '{kind: LOSS_MEAS, channel: meas_loss_channel_q, gen: meas_loss_gen_q};
+      loss_o = '{
+          kind: meas_loss_overflow_q ? LOSS_MEAS_OVERFLOW : LOSS_MEAS,
+          channel: meas_loss_channel_q,
+          gen: meas_loss_gen_q
+      };
     end
   end
 

@@ -287,9 +287,10 @@ package az_pkg;
 
   // Loss reports counted per channel
   typedef enum logic [1:0] {
-    LOSS_DUMP      = 2'd0,
-    LOSS_RING_COPY = 2'd1,
-    LOSS_MEAS      = 2'd2
+    LOSS_DUMP          = 2'd0,
+    LOSS_RING_COPY     = 2'd1,
+    LOSS_MEAS          = 2'd2,
+    LOSS_MEAS_OVERFLOW = 2'd3
   } loss_kind_e;
 
   typedef struct packed {

@@ -434,13 +434,15 @@ module az_regs
   // Collect sticky error sources
   logic corr_dump_loss;
   logic corr_meas_loss;
+  logic corr_meas_overflow;
   logic dma_copy_loss;
   logic write_err_status;
   logic write_irq_status;
 
   assign corr_dump_loss = corr_loss_valid_i && corr_loss_i.kind == LOSS_DUMP;
   assign corr_meas_loss = corr_loss_valid_i && corr_loss_i.kind == LOSS_MEAS;
-  assign dma_copy_loss  = dma_loss_valid_i && dma_loss_i.kind == LOSS_RING_COPY;
+  assign corr_meas_overflow = corr_loss_valid_i && corr_loss_i.kind == LOSS_MEAS_OVERFLOW;
+  assign dma_copy_loss = dma_loss_valid_i && dma_loss_i.kind == LOSS_RING_COPY;
 
   always_comb begin
     err_set = '0;
@@ -451,7 +453,7 @@ module az_regs
     err_set[ERR_DUMP_LOST] = corr_dump_loss;
     err_set[ERR_DUMP_COPY_LOST] = dma_copy_loss;
     err_set[ERR_EVENTS_LOST] = events_lost_i;
-    err_set[ERR_MEAS_LOST] = corr_meas_loss;
+    err_set[ERR_MEAS_LOST] = corr_meas_loss || corr_meas_overflow;
     err_set[ERR_RING_WRITE+:NUM_RINGS] = ring_error_i;
     err_set[ERR_LATE_START] = late_start_i;
     err_set[ERR_LOOP_INPUT_LOST] = loop_input_lost_i;
@@ -532,7 +534,9 @@ module az_regs
           discontinuity_count_q, read_discontinuity, discontinuity_i
       );
       events_lost_count_q <= count_next(events_lost_count_q, read_events_lost, events_lost_i);
-      meas_lost_count_q <= count_next(meas_lost_count_q, read_meas_lost, corr_meas_loss);
+      meas_lost_count_q <= corr_meas_overflow ? COUNTER_MAX : count_next(
+          meas_lost_count_q, read_meas_lost, corr_meas_loss
+      );
     end
   end
 
@@ -718,8 +722,9 @@ module az_regs
   `AZ_ASSERT(cmd_held, core_clk_i, core_rst_ni,
              cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o))
 
-  `AZ_ASSERT(corr_loss_kind, core_clk_i, core_rst_ni,
-             corr_loss_valid_i |-> corr_loss_i.kind inside {LOSS_DUMP, LOSS_MEAS})
+  `AZ_ASSERT(
+      corr_loss_kind, core_clk_i, core_rst_ni,
+      corr_loss_valid_i |-> corr_loss_i.kind inside {LOSS_DUMP, LOSS_MEAS, LOSS_MEAS_OVERFLOW})
 
   `AZ_ASSERT(dma_loss_kind, core_clk_i, core_rst_ni,
              dma_loss_valid_i |-> dma_loss_i.kind == LOSS_RING_COPY)

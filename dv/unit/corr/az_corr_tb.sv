@@ -6,6 +6,7 @@ module az_corr_tb
     parameter int unsigned NUM_SLICES = 2,
     parameter int unsigned CONTEXTS_PER_SLICE = 2,
     parameter int unsigned NUM_BANDS = 2,
+    parameter int unsigned MEAS_LOSS_COUNT_W = 16,
     localparam int unsigned CHANNELS = NUM_SLICES * CONTEXTS_PER_SLICE
 ) (
     input  logic                                     core_clk_i,
@@ -57,7 +58,8 @@ module az_corr_tb
   az_corr #(
       .NUM_SLICES        (NUM_SLICES),
       .CONTEXTS_PER_SLICE(CONTEXTS_PER_SLICE),
-      .NUM_BANDS         (NUM_BANDS)
+      .NUM_BANDS         (NUM_BANDS),
+      .MEAS_LOSS_COUNT_W (MEAS_LOSS_COUNT_W)
   ) u_corr (
       .core_clk_i        (core_clk_i),
       .core_rst_ni       (core_rst_ni),

@@ -56,6 +56,7 @@ CHAN_OP_UPDATE = 2
 LOSS_DUMP = 0
 LOSS_RING_COPY = 1
 LOSS_MEAS = 2
+LOSS_MEAS_OVERFLOW = 3
 
 CODE_CFG = [("code_type", 2), ("boc", 2), ("sec_enable", 1), ("sec_slot", 2), ("a_stages", 5),
             ("b_stages", 5), ("b_enable", 1), ("length", 17), ("a_taps", 17), ("a_init", 17),

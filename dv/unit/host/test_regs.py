@@ -254,6 +254,16 @@ async def test_counters_and_sticky_bits(dut):
     assert err == (1 << ERR_MEAS_LOST) | (1 << ERR_DUMP_LOST) | (1 << ERR_DUMP_COPY_LOST), hex(err)
     await env.write(ERR_STATUS, 0xFFFFFFFF)
 
+    # A slice's overflow report saturates the measurement-loss count until it is read
+    for kind, repeats in [(LOSS_MEAS, 2), (LOSS_MEAS_OVERFLOW, 1), (LOSS_MEAS, 3)]:
+        dut.corr_loss_i.value = pack(dict(kind=kind, channel=5, gen=1), LOSS)
+        await pulse_cycles(dut, dut.corr_loss_valid_i, repeats)
+    await ClockCycles(dut.core_clk_i, 2)
+    assert await env.read(MEAS_LOST_COUNT) == 0xFFFFFFFF
+    assert await env.read(MEAS_LOST_COUNT) == 0
+    assert await env.read(ERR_STATUS) == 1 << ERR_MEAS_LOST
+    await env.write(ERR_STATUS, 0xFFFFFFFF)
+
     # Per-ring write errors, late start and lost inputs
     for ring in range(4):
         await env.pulse(dut.ring_error_i, 1 << ring)
