@@ -9,8 +9,8 @@ plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-1
 review of the feature-complete block, and each of them held against the RTL as it then stood,
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
 transforms, and both held. Rows KI-1 to KI-3 come from the known issues of the finished block, and
-each held against the RTL as it then stood. Row TR-1 comes from a tape-out review of the RTL, and it
-held.
+each held against the RTL as it then stood. Rows TR-1 and TR-2 come from a tape-out review of the RTL,
+and both held.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -343,3 +343,10 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        loss of its own kind, which sets ``MEAS_LOST_COUNT`` to 0xFFFF_FFFF, and restarts its count.
      - ``corr_meas_loss`` test_pending_count_saturates (a 4-bit pending count, which failed on the
        former RTL with 172 reports for 285 losses); ``host`` test_counters_and_sticky_bits
+   * - TR-2
+     - The code engine shares its context RAM port and its response register by cycle parity,
+       which holds only while the LFSR jump has an even number of stages. ``STEPS_PER_STAGE`` of
+       32 (one stage) puts every write-back on an issue slot.
+     - low
+     - Elaboration fails with an error for a stage count that is not even.
+     - ``make lint`` and ``make elab`` (the shipped value of 4 elaborates)

@@ -410,10 +410,17 @@ module az_codeng
     end
   end
 
-  // Share the context RAM port. A pass writes back 11 cycles after its issue slot, so every write
-  // falls between two issue slots and never meets a read.
+  // Share the context RAM port. A pass writes back 3 + 32 / STEPS_PER_STAGE cycles after its
+  // issue slot (11 at four steps a stage), so every write falls between two issue slots and never
+  // meets a read.
   assign ram_enable = issue_valid || wb_write_q;
   assign ram_addr   = wb_write_q ? wb_channel_q : issue_tag.channel;
+
+  // Check the jump depth. An odd stage count would put write-backs on issue slots, where they meet
+  // a read, and LFSR responses between them, where they meet Weil responses in one register.
+  if ((HALF_CHIPS / STEPS_PER_STAGE) % 2 != 0) begin : gen_depth_check
+    $error("az_codeng: 32 / STEPS_PER_STAGE must be even to keep write-backs off issue slots");
+  end
 
   az_ram_1p #(
       .WIDTH($bits(code_context_t)),
@@ -644,13 +651,24 @@ module az_codeng
   `AZ_ASSERT(known_code_type, core_clk_i, core_rst_ni,
              cmd_valid_i && cmd_i.op == CODENG_SETUP |-> cmd_i.cfg.code_type != 2'd3)
 
-  `AZ_ASSERT(
-      table_setup_in_range, core_clk_i, core_rst_ni,
-      cmd_valid_i && cmd_i.op == CODENG_SETUP && cmd_i.cfg.code_type != CODE_LFSR |-> cmd_i.cfg.length >= 2 && cmd_i.first_chip < cmd_i.cfg.length)
+`ifndef SYNTHESIS
+  // Name the setup ranges
+  logic setup_offered;
+  logic setup_length_ok;
+  logic setup_stages_ok;
+
+  assign setup_offered = cmd_valid_i && cmd_i.op == CODENG_SETUP;
+  assign setup_length_ok = cmd_i.cfg.length >= 2 && cmd_i.first_chip < cmd_i.cfg.length;
+  assign setup_stages_ok = cmd_i.cfg.a_stages >= 2 && 32'(cmd_i.cfg.a_stages) <= LFSR_W &&
+      cmd_i.cfg.b_stages >= 2 && 32'(cmd_i.cfg.b_stages) <= LFSR_W;
+
+  `AZ_ASSERT(table_setup_in_range, core_clk_i, core_rst_ni,
+             setup_offered && cmd_i.cfg.code_type != CODE_LFSR |-> setup_length_ok)
 
   `AZ_ASSERT(
       setup_in_range, core_clk_i, core_rst_ni,
-      cmd_valid_i && cmd_i.op == CODENG_SETUP && cmd_i.cfg.code_type == CODE_LFSR |-> cmd_i.cfg.a_stages >= 2 && 32'(cmd_i.cfg.a_stages) <= LFSR_W && cmd_i.cfg.b_stages >= 2 && 32'(cmd_i.cfg.b_stages) <= LFSR_W && cmd_i.cfg.length >= 2 && cmd_i.first_chip < cmd_i.cfg.length)
+      setup_offered && cmd_i.cfg.code_type == CODE_LFSR |-> setup_length_ok && setup_stages_ok)
+`endif
 
   `AZ_ASSERT(read_on_issue_slot, core_clk_i, core_rst_ni, issue_valid |-> issue_slot_q)
 
