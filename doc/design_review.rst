@@ -9,8 +9,8 @@ plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-1
 review of the feature-complete block, and each of them held against the RTL as it then stood,
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
 transforms, and both held. Rows KI-1 to KI-3 come from the known issues of the finished block, and
-each held against the RTL as it then stood. Rows TR-1 and TR-2 come from a tape-out review of the RTL,
-and both held.
+each held against the RTL as it then stood. Rows TR-1 to TR-3 come from a tape-out review of the RTL.
+TR-1 and TR-2 held, and TR-3 did not.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -350,3 +350,11 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - low
      - Elaboration fails with an error for a stage count that is not even.
      - ``make lint`` and ``make elab`` (the shipped value of 4 elaborates)
+   * - TR-3
+     - A refill is accepted only while Weil credits remain, so LFSR channels wait behind Weil
+       windows held in az_weil.
+     - low
+     - None needed. Window reads have priority on the code RAM, so az_weil returns a credit at
+       least every five cycles, and the coupling is now stated in the specification.
+     - ``weil`` test_lfsr_behind_weil_windows (LFSR refills raised behind 101 Weil requests
+       during a build, worst latency 311 cycles against 1,456)

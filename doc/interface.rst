@@ -1167,6 +1167,14 @@ cycle. A window takes at most five word reads, two for each term and one for the
 table when a term wraps. With 104 channels on Weil codes at 10.23 Mcps, every window refill meets its
 deadline while a load or a build runs.
 
+A refill must arrive within 28 chips of its request, 1,456 core cycles at 10.23 Mcps. Weil and
+memory windows in az_weil hold credits of the code engine, which accepts no refill while six are
+held, whatever the code type of the refill. An LFSR channel can therefore wait behind the Weil
+channels. Because window reads never wait for the RAM and a window takes at most five reads,
+az_weil answers the windows that it holds at a rate of at least one every five cycles, after a
+latency of a few tens of cycles. An LFSR refill with every other channel ahead of it therefore
+still arrives well within the deadline.
+
 Secondary codes
 ===============
 

@@ -116,7 +116,8 @@ Unit tests
        wrap, windows that read five code RAM words at the Legendre wrap of primes 67, 131 and 4,099,
        memory codes under load backpressure, read errors, the acquisition code port for LFSR,
        Weil and memory codes, a restart with a Weil refill in flight, 104 Weil channels at 10.23 Mcps
-       during a build and a load with the worst refill latency, and a reset in mid-build
+       during a build and a load with the worst refill latency, LFSR refills raised behind 101
+       Weil requests during a build, and a reset in mid-build
    * - ``loop_directed``
      - Rates before settings, short dumps skipped, the tag rule, generation discard, lock events and
        C/N0, every dump taken at full rate, queue-full losses, reset in mid-traffic and rate-port

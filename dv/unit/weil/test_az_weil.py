@@ -560,6 +560,59 @@ async def test_full_load_with_build_and_load(dut):
 
 
 @cocotb.test()
+async def test_lfsr_behind_weil_windows(dut):
+    """LFSR refills share the Weil credits, so they wait behind Weil windows, within the deadline.
+
+    In every round the Weil channels raise their requests first and the LFSR channels last, in
+    the same cycle, while a table is built. Each LFSR request then waits for every Weil window.
+    """
+    bench = await start_weil_bench(dut)
+    rng = random.Random(31)
+    p = 10223
+    await bench.build(0, p)
+    lfsr_channels = [12, 51, 103]
+    for channel in range(104):
+        if channel in lfsr_channels:
+            code = codes.gps_ca(channel % 32 + 1)
+            first_chip = rng.randrange(1023)
+        else:
+            code = codes.weil(p, rng.randrange(1, p), rng.randrange(p), table_slot=0)
+            first_chip = rng.randrange(p + 7)
+        await bench.start_code(channel, code, first_chip=first_chip)
+    dut._log.info(f"{104 - len(lfsr_channels)} Weil and {len(lfsr_channels)} LFSR channels set up")
+
+    # Raise aligned bursts, one every 32 chips of 4 samples, while a build runs
+    period = HALF_CHIPS * SAMPLES_PER_CHIP * SLOT_CYCLES
+    order = [c for c in range(104) if c not in lfsr_channels] + lfsr_channels
+    build = cocotb.start_soon(bench.build(100, 16381))
+    raised = []
+    for round_ in range(4):
+        start = bench.cycle
+        for channel in order:
+            bench.request(channel)
+        raised += [(channel, start) for channel in lfsr_channels]
+        while bench.cycle < start + period:
+            await FallingEdge(dut.core_clk_i)
+        assert not any(bench.outstanding(c) for c in range(104)), f"round {round_} not answered"
+    await build
+    await bench.drain()
+    bench.check()
+
+    # Time each LFSR refill from its request to its response
+    lfsr_latencies = []
+    for channel, start in raised:
+        answered = min(cycle for cycle, rsp in bench.responses
+                       if rsp["channel"] == channel and cycle > start)
+        lfsr_latencies.append(answered - start)
+    worst = max(lfsr_latencies)
+    dut._log.info(f"{len(lfsr_latencies)} LFSR refills behind {len(order) - len(lfsr_channels)} "
+                  f"Weil windows, worst latency {worst} cycles, deadline {REFILL_DEADLINE}")
+    assert min(lfsr_latencies) > 2 * (len(order) - len(lfsr_channels)), \
+        "an LFSR refill went ahead of the Weil requests raised before it"
+    assert worst <= REFILL_DEADLINE
+
+
+@cocotb.test()
 async def test_reset_in_traffic(dut):
     """A reset during a build and refills; a build sent in the first cycle after it works."""
     bench = await start_weil_bench(dut)
