@@ -332,10 +332,10 @@ whose top level ``az_acq`` starts from random values in ``acq_model``) has a cop
      - 431 s
    * - ``acq_directed_budget``, ``acqfft_inverse``, ``bsync_directed``, ``corr_fullscale``,
        ``fe_agc``, ``fe_phase0``, ``saturate``, ``time_epoch``, ``wrap_async_fifo``,
-       ``wrap_fifo_depth5``, ``wrap_fifo_ram_flops``, ``wrap_pulse_sync``, ``wrap_ram_macro``,
-       ``wrap_regfile_flops`` and ``wrap_skid``
+       ``wrap_fifo_depth5``, ``wrap_fifo_ram_flops``, ``wrap_ram_macro``, ``wrap_regfile_flops``
+       and ``wrap_skid``, with a wrapper row since removed
      - every test, as its unit's shortest job
-     - 31 passed
+     - 31 passed, 2 of them in the removed row
      - 132 s
    * - ``host``
      - the unit's shortest job, the ``test_ring_drops`` module
@@ -404,10 +404,10 @@ start.
 The Verilator rows ran with ``make coverage COVERAGE_ROWS="..." COVERAGE_JOBS=1``, whose initial
 state is random by default. The front-end and FIFO rows (``fe_phase0``, ``fe_phase_mid``,
 ``fe_phase_end``, ``fe_jitter``, ``fe_agc``, ``fe_capture``, ``time_epoch``, ``wrap_async_fifo``,
-``wrap_fifo_depth5``, ``wrap_fifo_depth4``, ``wrap_fifo_ram_flops``, ``wrap_fifo_ram_macro`` and
-``wrap_pulse_sync``) ran the way that target runs them, with ``VERILATOR_COVERAGE=1 python3
-dv/run_tests.py --hook dv/verilator.py --seed N``, where the seed also seeds Verilator's random
-start. Their coverage data was not merged or reported.
+``wrap_fifo_depth5``, ``wrap_fifo_depth4``, ``wrap_fifo_ram_flops`` and ``wrap_fifo_ram_macro``,
+with the wrapper row since removed) ran the way that target runs them, with
+``VERILATOR_COVERAGE=1 python3 dv/run_tests.py --hook dv/verilator.py --seed N``, where the seed
+also seeds Verilator's random start. Their coverage data was not merged or reported.
 
 Those runs found three causes of assertion reports at the first edges, one in the RTL and two in
 the testbenches:

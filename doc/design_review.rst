@@ -9,8 +9,8 @@ plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-1
 review of the feature-complete block, and each of them held against the RTL as it then stood,
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
 transforms, and both held. Rows KI-1 to KI-3 come from the known issues of the finished block, and
-each held against the RTL as it then stood. Rows TR-1 to TR-3 come from a tape-out review of the RTL.
-TR-1 and TR-2 held, and TR-3 did not.
+each held against the RTL as it then stood. Rows TR-1 to TR-4 come from a tape-out review of the
+RTL. TR-1, TR-2 and TR-4 held, and TR-3 did not.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -358,3 +358,9 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        least every five cycles, and the coupling is now stated in the specification.
      - ``weil`` test_lfsr_behind_weil_windows (LFSR refills raised behind 101 Weil requests
        during a build, worst latency 311 cycles against 1,456)
+   * - TR-4
+     - The toggle pulse synchronizer gave a spurious pulse when one side was reset alone with the
+       toggle at 1, and no unit used it.
+     - low
+     - The module, its test row and its mentions were removed.
+     - ``make lint`` and ``make elab``

@@ -20,8 +20,7 @@ Unit tests
      - What they check
    * - ``wrap_*``
      - Asynchronous FIFO with each side reset alone in mid-traffic, synchronous and RAM-backed FIFOs,
-       skid buffer, RAM and register-file wrappers against a Python memory, macro selection, pulse
-       synchronizer
+       skid buffer, RAM and register-file wrappers against a Python memory, macro selection
    * - ``fe_phase0``, ``fe_phase_mid``, ``fe_phase_end``, ``fe_jitter``
      - Front end and time base: every sample reaches its slot in order, the sample-to-slot delay at
        three clock phases and under 150 ps of front-end jitter, random invalid samples, DC removal

@@ -2,7 +2,6 @@
 rtl/az_ram_pkg.sv
 rtl/az_sync.sv
 rtl/az_reset_sync.sv
-rtl/az_pulse_sync.sv
 rtl/az_ram_1p.sv
 rtl/az_ram_1r1w.sv
 rtl/az_fifo.sv
