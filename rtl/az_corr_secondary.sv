@@ -50,6 +50,7 @@ module az_corr_secondary
 
   localparam int unsigned CHANNEL_BASE = SLICE_INDEX * CONTEXTS;
   localparam int unsigned SET = 4;
+  localparam int unsigned SET_COUNT_W = $clog2(SET) + 1;
 
   // Chips of periods q-1, q, q+1 and q+2, lowest first
   typedef logic [SET-1:0] chip_set_t;
@@ -80,8 +81,8 @@ module az_corr_secondary
   index_set_t                       engine_index_q;
   chip_set_t                        engine_chip_q;
   chip_set_t                        engine_valid_q;
-  logic       [                2:0] engine_issued_q;
-  logic       [                2:0] engine_received_q;
+  logic       [    SET_COUNT_W-1:0] engine_issued_q;
+  logic       [    SET_COUNT_W-1:0] engine_received_q;
   logic                             engine_done;
   logic                             engine_begin;
   logic                             engine_issue;
@@ -121,7 +122,7 @@ module az_corr_secondary
   // Start the engine for a channel start or a pending phase
   assign engine_begin  = (start_i && start_enable_i) || fetch_i;
   // Duplicate indices of a short code fill several chips with one answer, so count answers
-  assign engine_done   = engine_busy_q && (engine_received_q == 3'(SET));
+  assign engine_done   = engine_busy_q && (engine_received_q == SET_COUNT_W'(SET));
   assign rsp_to_engine = engine_busy_q && (sec_rsp_context_i == engine_context_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -202,7 +203,7 @@ module az_corr_secondary
 
   assign req_load = !req_valid_q || sec_req_ready_i;
   assign engine_issue = req_load && engine_busy_q && !engine_prepare_q &&
-      (engine_issued_q < 3'(SET));
+      (engine_issued_q < SET_COUNT_W'(SET));
   assign prefetch_issue = req_load && !engine_issue && prefetch_any;
 
   az_corr_rr #(
@@ -232,7 +233,7 @@ module az_corr_secondary
     if (engine_issue) begin
       req_q.channel <= CHANNEL_W'(CHANNEL_BASE) + CHANNEL_W'(engine_context_q);
       req_q.slot    <= engine_slot_q;
-      req_q.index   <= engine_index_q[engine_issued_q[1:0]];
+      req_q.index   <= engine_index_q[engine_issued_q[SET_COUNT_W-2:0]];
     end else if (prefetch_issue) begin
       req_q.channel <= CHANNEL_W'(CHANNEL_BASE) + CHANNEL_W'(prefetch_context);
       req_q.slot    <= slot_q[prefetch_context];
