@@ -249,12 +249,12 @@ none.
      - proved, 38 s
      - 354 s
    * - ``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
-     - 70,868
-     - 81,625 (9)
-     - +135.8, +746.8
-     - +48.2, +15.4
-     - proved, 77 s
-     - 559 s
+     - 71,033
+     - 81,447 (9)
+     - +197.6, +751.7
+     - +50.3, +13.6
+     - proved, 143 s
+     - 838 s
    * - ``make pnr UNIT=az_loop``
      - 70,678
      - 95,045 (25)

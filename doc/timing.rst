@@ -55,9 +55,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - Cells (registers)
    * - ``az_corr_slice``, one slice of 13 contexts
      - ``make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
-     - -137 ps
-     - +23 ps
-     - 70,868 (19,843)
+     - -139 ps
+     - +55 ps
+     - 71,033 (19,844)
    * - ``az_codeng``
      - ``make synth-unit UNIT=az_codeng``
      - -25 ps
