@@ -171,12 +171,12 @@ none.
      - proved, 56 s
      - 492 s
    * - ``make pnr UNIT=az_regs``
-     - 26,092
-     - 35,398 (7)
-     - +290.3, +537.9
-     - +58.1, +18.8
-     - proved, 59 s
-     - 308 s
+     - 26,047
+     - 34,963 (7)
+     - +290.7, +572.0
+     - +57.7, +16.0
+     - proved, 58 s
+     - 438 s
    * - ``make pnr UNIT=az_dispatch``
      - 15,082
      - 20,555 (3)
