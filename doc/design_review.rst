@@ -9,8 +9,8 @@ plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-1
 review of the feature-complete block, and each of them held against the RTL as it then stood,
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
 transforms, and both held. Rows KI-1 to KI-3 come from the known issues of the finished block, and
-each held against the RTL as it then stood. Rows TR-1 to TR-6 come from a review of the block before
-tape-out, and each held against the RTL as it then stood.
+each held against the RTL as it then stood. Rows TR-1 to TR-10 come from a review of the block
+before tape-out. Each of them held against the RTL as it then stood, except TR-9, which did not.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -387,3 +387,34 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        hold check. Only the reset crossings into the reset synchronizers stay cut. The layout
        report times each direction of the crossing.
      - ``make pnr UNIT=az_fe PNR_CORES=2`` (crossings met at both corners, no constraint gap)
+   * - TR-7
+     - A slice whose measurement FIFO stays full while every context latches on each sample loses
+       measurements faster than the loss port reports them. Its pending count stopped at 65,535,
+       the further losses were dropped, and the count then drained into ``MEAS_LOST_COUNT``, which
+       read fewer losses than occurred.
+     - medium
+     - A loss that finds the pending count full sets an overflow flag. The slice reports it as a
+       loss of its own kind, which sets ``MEAS_LOST_COUNT`` to 0xFFFF_FFFF, and restarts its count.
+     - ``corr_meas_loss`` test_pending_count_saturates (a 4-bit pending count, which failed on the
+       former RTL with 172 reports for 285 losses); ``host`` test_counters_and_sticky_bits
+   * - TR-8
+     - The code engine shares its context RAM port and its response register by cycle parity,
+       which holds only while the LFSR jump has an even number of stages. ``STEPS_PER_STAGE`` of
+       32 (one stage) puts every write-back on an issue slot.
+     - low
+     - Elaboration fails with an error for a stage count that is not even.
+     - ``make lint`` and ``make elab`` (the shipped value of 4 elaborates)
+   * - TR-9
+     - A refill is accepted only while Weil credits remain, so LFSR channels wait behind Weil
+       windows held in az_weil.
+     - low
+     - None needed. Window reads have priority on the code RAM, so az_weil returns a credit at
+       least every five cycles, and the coupling is now stated in the specification.
+     - ``weil`` test_lfsr_behind_weil_windows (LFSR refills raised behind 101 Weil requests
+       during a build, worst latency 311 cycles against 1,456)
+   * - TR-10
+     - The toggle pulse synchronizer gave a spurious pulse when one side was reset alone with the
+       toggle at 1, and no unit used it.
+     - low
+     - The module, its test row and its mentions were removed.
+     - ``make lint`` and ``make elab``

@@ -330,7 +330,10 @@ Global registers
      - ``MEAS_LOST_COUNT``
      - RC
      - 0
-     - Measurement records lost because a slice measurement FIFO was full
+     - Measurement records lost because a slice measurement FIFO was full (saturates at
+       0xFFFF_FFFF). Each slice holds up to 65,535 losses that are not yet counted here. A
+       further loss in that slice sets the count to 0xFFFF_FFFF instead, and the losses that the
+       slice held are not counted again.
    * - 0x070
      - ``TIME_MARK_LO``
      - RO
@@ -1177,6 +1180,14 @@ three low bits of the word address, and a write waits only for a read of its own
 cycle. A window takes at most five word reads, two for each term and one for the first word of the
 table when a term wraps. With 104 channels on Weil codes at 10.23 Mcps, every window refill meets its
 deadline while a load or a build runs.
+
+A refill must arrive within 28 chips of its request, 1,456 core cycles at 10.23 Mcps. Weil and
+memory windows in az_weil hold credits of the code engine, which accepts no refill while six are
+held, whatever the code type of the refill. An LFSR channel can therefore wait behind the Weil
+channels. Because window reads never wait for the RAM and a window takes at most five reads,
+az_weil answers the windows that it holds at a rate of at least one every five cycles, after a
+latency of a few tens of cycles. An LFSR refill with every other channel ahead of it therefore
+still arrives well within the deadline.
 
 Secondary codes
 ===============

@@ -20,8 +20,7 @@ Unit tests
      - What they check
    * - ``wrap_*``
      - Asynchronous FIFO with each side reset alone in mid-traffic, synchronous and RAM-backed FIFOs,
-       skid buffer, RAM and register-file wrappers against a Python memory, macro selection, pulse
-       synchronizer
+       skid buffer, RAM and register-file wrappers against a Python memory, macro selection
    * - ``fe_phase0``, ``fe_phase_mid``, ``fe_phase_end``, ``fe_jitter``
      - Front end and time base: every sample reaches its slot in order, the sample-to-slot delay at
        three clock phases and under 150 ps of front-end jitter, random invalid samples, DC removal
@@ -64,12 +63,18 @@ Unit tests
    * - ``corr_refill_max``
      - The correlator's refill maximum at the limits of its field: a refill that wraps the slice's
        cycle count and one that saturates at 0xFFFF
+   * - ``corr_meas_loss``
+     - The measurement-loss report of the slices at 2 slices of 13 contexts, built with a 4-bit
+       pending count (``MEAS_LOSS_COUNT_W=4``) so that it fills within twelve epochs instead of the
+       65,535 losses of the shipped width: a group of epochs that must overflow a slice saturates
+       ``MEAS_LOST_COUNT``, and a later group counts exactly
    * - ``host``, ``host_nb1``
      - Register reset values and access types, strobes, latching reads, counters with a clearing
-       read in the same cycle, W1C against a new set, interrupts, the command FIFO, write address
-       and data offered independently, each ring's ``RING_DROP_COUNT`` with drops on one ring at a
-       time, every dispatcher check and rejection against stubbed units, and the first sample of
-       ``EPOCH`` and ``PPS`` at every slot phase and against running slots
+       read in the same cycle, a slice's measurement-loss overflow, W1C against a new set,
+       interrupts, the command FIFO, write address and data offered independently, each ring's
+       ``RING_DROP_COUNT`` with drops on one ring at a time, every dispatcher check and rejection
+       against stubbed units, and the first sample of ``EPOCH`` and ``PPS`` at every slot phase and
+       against running slots
    * - ``host_verilator``
      - The drop counts with drops on one ring at a time, run in Verilator as well, because the long
        top-level tests run there and rely on its reading of the register block's assertions
@@ -114,7 +119,8 @@ Unit tests
        wrap, windows that read five code RAM words at the Legendre wrap of primes 67, 131 and 4,099,
        memory codes under load backpressure, read errors, the acquisition code port for LFSR,
        Weil and memory codes, a restart with a Weil refill in flight, 104 Weil channels at 10.23 Mcps
-       during a build and a load with the worst refill latency, and a reset in mid-build
+       during a build and a load with the worst refill latency, LFSR refills raised behind 101
+       Weil requests during a build, and a reset in mid-build
    * - ``loop_directed``
      - Rates before settings, short dumps skipped, the tag rule, generation discard, lock events and
        C/N0, every dump taken at full rate, queue-full losses, reset in mid-traffic and rate-port
