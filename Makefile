@@ -7,7 +7,6 @@ JOBS ?= 2
 TESTS ?=
 TEST_FLAGS ?=
 RANDOM_START_SEED ?= 1
-RANDOM_START := $(if $(RANDOM_START_SEED),--random-start $(RANDOM_START_SEED))
 CI_TIMES := build/ci_stage_times.txt
 TOP := az_top
 DESIGN := rtl/az_top.f
@@ -32,10 +31,11 @@ ci:
 	@mkdir -p build
 	@rm -f $(CI_TIMES)
 	@failed=""; total=0; \
-	for stage in lint test elab mutants; do \
+	for stage in lint test elab coverage mutants; do \
 	  start=$$(date +%s); times > build/ci_times.txt; before=$$($(CPU_SECONDS)); \
 	  case $$stage in lint|elab) parallel=-j$(JOBS);; *) parallel=;; esac; \
-	  $(MAKE) --no-print-directory -k $$parallel $$stage MUTANT_JOBS=$(JOBS) || failed="$$failed $$stage"; \
+	  case $$stage in coverage) target=coverage-report;; *) target=$$stage;; esac; \
+	  $(MAKE) --no-print-directory -k $$parallel $$target MUTANT_JOBS=$(JOBS) || failed="$$failed $$stage"; \
 	  times > build/ci_times.txt; cpu=$$(( $$($(CPU_SECONDS)) - before )); total=$$(( total + cpu )); \
 	  echo "$$stage $$(( $$(date +%s) - start )) s, CPU $$cpu s" >> $(CI_TIMES); \
 	done; \
@@ -60,18 +60,28 @@ lint-docs: $(DESIGN) $(MACROS)
 	@echo "lint: reference documents"
 	$(PYTHON) dv/check_docs.py --build build/check_docs
 
-# Rows that run in Verilator: the long top-level tests, because the simulator takes about six
-# times as long on the full top level (tools/README.rst); the register tests whose assertions sit in
-# generate loops, so that both simulators check them; and a front-end and a sample FIFO test from
-# Verilator's random initial state, which gives every synchronizer a random start value
+# Rows that run in Verilator, which counts their line, branch and cover-point coverage: the long
+# top-level tests, because the simulator takes about six times as long on the full top level
+# (tools/README.rst); the register tests whose assertions sit in generate loops, so that both
+# simulators check them; and a front-end and a sample FIFO test, which stand for the random-start
+# copies of their rows
 VERILATOR_HOOK := dv/verilator.py
 VERILATOR_ROWS := full_verilator host_verilator fe_phase0_verilator wrap_async_fifo_verilator
 ROW_HOOKS := $(foreach r,$(VERILATOR_ROWS),--row-hook $(r)=$(VERILATOR_HOOK))
 
+# Unit rows that the simulator runs only in part: their shortest job and every catching test of a
+# planted fault, so that make mutants finds its clean runs. The simulator takes about 3.5 times as
+# long as Verilator on them, and their random-start copies run them whole in Verilator
+PARTIAL_ROWS := acq_directed acq_model loop_model
+
+# Every unit row runs again whole in Verilator from its random initial state, and the full build's
+# smoke, host and reset modules in the simulator from random two-state values, as rows named
+# ROW:rand, unless RANDOM_START_SEED is empty (dv/run_tests.py random_rows gives the rule)
+RANDOM_START := $(if $(RANDOM_START_SEED),--random-start $(RANDOM_START_SEED) \
+  --random-hook $(VERILATOR_HOOK) $(addprefix --partial-row ,$(PARTIAL_ROWS)))
+
 # Run every unit and top-level test, the longest jobs first, with the formal proofs beside them
-# unless TESTS names what to run. Each unit's shortest job, the cheapest further unit rows whole,
-# and the full build's smoke, host and reset modules run again from a random start state as rows
-# named ROW:rand, unless RANDOM_START_SEED is empty (dv/run_tests.py random_rows gives the rule)
+# unless TESTS names what to run
 test: $(DESIGN) $(MACROS) dv/tb/tb.f
 	$(PYTHON) dv/run_tests.py --hook $(SIM_HOOK) $(ROW_HOOKS) --jobs $(JOBS) $(RANDOM_START) \
 	  $(if $(TESTS),,$(FORMAL_ALSO)) $(TEST_FLAGS) $(TESTS)

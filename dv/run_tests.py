@@ -40,13 +40,9 @@ SPLIT_SECONDS = 120
 UNKNOWN_BUILD_SECONDS = 20
 UNKNOWN_JOB_SECONDS = 600
 
-# Take further unit rows whole from the random start within this many CPU seconds by the timing
-# table, each build counted as RANDOM_BUILD_SECONDS, since a unit builds in under a second.
-# With today's table this takes every unit row but acq_directed (about 760 s, whose top level has a
-# copy through acq_model), and with the top-level host module it adds about 600 s to make test,
-# which keeps a CI run within its 2.5 processor-hours
-RANDOM_ROWS_SECONDS = 320
-RANDOM_BUILD_SECONDS = 2
+# Planted faults, whose catching tests a row that runs only in part keeps
+MUTANTS = os.path.join(ROOT, "dv", "mutants", "mutants.rst")
+CATCHING = re.compile(r"^     - ([\w:]+) (\w+::\w+|\(testbench\))\s*$")
 
 # Print each test module's tests as cocotb discovers them, with the skip flag
 LIST_TESTS = """
@@ -370,8 +366,13 @@ def build_row(row, hook, args):
     with open(sources, "w") as listing:
         listing.write("\n".join(words) + "\n")
 
-    # Find the design under the testbench, whose modules start from random values
-    if row.get("random_start") == "design":
+    # Start every variable from random values, or find the design under the testbench, whose
+    # modules start from random values
+    if row.get("random_start") == "whole":
+        row["random_start"] = (None, args.random_start)
+        say(f"[{row['name']}] starting every variable from random values, seed "
+            f"{args.random_start}")
+    elif row.get("random_start") == "design":
         modules = design_modules(row["top"], sources)
         if not modules:
             return None, f"no module of rtl/ found in {row['top']} to start from random values"
@@ -459,6 +460,7 @@ class Run:
         self.jobs_total = 0
         self.measured = {}
         self.results = {}
+        self.rows = []
 
     def hook_for(self, row):
         return self.row_hooks.get(row["name"], self.hook)
@@ -500,6 +502,7 @@ class Run:
 
     def add_row(self, row, modules):
         name = row["name"]
+        self.rows.append(name)
         longest = max(self.module_estimate(name, module_name(m)) for m in modules)
         build_estimate = UNKNOWN_BUILD_SECONDS
         sources = {}
@@ -530,8 +533,9 @@ class Run:
                           self.module_estimate(row["name"], name), after=[build],
                           then=lambda result: self.report(row, name, None, result))
 
-        if module == "-" or row["top"] == "-" or row.get("random_job") == name \
-                or not self.split(row["name"], name):
+        keep = row.get("keep_jobs")
+        if module == "-" or row["top"] == "-" or (keep is not None and name in keep) \
+                or (keep is None and not self.split(row["name"], name)):
             add_whole()
             return
 
@@ -542,7 +546,7 @@ class Run:
                 add_whole()
                 return
             for full_name, test, skip in tests:
-                if row.get("random_job") and row["random_job"] != f"{name}::{test}":
+                if keep is not None and f"{name}::{test}" not in keep:
                     continue
                 if self.user_filter is not None:
                     if not re.search(self.user_filter, full_name):
@@ -634,6 +638,8 @@ class Run:
         for full, passed, detail, test_seconds in outcomes:
             self.results[f"{row['name']} {full}"] = {
                 "passed": passed, "detail": detail, "log": os.path.relpath(log_path, ROOT),
+                "hook": self.hook_for(row).NAME,
+                "known": self.known_reason(row, full) if passed is False else None,
                 "seconds": round(seconds if test else test_seconds + overhead, 1)}
         if bad:
             return
@@ -647,7 +653,7 @@ class Run:
             self.measured[(row["name"], name)] = cpu
 
 
-def record_times(path, run, every_row):
+def record_times(path, run, every_row, partial=()):
     """Merge the jobs just measured into the timing table."""
     times = {} if every_row else dict(run.times)
     for row, job in run.measured:
@@ -658,10 +664,11 @@ def record_times(path, run, every_row):
                 del times[key]
     times.update(run.measured)
 
-    # Run a module whole again once its tests together take less than the split threshold
+    # Run a module whole again once its tests together take less than the split threshold, but
+    # for the partial rows, which keep some of their tests
     split = {}
     for (row, job), seconds in times.items():
-        if "::" in job:
+        if "::" in job and row not in partial:
             split.setdefault((row, job.split("::")[0]), []).append((job, seconds))
     for (row, name), tests in split.items():
         if sum(s for _, s in tests) < SPLIT_SECONDS:
@@ -683,52 +690,42 @@ def base_row(name):
     return name.split(":")[0]
 
 
-def row_seconds(row, times):
-    """A row's CPU seconds by the timing table with one build, or None if a module is missing."""
-    seconds = RANDOM_BUILD_SECONDS
-    for module in row_modules(row):
-        name = module_name(module)
-        jobs = [s for (r, j), s in times.items()
-                if r == row["name"] and (j == name or j.startswith(name + "::"))]
-        if not jobs:
-            return None
-        seconds += sum(jobs)
-    return seconds
+def catching_jobs(path=MUTANTS):
+    """Rows and jobs (module::test) that the planted faults name as their catching tests."""
+    jobs = set()
+    if os.path.exists(path):
+        with open(path) as table:
+            for line in table:
+                found = CATCHING.match(line)
+                if found:
+                    jobs.add((found.group(1), found.group(2)))
+    return jobs
 
 
-def random_rows(rows, times, skipped=()):
+def shortest_job(row, times):
+    """The job of a row that the timing table gives as its shortest, or None."""
+    jobs = [(seconds, job) for (name, job), seconds in times.items() if name == row]
+    return min(jobs)[1] if jobs else None
+
+
+def same_run(first, second):
+    return all(first[key] == second[key] for key in ("top", "sources", "modules", "params"))
+
+
+def random_rows(rows, random_hook_rows=()):
     """Random-start copies of the rows, named ROW:rand.
 
-    For every unit top level, the row and job that the timing table gives as its shortest run,
-    since a random start shows itself in the reset and the first cycles after it. Then further unit
-    rows whole, so that more of the unit rows start from random values: the rows that no copy
-    holds yet, cheapest first by the timing table with RANDOM_BUILD_SECONDS for each build, for
-    as long as their sum stays within RANDOM_ROWS_SECONDS. A row missing from the table is not
-    taken. Of the top-level rows, the full build's RANDOM_TOP_MODULES run whole. Rows in skipped
-    (those that another simulator runs) get no copy, because the copy would run in this one."""
-    units = [row for row in rows if row["top"] not in ("-", "az_tb") and row["name"] not in skipped]
-    shortest = {}
-    for row in units:
-        jobs = [(seconds, job) for (name, job), seconds in times.items() if name == row["name"]]
-        seconds, job = min(jobs) if jobs else (float(UNKNOWN_JOB_SECONDS), None)
-        if row["top"] not in shortest or seconds < shortest[row["top"]][0]:
-            shortest[row["top"]] = (seconds, row, job)
-    chosen = [(row, job) for _, row, job in shortest.values()]
-
-    # Add whole rows, cheapest first, within the budget
-    held = {row["name"] for row, _ in chosen}
-    costs = [(row_seconds(row, times), index, row) for index, row in enumerate(units)
-             if row["name"] not in held]
-    spent = 0.0
-    for seconds, _, row in sorted((c for c in costs if c[0] is not None), key=lambda c: c[:2]):
-        if spent + seconds > RANDOM_ROWS_SECONDS:
-            break
-        spent += seconds
-        chosen.append((row, None))
-
+    Every unit row runs whole as a copy in the random-start hook (Verilator), whose initial state
+    is random, unless a row that already runs in that hook is the same run (random_hook_rows).
+    The full build's RANDOM_TOP_MODULES run as a copy in the main hook, with the design under
+    test in random two-state values."""
+    units = [row for row in rows if row["top"] not in ("-", "az_tb")]
+    verilator = [row for row in rows if row["name"] in random_hook_rows]
+    chosen = [row for row in units if row["name"] not in random_hook_rows
+              and not any(same_run(row, v) for v in verilator)]
     top = [row for row in rows if row["name"] == RANDOM_TOP_ROW]
-    return [dict(row, name=row["name"] + ":rand", random_start="design", random_job=job)
-            for row, job in chosen] \
+    return [dict(row, name=row["name"] + ":rand", random_start="whole", random_hook=True)
+            for row in chosen] \
         + [dict(row, name=row["name"] + ":rand", random_start="design", top_level=True)
            for row in top]
 
@@ -754,11 +751,18 @@ def main():
     parser.add_argument("--also", action="append", default=[], metavar="NAME: COMMAND",
                         help="a shell command to run in the same pool, passing on exit 0")
     parser.add_argument("--random-start", type=int, metavar="SEED",
-                        help="also run each unit's shortest job by the timing table, the cheapest "
-                        f"further unit rows whole within {RANDOM_ROWS_SECONDS} CPU seconds, and "
-                        + ", ".join(RANDOM_TOP_MODULES) + " of the " + RANDOM_TOP_ROW +
-                        " row, with the design started from random two-state values drawn from"
-                        " SEED, as rows named ROW:rand")
+                        help="also run every unit row whole in the --random-hook from its random "
+                        "initial state, and " + ", ".join(RANDOM_TOP_MODULES) + " of the "
+                        + RANDOM_TOP_ROW + " row with the design in random two-state values, "
+                        "both drawn from SEED, as rows named ROW:rand")
+    parser.add_argument("--random-hook", metavar="HOOK",
+                        help="simulator hook module of the unit rows' random-start copies")
+    parser.add_argument("--partial-row", action="append", default=[], metavar="ROW",
+                        help="with --random-start, run only the row's shortest job by the timing "
+                        "table and the jobs that a planted fault names as its catching test, "
+                        "since the row's random-start copy runs it whole")
+    parser.add_argument("--only-hook", metavar="HOOK",
+                        help="run only the rows that go to this simulator hook module")
     args = parser.parse_args()
     started = time.time()
     for number in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
@@ -771,22 +775,43 @@ def main():
         if not name or not path:
             sys.exit(f"--row-hook takes ROW=HOOK, not '{word}'")
         row_hooks[name] = load_hook(path)
-    takes_start = "random_start" in inspect.signature(hook.run).parameters
-    if args.random_start is not None and not takes_start:
-        sys.exit(f"{args.hook} cannot start the design from random values")
+    random_hook = load_hook(args.random_hook) if args.random_hook else None
+    for each in (hook, random_hook):
+        if args.random_start is not None and each is not None \
+                and "random_start" not in inspect.signature(each.run).parameters:
+            sys.exit(f"{each.__file__} cannot start the design from random values")
+    if args.random_start is not None and random_hook is None:
+        sys.exit("--random-start needs --random-hook for the unit rows")
     COCOTB.update(python=cocotb_config("--python-bin"), libpython=cocotb_config("--libpython"),
                   entry=cocotb_config("--pygpi-entry-point"))
     digest = source_digest()
     rows = load_table(args.table)
 
-    # Add the random-start rows: each unit's shortest job, the cheapest further unit rows, and
-    # the full build's smoke, host and reset modules
+    # Add the random-start rows: every unit row whole in the random-start hook, and the full
+    # build's smoke, host and reset modules
     times = load_times(args.times)
-    if args.random_start is not None:
-        rows += random_rows(rows, times, set(row_hooks))
     unknown = set(row_hooks) - {row["name"] for row in rows}
     if unknown:
         sys.exit(f"--row-hook names rows that the table lacks: {', '.join(sorted(unknown))}")
+    partial = set(args.partial_row)
+    unknown = partial - {row["name"] for row in rows if row["top"] not in ("-", "az_tb")}
+    if unknown:
+        sys.exit(f"--partial-row names no unit row: {', '.join(sorted(unknown))}")
+    if args.random_start is not None:
+        copies = random_rows(rows, {n for n, h in row_hooks.items() if h is random_hook
+                                    or os.path.samefile(h.__file__, random_hook.__file__)})
+        row_hooks.update({row["name"]: random_hook for row in copies if row.get("random_hook")})
+        copied = {base_row(row["name"]) for row in copies}
+        caught = catching_jobs()
+        for row in rows:
+            if row["name"] in partial and row["name"] in copied:
+                row["keep_jobs"] = {job for name, job in caught if name == row["name"]} \
+                    | {shortest_job(row["name"], times)} - {None}
+        rows += copies
+    if args.only_hook:
+        wanted = os.path.realpath(args.only_hook)
+        rows = [row for row in rows
+                if os.path.realpath(row_hooks.get(row["name"], hook).__file__) == wanted]
     run = Run(args, hook, load_known(args.known), times, row_hooks)
 
     # Refuse test modules that no row runs
@@ -805,9 +830,9 @@ def main():
             modules = [m for m in modules if module_name(m) in RANDOM_TOP_MODULES]
             if not modules:
                 continue
-        elif row.get("random_job"):
+        elif row.get("keep_jobs") is not None:
             modules = [m for m in modules
-                       if module_name(m) == row["random_job"].split("::")[0]] or modules[:1]
+                       if module_name(m) in {j.split("::")[0] for j in row["keep_jobs"]}]
         base = base_row(row["name"])
         if args.only and row["name"] not in args.only and base not in args.only:
             modules = [m for m in modules if module_name(m) in args.only]
@@ -828,10 +853,12 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, "results.json"), "w") as listing:
         json.dump({"sources": digest, "seed": args.seed, "hook": os.path.abspath(args.hook),
-                   "timeout": args.timeout, "filter": run.user_filter, "summary": summary,
-                   "tests": run.results}, listing, indent=1)
+                   "timeout": args.timeout, "filter": run.user_filter, "only": args.only,
+                   "rows": {row: run.hook_for({"name": row}).NAME for row in run.rows},
+                   "summary": summary, "tests": run.results}, listing, indent=1)
     if args.record_times:
-        record_times(args.times, run, not args.only and run.user_filter is None)
+        record_times(args.times, run, not args.only and run.user_filter is None,
+                     {row["name"] for row in rows if row.get("keep_jobs") is not None})
 
     # Summarize
     print(f"ran {run.jobs_run} jobs on {args.jobs} workers in {time.time() - started:.0f} s")

@@ -5,6 +5,7 @@ import fcntl
 import hashlib
 import os
 import re
+import shutil
 import subprocess
 import sys
 
@@ -14,10 +15,8 @@ RTL = os.path.join(ROOT, "rtl") + os.sep
 MAKE_JOBS = os.environ.get("VERILATOR_MAKE_JOBS", "2")
 INITIAL_STATES = {"random": "2", "zero": "0"}
 
-# Count line, branch and cover-point coverage, and let the tests reach every signal, only for
-# make coverage; the test runs see the top level's own signals alone, which lets Verilator
-# inline the design and run several times faster
-COVERAGE = os.environ.get("VERILATOR_COVERAGE") == "1"
+# Count line, branch and cover-point coverage unless told not to
+COVERAGE = os.environ.get("VERILATOR_COVERAGE", "1") == "1"
 
 # Verilator prints each $error, $fatal and failed assertion with a % tag
 ERROR_LINE = re.compile(r"%(Error|Fatal)\b")
@@ -26,13 +25,39 @@ VERILATOR_FLAGS = [
     "--timescale", "1ns/1ps", "--timing", "--assert",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-] + (["--coverage-line", "--coverage-user", "--public-flat-rw"] if COVERAGE else [])
+] + (["--coverage-line", "--coverage-user"] if COVERAGE else [])
 
 # Signals that unit tests force, by top level. Verilator refuses a VPI force on a signal that is
 # not marked forceable, and cocotb drops that error, so the force would silently do nothing
 FORCEABLE = {
     "az_acq": ("fwd_saturated", "inv_saturated"),
 }
+
+# Signals inside the design that tests read, as (module, signal), by top level. Only the top
+# level's own signals are open to the tests otherwise, which lets Verilator inline the design
+# and run several times faster
+PUBLIC = {
+    "az_acq": (("az_acq_feed", "busy_o"), ("az_acq_peak", "candidate_q")),
+    "az_fe_capture_tb": (("az_fe", "discontinuity_cause_q"),),
+    "tb_host": (("az_regs", "ring_drop_count_q"),),
+    "az_corr_tb": (
+        ("az_corr_slice", "refill_req_valid_o"), ("az_corr_slice", "refill_req_ready_i"),
+        ("az_corr_slice", "refill_req_o"), ("az_corr_slice", "refill_rsp_valid_i"),
+        ("az_corr_slice", "refill_rsp_context_i"),
+        ("az_corr_control", "update_write"), ("az_corr_control", "p2_write"),
+        ("az_corr_control", "p2_update_apply"), ("az_corr_control", "update_context"),
+        ("az_corr_control", "p2_context_i"),
+    ),
+    "az_tb": (
+        ("az_corr_slice", "refill_req_valid_o"), ("az_corr_slice", "refill_req_ready_i"),
+        ("az_corr_slice", "refill_req_o"), ("az_corr_slice", "refill_rsp_valid_i"),
+        ("az_corr_slice", "refill_rsp_i"),
+    ),
+}
+
+# Top levels whose tests walk generate loops by index, which Verilator exports only when every
+# signal is open; these designs are small
+ALL_PUBLIC = ("az_ram_1p", "az_ram_1r1w")
 
 # Compile the per-cycle code at -O1, since -O2 takes ten times as long on the inlined top level
 # for no faster run, and leave the run-once initialization code unoptimized
@@ -63,6 +88,7 @@ def _model_key(top, sources, params):
     digest = hashlib.sha256()
     version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
     for word in [version, top, *VERILATOR_FLAGS, *FORCEABLE.get(top, ()),
+                 *(f"{m}.{v}" for m, v in PUBLIC.get(top, ())), str(top in ALL_PUBLIC),
                  *sorted(f"{k}={v}" for k, v in params.items()), *files]:
         digest.update(word.encode() + b"\0")
     included = [os.path.join(folder, name) for folder in includes if os.path.isdir(folder)
@@ -71,6 +97,38 @@ def _model_key(top, sources, params):
         with open(path, "rb") as source:
             digest.update(source.read())
     return digest.hexdigest()[:16]
+
+
+def _share_runtime(scratch, models):
+    """Compile Verilator's run-time objects once for each set of model settings, and copy them
+    into every later model folder of that set.
+
+    They take about 45 processor-seconds a model, far more than a small unit's own code. The
+    copies are dated after the model's makefile, so that make takes them as built."""
+    settings = []
+    with open(os.path.join(scratch, "Vtop_classes.mk")) as classes:
+        for line in classes:
+            if not line.startswith(("VM_CLASSES", "VM_SUPPORT", "  Vtop")):
+                settings.append(line.strip())
+    objects = [word + ".o" for word in " ".join(settings).split()
+               if word.startswith("verilated")]
+    digest = hashlib.sha256("\0".join(settings + CXX_OPTIMIZATION).encode())
+    runtime = os.path.join(models, f"runtime-{digest.hexdigest()[:16]}")
+    with open(f"{runtime}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not os.path.isdir(runtime):
+            subprocess.run(["make", "-j", MAKE_JOBS, "-C", scratch, "-f", "Vtop.mk",
+                            *CXX_OPTIMIZATION, *objects], check=True, stdout=subprocess.DEVNULL)
+            os.makedirs(f"{runtime}.partial", exist_ok=True)
+            for name in objects:
+                shutil.copyfile(os.path.join(scratch, name), os.path.join(f"{runtime}.partial", name))
+            os.rename(f"{runtime}.partial", runtime)
+            return
+    made = os.stat(os.path.join(scratch, "Vtop.mk")).st_mtime
+    for name in objects:
+        copy = os.path.join(scratch, name)
+        shutil.copyfile(os.path.join(runtime, name), copy)
+        os.utime(copy, (made + 1, made + 1))
 
 
 def _build_model(top, sources, params, build_dir):
@@ -91,7 +149,8 @@ def _build_model(top, sources, params, build_dir):
             subprocess.run(["rm", "-rf", scratch], check=True)
             os.makedirs(scratch)
 
-            # Count coverage in the RTL only, or open the top level's signals to the testbench
+            # Count coverage in the RTL only, and open the top level's signals and the listed
+            # inner ones to the testbench
             files, _ = _source_files(sources)
             config = os.path.join(scratch, "config.vlt")
             with open(config, "w") as vlt:
@@ -100,24 +159,33 @@ def _build_model(top, sources, params, build_dir):
                     for path in files:
                         if not path.startswith(RTL):
                             vlt.write(f'coverage_off -file "{path}"\n')
-                else:
+                if top not in ALL_PUBLIC:
                     vlt.write(f'public_flat_rw -module "{top}" -var "*"\n')
+                for module, name in PUBLIC.get(top, ()):
+                    vlt.write(f'public_flat_rw -module "{module}" -var "{name}"\n')
                 for name in FORCEABLE.get(top, ()):
                     vlt.write(f'forceable -module "{top}" -var "{name}"\n')
+
+            # Verilate from a copy of the file list, because the compiler's make rules cannot
+            # take the colon of a row folder such as ROW:rand
+            listing = os.path.join(scratch, "sources.f")
+            shutil.copyfile(sources, listing)
 
             # Verilate with cocotb's main loop and VPI library
             library = _cocotb("--lib-dir")
             command = ["verilator", "-cc", "--exe", "-Mdir", scratch, "--top-module", top,
                        "--vpi", "--prefix", "Vtop", "-o", top,
                        "-LDFLAGS", f"-Wl,-rpath,{library} -L{library} -lcocotbvpi_verilator",
-                       *VERILATOR_FLAGS, *(f"-G{k}={v}" for k, v in params.items()),
+                       *VERILATOR_FLAGS, *(["--public-flat-rw"] if top in ALL_PUBLIC else []),
+                       *(f"-G{k}={v}" for k, v in params.items()),
                        config,
                        os.path.join(_cocotb("--share"), "lib", "verilator", "verilator.cpp"),
-                       "-f", sources]
+                       "-f", listing]
             print("$ " + " ".join(command), flush=True)
             subprocess.run(command, check=True)
 
-            # Compile the model
+            # Compile the model, with the run-time library that models of the same settings share
+            _share_runtime(scratch, models)
             subprocess.run(["make", "-j", MAKE_JOBS, "-C", scratch, "-f", "Vtop.mk",
                             *CXX_OPTIMIZATION], check=True, stdout=subprocess.DEVNULL)
             os.rename(scratch, model)
@@ -129,11 +197,11 @@ def _build_model(top, sources, params, build_dir):
     os.symlink(model, link)
 
 
-def _run_model(binary, seed, cocotb):
+def _run_model(binary, seed, cocotb, state=None):
     """Start a test, with random initial state unless told otherwise, and with a fresh coverage
     file when counting coverage."""
     env = dict(os.environ)
-    state = env.get("VERILATOR_INITIAL_STATE", "random")
+    state = state or env.get("VERILATOR_INITIAL_STATE", "random")
     if state not in INITIAL_STATES:
         sys.exit(f"VERILATOR_INITIAL_STATE must be {' or '.join(INITIAL_STATES)}, not {state}")
     print(f"initial state {state}, seed {seed}", flush=True)
@@ -156,17 +224,20 @@ def _run_model(binary, seed, cocotb):
     os.execvpe(binary, arguments, env)
 
 
-def build(top, sources, params, build_dir):
-    """Command that builds the row's model once."""
+def build(top, sources, params, build_dir, random_start=None):
+    """Command that builds the row's model once; the start state is chosen at each run."""
     return [sys.executable, os.path.abspath(__file__), "build", top, sources, build_dir,
             *(f"{k}={v}" for k, v in params.items())]
 
 
-def run(top, sources, params, build_dir, seed, cocotb):
-    """Command that runs one test module, in its own folder."""
+def run(top, sources, params, build_dir, seed, cocotb, random_start=None):
+    """Command that runs one test module, in its own folder. random_start is None for the start
+    state of VERILATOR_INITIAL_STATE and the run's seed, or (modules, seed) for a random start
+    of every variable from that seed, whatever the modules."""
     binary = os.path.join(os.path.dirname(sources), "model", top)
-    return [sys.executable, os.path.abspath(__file__), "run", binary, str(seed),
-            "1" if cocotb else "0"]
+    state = ["random"] if random_start else []
+    return [sys.executable, os.path.abspath(__file__), "run", binary,
+            str(random_start[1] if random_start else seed), "1" if cocotb else "0", *state]
 
 
 if __name__ == "__main__":
@@ -174,6 +245,6 @@ if __name__ == "__main__":
         _build_model(sys.argv[2], sys.argv[3],
                      dict(word.split("=", 1) for word in sys.argv[5:]), sys.argv[4])
     elif sys.argv[1] == "run":
-        _run_model(sys.argv[2], int(sys.argv[3]), sys.argv[4] == "1")
+        _run_model(sys.argv[2], int(sys.argv[3]), sys.argv[4] == "1", *sys.argv[5:6])
     else:
         sys.exit(f"unknown step {sys.argv[1]}")

@@ -4,12 +4,14 @@
 import argparse
 import fnmatch
 import glob
+import json
 import os
 import re
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed(, \d+ skipped)?$")
+HOOK = "verilator"
+DATA = "coverage.dat"
 DECLARED_COVER = re.compile(r"`AZ_COVER\(\s*(\w+)")
 KNOWN_RECORDS = ("TN:", "BRDA:", "BRF:", "BRH:", "LF:", "LH:", "FN:", "FNDA:", "FNF:", "FNH:")
 
@@ -149,28 +151,34 @@ def excluded_lines(exclusions, files):
     return result
 
 
-def read_tests(paths):
-    """Return the pass and fail counts and the failure lines of test-runner logs."""
-    passed = failed = 0
-    failures = []
-    known = []
-    for path in paths:
-        summary = None
-        with open(path, errors="replace") as log:
-            for text in log:
-                text = text.rstrip("\n")
-                found = SUMMARY.match(text)
-                if found:
-                    summary = (int(found.group(1)), int(found.group(2)))
-                elif text.startswith("failed: "):
-                    failures.append(text[8:])
-                elif text.startswith("known failure: "):
-                    known.append(text[15:])
-        if summary is None:
-            raise ReportError(f"{path}: no 'N passed, N failed' line")
-        passed += summary[0]
-        failed += summary[1]
-    return passed, failed, failures, known
+def read_results(path):
+    """Return the Verilator tests of a test-runner run, and the data file of each of its jobs.
+
+    Every job of a row that ran in Verilator must have left its data. A row that ran no job, a
+    build that failed for one, leaves no results and counts as missing too."""
+    with open(path) as listing:
+        run = json.load(listing)
+    for key in ("rows", "tests"):
+        if key not in run:
+            raise ReportError(f"{path}: no '{key}' in the results of the test runner")
+    problems = []
+    if run.get("only") or run.get("filter") is not None:
+        problems.append(f"{relative(path)} holds a run of part of the rows "
+                        f"({' '.join(run.get('only') or [])} {run.get('filter') or ''})")
+    rows = sorted(row for row, hook in run["rows"].items() if hook == HOOK)
+    tests = {name: result for name, result in run["tests"].items() if result.get("hook") == HOOK}
+    data = []
+    for row in rows:
+        logs = sorted({r["log"] for name, r in tests.items() if name.split(" ", 1)[0] == row})
+        if not logs:
+            problems.append(f"row {row} ran in Verilator and left no result")
+        for log in logs:
+            found = os.path.join(os.path.dirname(os.path.join(ROOT, log)), DATA)
+            if os.path.isfile(found):
+                data.append(found)
+            else:
+                problems.append(f"no coverage data {relative(found)}")
+    return rows, tests, data, problems
 
 
 def unit_of_files():
@@ -193,20 +201,36 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser(description="Report the coverage of rtl/ against the target.")
-    parser.add_argument("--info", nargs="+", required=True,
-                        help="lcov files from verilator_coverage")
-    parser.add_argument("--data", required=True, help="merged Verilator coverage data")
-    parser.add_argument("--tests", nargs="+", required=True, help="logs of the test runner")
+    parser.add_argument("--results", required=True,
+                        help="results of the test runner, whose Verilator jobs left the data")
+    parser.add_argument("--list-data", action="store_true",
+                        help="only print the data file of every Verilator job, one a line, and "
+                        "fail when one is missing")
+    parser.add_argument("--info", nargs="+", help="lcov files from verilator_coverage")
+    parser.add_argument("--data", help="merged Verilator coverage data")
     parser.add_argument("--exclusions",
                         default=os.path.join(ROOT, "dv", "code_coverage", "exclusions.txt"))
-    parser.add_argument("--target", type=float, required=True, help="percent of lines and branches")
+    parser.add_argument("--target", type=float, help="percent of lines and branches")
     parser.add_argument("--uncovered", help="file to list every uncovered line and branch in")
     args = parser.parse_args()
+    if not args.list_data and (not args.info or not args.data or args.target is None):
+        parser.error("a report needs --info, --data and --target")
     try:
+        if args.list_data:
+            return list_data(args)
         return report(args)
     except (OSError, ReportError, ValueError) as error:
         print(f"FAIL {error}")
         return 1
+
+
+def list_data(args):
+    """Print the data files to merge, or the reasons why some are missing."""
+    _, _, data, problems = read_results(args.results)
+    for problem in problems:
+        print(f"FAIL {problem}", file=sys.stderr)
+    print("\n".join(data))
+    return 1 if problems or not data else 0
 
 
 def report(args):
@@ -214,16 +238,23 @@ def report(args):
     problems = []
 
     # Read the inputs
-    passed, failed, failures, known = read_tests(args.tests)
+    rows, tests, _, missing = read_results(args.results)
+    problems += missing
     lines = {k: v for k, v in read_lines(args.info).items() if in_rtl(k[0])}
     points = [p for p in read_points(args.data) if in_rtl(relative(p["f"]))]
     exclusions = read_exclusions(args.exclusions)
-    print(f"tests under Verilator: {passed} passed, {failed} failed")
-    for text in failures:
-        print(f"  failed: {text}")
-        problems.append(f"test failed under Verilator: {text}")
-    for text in known:
-        print(f"  known failure: {text}")
+    passed = sum(1 for result in tests.values() if result["passed"] is True)
+    failed = [name for name, result in tests.items()
+              if result["passed"] is False and not result.get("known")]
+    known = [name for name, result in tests.items()
+             if result["passed"] is False and result.get("known")]
+    print(f"tests under Verilator in {len(rows)} rows: {passed} passed, {len(failed)} failed, "
+          f"{len(known)} known failures")
+    for name in failed:
+        print(f"  failed: {name}: {tests[name]['detail']}")
+        problems.append(f"test failed under Verilator: {name}")
+    for name in known:
+        print(f"  known failure: {name} ({tests[name]['known']})")
     if passed == 0:
         problems.append("no test passed")
 
