@@ -2,62 +2,114 @@ Code coverage
 #############
 
 Line and branch coverage of the RTL, and the hit count of every ``AZ_COVER`` cover point, are
-measured in Verilator, because the simulator counts no coverage. The rows of ``dv/tests.txt`` run
-there with the same cocotb testbench, tests and seed as in ``make test``. The target is 90% of the
-lines and of the branches in ``rtl/``, every exclusion with a reason, and every cover point hit.
+measured in Verilator, because the simulator counts no coverage. Every row that ``make test`` runs
+in Verilator counts coverage as it tests, so one simulation serves both, and the coverage stage of
+``make ci`` only merges and reports the data that those runs left. The target is 90% of the lines
+and of the branches in ``rtl/``, every exclusion with a reason, and every cover point hit.
+
+What runs where
+===============
+
+Every unit row runs twice, once in the simulator from X and once in Verilator from its random
+initial state, where it counts coverage. The top-level rows run once, in the simulator or in
+Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Rows
+     - Simulator
+     - Verilator, with coverage
+   * - every unit row (``wrap_*``, ``fe_*``, ``dma``, ``host*``, ``codeng*``, ``corr_*``,
+       ``acqfft_*``, ``bsync_*``, ``weil``, ``saturate``, ``time_epoch``, ``acq_directed_budget``,
+       ``loop_directed``)
+     - the whole row from X
+     - the whole row as ``<row>:rand``, from random values (seed 1)
+   * - ``acq_directed``, ``acq_model``, ``loop_model``
+     - the shortest job by ``dv/test_times.txt`` and every catching test of a planted fault
+     - the whole row as ``<row>:rand``, from random values (seed 1)
+   * - ``full``
+     - every module from X, and ``test_top_smoke``, ``test_top_host`` and ``test_top_reset`` again
+       as ``full:rand`` with the design in random two-state values (seed 1)
+     -
+   * - ``nb1``, ``noweil``, ``noloop``, ``noweil_codes``, ``noloop_firmware``
+     - the whole row from X
+     -
+   * - ``full_verilator``, ``host_verilator``
+     -
+     - the whole row, from random values (seed 1)
+   * - ``fe_phase0_verilator``, ``wrap_async_fifo_verilator``
+     -
+     - the whole row, in place of the ``:rand`` copies of ``fe_phase0`` and ``wrap_async_fifo``,
+       which would be the same runs
+
+The rows in Verilator are ``VERILATOR_ROWS`` in the Makefile, and the three rows that the
+simulator runs in part are ``PARTIAL_ROWS``. The simulator takes about 3.5 times as long as
+Verilator on those three, and the planted faults of ``make mutants`` take the clean runs of their
+catching tests from the simulator's run. The test runner builds the ``:rand`` rows
+(``random_rows`` in ``dv/run_tests.py``). Set ``RANDOM_START_SEED`` to another seed, or to nothing
+to leave them out, which also runs the three partial rows whole in the simulator.
 
 Running it
 ==========
 
-``make coverage`` runs every row that has an RTL top level (all rows but ``model``, which runs
-pytest only), writes each test module's data to ``build/coverage/<row>/<module>/coverage.dat``,
-merges the data and prints the report. It fails when a test fails under Verilator, when total
-line or branch coverage is under 90%, when a cover point is never hit or is in no model that ran,
-when an exclusion matches nothing or has no reason, and when an input cannot be read. You can set
-these variables on the command line:
+``make test`` writes each Verilator job's data to ``coverage.dat`` in the job's folder below
+``build/test/``. ``make coverage-report``, the coverage stage of ``make ci``, merges the data of
+every Verilator job named in ``build/test/results.json`` and prints the report. ``make coverage``
+runs only the Verilator rows of ``make test``, into ``build/coverage/``, and then reports them. The
+report fails when:
+
+- total line or branch coverage is under 90%,
+- a cover point is never hit or is in no model that ran,
+- a test failed under Verilator, other than one listed in ``dv/known_issues.txt``,
+- a Verilator row left no result, or one of its jobs left no data (a failed build among them),
+- the run named only some rows or tests,
+- an exclusion matches nothing or has no reason, or an input cannot be read.
+
+You can set these variables on the command line:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 15 55
+   :widths: 30 20 50
 
    * - Variable
      - Default
      - Meaning
-   * - ``COVERAGE_ROWS``
-     - every RTL row
-     - rows of ``dv/tests.txt`` to run and to merge
+   * - ``COVERAGE_RESULTS``
+     - ``build/test/results.json``
+     - results of the run whose data ``make coverage-report`` merges
    * - ``COVERAGE_JOBS``
      - 3
-     - test modules that run at once
+     - jobs that ``make coverage`` runs at once
    * - ``COVERAGE_TIMEOUT``
-     - 2400
-     - seconds allowed to one test module
-   * - ``COVERAGE_LOG``
-     - ``build/coverage/tests.log``
-     - file that keeps the output of the test runner
+     - 3600
+     - seconds allowed to one job of ``make coverage``
+   * - ``VERILATOR_COVERAGE``
+     - 1
+     - 0 builds the Verilator models without coverage
    * - ``VERILATOR_INITIAL_STATE``
      - ``random``
-     - ``random`` starts every variable from a random value (seed 1), ``zero`` from zero
+     - start state of the rows in ``VERILATOR_ROWS``: ``random`` starts every variable from a
+       random value, ``zero`` from zero (the ``:rand`` rows always start from random values)
    * - ``VERILATOR_MAKE_JOBS``
      - 2
      - compiler jobs for one model
 
-``make coverage`` removes the data of the rows that it runs and keeps that of every other row, so
-you can run the rows in parts, each with its own ``COVERAGE_LOG``. ``make coverage-report`` then
-merges and reports the data that the rows last wrote, without running them. Name the runner log of
-every part in ``COVERAGE_LOGS``.
+The hook ``dv/verilator.py`` builds each model the way cocotb's Verilator flow does, with
+cocotb's main loop and VPI library, and adds ``--timing``, ``--assert``, ``--coverage-line`` and
+``--coverage-user``. Testbench files are compiled without coverage. Only the top level's own
+signals are open to the tests, which lets Verilator inline the design. A signal inside the design
+that a test reads is opened by name (``PUBLIC``), and one that a test forces is marked forceable
+(``FORCEABLE``), because Verilator refuses a force on any other signal and cocotb does not report
+it. The RAM wrapper tests walk generate loops by index, which Verilator exports only with every
+signal open, so their two top levels are built with ``--public-flat-rw``.
 
-The hook ``dv/verilator.py`` builds each model the way cocotb's Verilator flow does,
-with cocotb's main loop and VPI library, and adds ``--timing`` and ``--assert``. ``make coverage``
-sets ``VERILATOR_COVERAGE=1``, which adds ``--coverage-line``, ``--coverage-user`` and
-``--public-flat-rw``, so that unit tests can reach the signals inside their design. Testbench
-files are compiled without coverage. A signal that a unit test forces is marked forceable in the
-model, because Verilator refuses a force on any other signal and cocotb does not report it. A
-model is kept in ``build/coverage/models/`` under a hash of its sources, parameters and options, so
-that rows with the same design share it and a second run builds only what changed. A row whose
-model is being built by another row waits for that build. The 51 rows need 41 models.
-The full top level takes about 9 minutes to build on two cores at ``-O1``, a small unit about a
-minute.
+A model is kept in ``models/`` beside the rows' folders under a hash of its sources, parameters
+and options, so that rows with the same design share it and a second run builds only what
+changed. A row whose model is being built by another row waits for that build. Verilator's
+run-time objects are compiled once for each set of model settings and copied into every later
+model, which saves about 45 CPU seconds a model.
 
 .. list-table:: Files in ``build/coverage/``
    :header-rows: 1
@@ -66,9 +118,11 @@ minute.
    * - File
      - Contents
    * - ``tests.log``
-     - output of the test runner
+     - output of the test runner, from ``make coverage`` only
+   * - ``data.txt``
+     - the data file of every Verilator job that was merged
    * - ``merged.dat``
-     - every test module's data, merged by ``verilator_coverage``
+     - every job's data, merged by ``verilator_coverage``
    * - ``line.info``, ``branch.info``
      - lcov files of the line points and of the branch points
    * - ``report.txt``
@@ -109,7 +163,8 @@ expression that selects lines (``/pattern/``), or a function from its header to 
 ``endfunction`` (``function:NAME``). Exclude only code that cannot run by design, and prefer
 ``function:NAME`` or a pattern to line numbers, which move when the file changes.
 
-The file excludes 11 constant functions, which hold 85 lines and 54 branches. Each one is called
+The file excludes 11 constant functions, which hold 83 lines and 54 branches in the current
+models (``context_entries`` holds no point in them). Each one is called
 only from parameters, localparams or generate conditions, so it runs during elaboration and never
 during simulation. They choose the RAM macros in ``az_ram_pkg.sv``, size the context arrays in
 ``az_corr_pkg.sv``, set the stage depths, offsets and twiddle branches of ``az_acqfft.sv``, and
@@ -118,9 +173,10 @@ shape the ring queues of ``az_dma.sv``.
 Results
 =======
 
-These figures come from ``make coverage COVERAGE_JOBS=2``, which ran every row in one part from
-Verilator's random initial state (seed 1) and passed. Each unit is the file list in ``rtl/`` that
-names its files, and ``az_pkg`` is the shared package.
+These figures come from ``make coverage-report`` on the data of one ``make test-times JOBS=4`` run,
+which ran the tests as ``make test`` does, without the proofs, and passed every test (677 passed,
+1 skipped). It merged the data of 161 jobs in 43 Verilator rows. Each unit is the file list in
+``rtl/`` that names its files.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -136,8 +192,8 @@ names its files, and ``az_pkg`` is the shared package.
      - 1,223 of 1,223 (100%)
      - 1,154 of 1,154 (100%)
    * - ``az_bsync``
-     - 632 of 639 (98.9%)
-     - 269 of 276 (97.5%)
+     - 627 of 634 (98.9%)
+     - 267 of 274 (97.4%)
    * - ``az_codeng``
      - 350 of 350 (100%)
      - 133 of 133 (100%)
@@ -159,9 +215,6 @@ names its files, and ``az_pkg`` is the shared package.
    * - ``az_macros_sim`` (RAM models)
      - 43 of 43 (100%)
      - 32 of 32 (100%)
-   * - ``az_pkg``
-     - 4 of 12 (33.3%)
-     - 0 of 8 (0%)
    * - ``az_regs``
      - 306 of 314 (97.5%)
      - 148 of 157 (94.3%)
@@ -172,12 +225,19 @@ names its files, and ``az_pkg`` is the shared package.
      - 152 of 152 (100%)
      - 75 of 75 (100%)
    * - Total
-     - 6,830 of 6,906 (98.9%)
-     - 3,386 of 3,469 (97.6%)
+     - 6,821 of 6,889 (99.0%)
+     - 3,384 of 3,459 (97.8%)
 
 The transform's twiddle table (``az_acqfft_twiddle.sv``, generated) holds 1,028 of the lines and
-1,026 of the branches, all covered. Without it the totals are 5,802 of 5,878 lines (98.7%) and
-2,360 of 2,443 branches (96.6%).
+1,026 of the branches, all covered. Without it the totals are 5,793 of 5,861 lines (98.8%) and
+2,358 of 2,433 branches (96.9%).
+
+The package functions ``carrier_cos`` and ``carrier_sin`` of ``az_pkg.sv``, ``lowest_slot`` of
+``az_bsync_pkg.sv`` and ``context_entries`` of ``az_corr_pkg.sv`` carry no points in these models
+(19 lines and 10 branches), so they count neither way. An earlier run with every signal open
+(``--public-flat-rw``) counted them, and its merge of every row hit 9 of those lines and both
+branches of ``lowest_slot``. The exclusion of ``context_entries`` is therefore reported as not
+applied, because no model that ran holds a point in its file.
 
 The RTL carries 100 cover points, and every one was hit. The test plan names seven of them:
 
@@ -193,10 +253,10 @@ The RTL carries 100 cover points, and every one was hit. The test plan names sev
      - 20
    * - A full asynchronous FIFO
      - ``write_side_full`` in ``az_async_fifo.sv``
-     - 75,551
+     - 37,800
    * - A push into a full command FIFO
      - ``push_refused_seen`` in ``az_regs.sv``
-     - 7
+     - 4
    * - A clearing read meeting an increment
      - ``clear_meets_increment`` in ``az_regs.sv``
      - 2
@@ -205,10 +265,10 @@ The RTL carries 100 cover points, and every one was hit. The test plan names sev
      - 2
    * - An epoch token
      - ``epoch_marked`` in ``az_time.sv``
-     - 131
+     - 110
    * - A PPS edge
      - ``pps_edge`` in ``az_time.sv``
-     - 40
+     - 37
 
 Four cover points are reached by one test each, written for the purpose:
 
@@ -251,11 +311,10 @@ transform leaves each frame with the exponent that it was given (Azurite-GNSS in
 specification, sections Replica and spectrum, Conjugate multiply, and Exponent and output words).
 Every segment therefore has x = 14 + 13 + 7 - 26 = 8, and t = max(E, x) always equals E.
 
-The 76 uncovered lines and 83 uncovered branches are listed in ``build/coverage/uncovered.txt``.
-Of these, 58 lines and 53 branches lie in functions. All but one are arms whose body is a
+The 68 uncovered lines and 75 uncovered branches are listed in ``build/coverage/uncovered.txt``.
+Of these, 50 lines and 45 branches lie in functions. All but one are arms whose body is a
 ``return``, which Verilator does not count (see What is counted), and the last is an arm of a
-``?:`` inside a ``return``. They are the carrier tables ``carrier_cos`` and ``carrier_sin`` in
-``az_pkg.sv``, ``quarter_sine`` in ``az_acq_feed.sv``, ``record_bytes_log2`` in ``az_dma.sv``, the
+``?:`` inside a ``return``. They are ``quarter_sine`` in ``az_acq_feed.sv``, ``record_bytes_log2`` in ``az_dma.sv``, the
 saturating functions of ``az_fe.sv``, ``az_acq_accum.sv``, ``az_acq_product.sv`` and
 ``az_loop_monitor.sv``, and small helpers in ``az_acq.sv``, ``az_regs.sv``, ``az_bsync.sv`` and
 ``az_cordic.sv``. The other 18 lines and 30 branches are:
@@ -281,8 +340,8 @@ saturating functions of ``az_fe.sv``, ``az_acq_accum.sv``, ``az_acq_product.sv``
 - single arms of ``az_acq_accum.sv`` (an alignment past its limit), ``az_acq_peak.sv``,
   ``az_loop_filter.sv`` (the frequency error of a pilot channel) and ``az_loop_monitor.sv``.
 
-Differences from the simulator
-==============================
+Random start
+============
 
 Every testbench holds each reset deasserted at time zero, asserts it before the first clock edge and
 then releases it. The cocotb testbenches assert it 1 ns after time zero, before they start the clock
@@ -293,63 +352,18 @@ wrapper and front-end benches also write their clocks low and their resets high 
 first evaluation, and the wrapper benches start their clocks 1 ns after the resets assert, for the
 reasons given below.
 
-``make test`` runs some rows a second time, as rows named ``<row>:rand``, in which the design under
-test starts from random two-state values drawn from seed 1 while the testbench stays in four
-states. The design under test is the row's top level when it is a module of ``rtl/``, and otherwise
-the modules of ``rtl/`` that the testbench holds. The test runner chooses these rows by the timing
-table ``dv/test_times.txt``:
+The ``:rand`` copies of the unit rows run in Verilator, where every variable of the testbench and
+the design starts from a random value (``+verilator+rand+reset+2``, seed 1). ``full:rand`` runs in
+the simulator, where the design under test starts from random two-state values drawn from seed 1
+while the testbench stays in four states. The design under test is every module of ``rtl/`` that
+the testbench ``az_tb`` holds. Verilator's
+random start replaced the simulator's for the unit rows because it found the former reset wiring
+of the sample FIFO (below), which the simulator's did not.
 
-- for each unit top level, the row and job with the shortest time, because a random start shows
-  itself in the reset and the first cycles after it;
-- further unit rows whole, cheapest first, for as long as their times together stay within 320 CPU
-  seconds, with 2 seconds counted for each build (a unit row that the table lacks is not taken);
-- ``test_top_smoke``, ``test_top_host`` and ``test_top_reset`` of the ``full`` row.
-
-The rows that run in Verilator get no copy, because the copy would run in the simulator. A new
-``make test-times`` can move a unit's shortest job to another row of the same top level, or change
-which rows fit in the 320 seconds. Set ``RANDOM_START_SEED`` to another seed, or to nothing to leave
-these rows out. With the current table every unit row but ``acq_directed`` (about 760 CPU seconds,
-whose top level ``az_acq`` starts from random values in ``acq_model``) has a copy:
-
-.. list-table:: Rows that ``make test`` runs from a random start
-   :header-rows: 1
-   :widths: 45 25 15 15
-
-   * - Rows
-     - What runs
-     - Result
-     - CPU
-   * - ``full``
-     - ``test_top_smoke``, ``test_top_host`` (12 jobs) and ``test_top_reset``
-     - 15 passed
-     - 376 s
-   * - ``acqfft_forward``, ``bsync_model``, ``codeng_stages``, ``corr_full``, ``corr_refill_max``,
-       ``fe_jitter``, ``fe_phase_end``, ``fe_phase_mid``, ``host_nb1``, ``host_units``,
-       ``host_units_nb1``, ``loop_directed``, ``wrap_fifo_depth4``, ``wrap_fifo_ram_macro``,
-       ``wrap_ram_flops``, ``wrap_ram_tiled`` and ``wrap_regfile_tiled``
-     - every test, as further rows
-     - 90 passed
-     - 431 s
-   * - ``acq_directed_budget``, ``acqfft_inverse``, ``bsync_directed``, ``corr_fullscale``,
-       ``fe_agc``, ``fe_phase0``, ``saturate``, ``time_epoch``, ``wrap_async_fifo``,
-       ``wrap_fifo_depth5``, ``wrap_fifo_ram_flops``, ``wrap_pulse_sync``, ``wrap_ram_macro``,
-       ``wrap_regfile_flops`` and ``wrap_skid``
-     - every test, as its unit's shortest job
-     - 31 passed
-     - 132 s
-   * - ``host``
-     - the unit's shortest job, the ``test_ring_drops`` module
-     - 1 passed
-     - 1 s
-   * - ``dma``, ``codeng``, ``corr_2x2``, ``acq_model``, ``loop_model``, ``fe_capture`` and ``weil``
-     - the unit's shortest job, one test
-     - 7 passed
-     - 64 s
-
-These results come from ``make test TESTS="..." JOBS=5`` with the 41 ``:rand`` rows named, on a
-machine shared with a coverage run. The run passed 144 tests with none failed, in 58 jobs, 200 s of
-wall time and 1,034 CPU seconds, of which the jobs took 1,004 and the builds and the runner the rest.
-Processor times on the shared machine varied by about a fifth with its load.
+In the run of the Results section, the 39 ``:rand`` unit rows passed 256 tests in 1,993 CPU
+seconds of their jobs, and ``full:rand`` passed 15 tests in 524 CPU seconds. The machine was
+shared with other work at a load of 10 to 22 on 8 cores, which raised the processor time of the
+simulator's unchanged jobs by about 44% against the timing table before it.
 
 Earlier runs, some of them with every unit row from a random start, gave these results:
 
@@ -401,8 +415,8 @@ their failures do not depend on the start state. ``peak_window_at_511`` of ``acq
 failed in the run of its whole module and passed when it was run alone, from X and from a random
 start.
 
-The Verilator rows ran with ``make coverage COVERAGE_ROWS="..." COVERAGE_JOBS=1``, whose initial
-state is random by default. The front-end and FIFO rows (``fe_phase0``, ``fe_phase_mid``,
+The Verilator rows ran with ``make coverage`` of that time, limited to those rows, on one job,
+with the initial state random by default. The front-end and FIFO rows (``fe_phase0``, ``fe_phase_mid``,
 ``fe_phase_end``, ``fe_jitter``, ``fe_agc``, ``fe_capture``, ``time_epoch``, ``wrap_async_fifo``,
 ``wrap_fifo_depth5``, ``wrap_fifo_depth4``, ``wrap_fifo_ram_flops``, ``wrap_fifo_ram_macro`` and
 ``wrap_pulse_sync``) ran the way that target runs them, with ``VERILATOR_COVERAGE=1 python3
@@ -425,7 +439,7 @@ the testbenches:
   ``always_ff`` block reacts only to the edge. With the former wiring put back in a copy of the RTL,
   the current benches still report on seed 1 (``fe_phase0``) and seed 2 (every test of
   ``fe_capture``). The simulator's random start gave no report with the former wiring on seed 1.
-  Of these Verilator runs, CI makes only the ``fe_phase0`` one, as row ``fe_phase0_verilator``.
+  ``make test`` now runs every one of these rows in Verilator on seed 1.
 - A bench that started its clock in the same instant as it asserted the reset gave the design a
   rising edge there, at which the state from before the reset was sampled. The address checks of
   the register file in ``az_fifo_ram``, which has no reset, reported at that edge on seeds 2 and 3.
@@ -436,46 +450,45 @@ the testbenches:
   ``fe_agc`` on seed 2). The benches now write their clocks low and their resets high as immediate
   values, before that evaluation.
 
-Not run from a random start in ``make test`` with the current timing table: the unit row
-``acq_directed``, the jobs of ``dma``, ``host``, ``codeng``, ``corr_2x2``, ``acq_model``,
-``loop_model``, ``fe_capture`` and ``weil`` other than their shortest, the other top-level modules,
-and the reduced builds. Every row with an RTL top level, the reduced builds among them, runs from
-Verilator's random initial state in ``make coverage`` (see What was run), which CI does not make.
+Not run from a random start in ``make test``: ``test_top_refill`` of ``full`` and the rows of the
+reduced builds (``nb1``, ``noweil``, ``noloop``, ``noweil_codes`` and ``noloop_firmware``), and
+every row on a seed other than 1.
 
 What was run
 ============
 
-Both runs below took every row that has an RTL top level from Verilator's random initial state on
-seed 1, with two test modules at once. They shared the machine with other work, so the wall times
-are only a guide.
-
 .. list-table::
    :header-rows: 1
-   :widths: 30 30 20 20
+   :widths: 40 35 25
 
    * - Run
      - Result
-     - Wall time
-     - Models built
-   * - ``make coverage COVERAGE_JOBS=2``, the figures above
-     - 318 passed, 1 skipped
-     - 52 minutes
-     - none, all 41 reused
-   * - the same, before rows that share a model waited for its build
-     - 317 passed, 1 failed
-     - 70 minutes
-     - 41
+     - Wall and CPU time
+   * - ``make test-times JOBS=4``, which wrote ``dv/test_times.txt``
+     - 677 passed, 0 failed, 1 skipped, in 323 jobs
+     - 57 minutes, 9,920 CPU seconds, of which the jobs took 7,968
+   * - ``make coverage-report`` on that run, the figures above
+     - passed: 99.0% of lines, 97.8% of branches, all 100 cover points hit
+     - under a minute
+   * - the test runner on ``codeng:rand`` and ``corr_2x2:rand`` with every model but the full top
+       level written as one C++ file
+     - 22 passed
+     - 556 CPU seconds with both builds
 
-The failure in the earlier run was the build of ``fe_phase0``. It started while that of
-``fe_phase0_verilator``, which has the same design, was running, and the two builds shared one
-scratch folder. The hook now takes a lock on each model while it checks for it and builds it.
-Apart from the hits that ``fe_phase0`` adds to ``pps_edge`` and ``write_side_full``, both runs
-gave the same figures and the same uncovered lines and branches.
+The jobs of that run took these CPU seconds, as the timing table records them: 1,781 for
+``full_verilator`` (953 without coverage in the table before), 1,993 for the ``:rand`` unit rows in
+Verilator, 524 for ``full:rand``, 433 for the parts of the three partial rows (2,100 for the whole
+rows before), and 3,243 for the other rows in the simulator (2,252 before). ``test_top_track``
+alone took 102 CPU seconds with coverage and 63 without it, where the earlier coverage run, with
+every signal open, took 183. On one loaded machine the full top level's model took about 530 CPU
+seconds to build with coverage and 325 without it.
 
-The longest tests were ``AcqBand0Session`` of ``test_top_acq`` (13 minutes),
-``AcqBand1Session`` of ``test_top_acq_time`` (12 minutes) and ``EverythingAtOnce`` of
-``test_top_full`` (8 minutes), all in ``full_verilator``.
+The builds of a unit model were measured on ``az_codeng``: 36.6 CPU seconds with split C++ files
+and 19.7 with one file, with the run-time objects shared. Those objects take about 45 CPU seconds
+a model when each model compiles its own.
 
-Not run: ``AcqTime41Bins`` (the skipped test), which ``make acq-time`` runs and ``make test``
-skips, the 500 bit-sync trials of ``make bsync-trials`` (the 32-trial subset in ``bsync_model``
-ran), and the ``model`` row, which has no RTL. Only seed 1 was run.
+Not run: ``make ci`` with this scheme, so the processor time of a whole CI run was not measured
+(see the Known issues of the README), ``make coverage`` on its own, ``AcqTime41Bins`` (the skipped
+test), which ``make acq-time`` runs, the 500 bit-sync trials of ``make bsync-trials`` (the
+32-trial subset in ``bsync_model`` ran), and the ``model`` row in Verilator, which has no RTL. Only
+seed 1 was run.

@@ -62,8 +62,8 @@ holds for the design.
 
 The checkers in ``formal/`` state each property twice. The proofs read the immediate assertion,
 and the simulator runs the concurrent assertion. ``formal/az_corr_check_bind.sv`` binds them to
-every slice and to the correlator, and the ``corr_2x2`` unit test and its random-start row (one
-test) run with them bound. The link checker reads both slices' checkers by name, so it is bound
+every slice and to the correlator, and the ``corr_2x2`` unit test runs with them bound, in the
+simulator and, as its random-start row, in Verilator. The link checker reads both slices' checkers by name, so it is bound
 for 2 slices. The simulation uses the refill deadline of 1,456 cycles for every time bound that
 depends on the memory.
 
