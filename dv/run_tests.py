@@ -808,6 +808,7 @@ def main():
                 row["keep_jobs"] = {job for name, job in caught if name == row["name"]} \
                     | {shortest_job(row["name"], times)} - {None}
         rows += copies
+    registered = {m for row in rows for m in row_modules(row)}
     if args.only_hook:
         wanted = os.path.realpath(args.only_hook)
         rows = [row for row in rows
@@ -815,7 +816,6 @@ def main():
     run = Run(args, hook, load_known(args.known), times, row_hooks)
 
     # Refuse test modules that no row runs
-    registered = {m for row in rows for m in row_modules(row)}
     if not args.only:
         for folder in TEST_FOLDERS:
             for module in glob.glob(os.path.join(ROOT, folder, "**", "test_*.py"), recursive=True):
