@@ -63,11 +63,6 @@ ALL_PUBLIC = ("az_ram_1p", "az_ram_1r1w")
 # for no faster run, and leave the run-once initialization code unoptimized
 CXX_OPTIMIZATION = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 
-# Write every model but the full top level's as one C++ file, which builds a unit in about half
-# the processor time of split files. The full top level keeps them, so that its large
-# initialization code compiles at -O0 and in parallel
-SPLIT_TOPS = ("az_tb",)
-
 
 def _cocotb(*words):
     return subprocess.run(["cocotb-config", *words], check=True, capture_output=True,
@@ -94,7 +89,6 @@ def _model_key(top, sources, params):
     version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
     for word in [version, top, *VERILATOR_FLAGS, *FORCEABLE.get(top, ()),
                  *(f"{m}.{v}" for m, v in PUBLIC.get(top, ())), str(top in ALL_PUBLIC),
-                 str(top in SPLIT_TOPS),
                  *sorted(f"{k}={v}" for k, v in params.items()), *files]:
         digest.update(word.encode() + b"\0")
     included = [os.path.join(folder, name) for folder in includes if os.path.isdir(folder)
@@ -183,7 +177,6 @@ def _build_model(top, sources, params, build_dir):
                        "--vpi", "--prefix", "Vtop", "-o", top,
                        "-LDFLAGS", f"-Wl,-rpath,{library} -L{library} -lcocotbvpi_verilator",
                        *VERILATOR_FLAGS, *(["--public-flat-rw"] if top in ALL_PUBLIC else []),
-                       *([] if top in SPLIT_TOPS else ["--output-split", "0"]),
                        *(f"-G{k}={v}" for k, v in params.items()),
                        config,
                        os.path.join(_cocotb("--share"), "lib", "verilator", "verilator.cpp"),
