@@ -469,13 +469,14 @@ What was run
      - 57 minutes, 9,920 CPU seconds, of which the jobs took 7,968
    * - ``make coverage-report`` on that run, the figures above
      - passed: 99.0% of lines, 97.8% of branches, all 100 cover points hit
-     - under a minute
-   * - the test runner on ``codeng:rand`` and ``corr_2x2:rand`` with every model but the full top
-       level written as one C++ file
-     - 22 passed
-     - 556 CPU seconds with both builds
+     - 11 s, 9 CPU seconds
+   * - ``make coverage`` on the unit rows, with every model but the full top level's written as
+       one C++ file
+     - stopped after 4 jobs, while the builds of ``az_acq`` and ``az_acq_directed_tb`` were each
+       past 14 CPU minutes in one compiler process
+     - 19 minutes
 
-The jobs of that run took these CPU seconds, as the timing table records them: 1,781 for
+The jobs of the ``make test-times`` run took these CPU seconds, as the timing table records them: 1,781 for
 ``full_verilator`` (953 without coverage in the table before), 1,993 for the ``:rand`` unit rows in
 Verilator, 524 for ``full:rand``, 433 for the parts of the three partial rows (2,100 for the whole
 rows before), and 3,243 for the other rows in the simulator (2,252 before). ``test_top_track``
@@ -483,12 +484,13 @@ alone took 102 CPU seconds with coverage and 63 without it, where the earlier co
 every signal open, took 183. On one loaded machine the full top level's model took about 530 CPU
 seconds to build with coverage and 325 without it.
 
-The builds of a unit model were measured on ``az_codeng``: 36.6 CPU seconds with split C++ files
-and 19.7 with one file, with the run-time objects shared. Those objects take about 45 CPU seconds
-a model when each model compiles its own.
+The build of ``az_codeng`` took 36.6 CPU seconds with split C++ files and 19.7 with one file, with
+the run-time objects shared, but the large units compiled far longer as one file, so every model
+keeps split files. The run-time objects take about 45 CPU seconds a model when each model compiles
+its own.
 
 Not run: ``make ci`` with this scheme, so the processor time of a whole CI run was not measured
-(see the Known issues of the README), ``make coverage`` on its own, ``AcqTime41Bins`` (the skipped
+(see the Known issues of the README), ``make coverage`` of every Verilator row, ``AcqTime41Bins`` (the skipped
 test), which ``make acq-time`` runs, the 500 bit-sync trials of ``make bsync-trials`` (the
 32-trial subset in ``bsync_model`` ran), and the ``model`` row in Verilator, which has no RTL. Only
 seed 1 was run.
