@@ -373,8 +373,6 @@ its case occurred. The acquisition test relies on the four cycles from a job's a
 first code request, so a change of that latency can move its write out of the case. The search's
 abort in its drain state is still not reached.
 
-Differences from the simulator
-==============================
 Random start
 ============
 
