@@ -98,7 +98,6 @@ module az_dispatch
   localparam int unsigned LOAD_CHIPS_W = 20;
   localparam int unsigned REMAINDER_W = ACQ_CPM_W + 1;
   localparam int unsigned STEP_W = $clog2(ACQ_CPM_W + 2);
-  // The settle time covers the correlator's update of chan_status after it takes a command
   localparam int unsigned SETTLE_CYCLES = 4;
 
   typedef enum logic [4:0] {
@@ -218,34 +217,38 @@ module az_dispatch
   logic [1:0] look_sec_slot;
   logic sec_in_use;
   logic code_in_use;
+  logic status_active;
+  logic [GEN_W-1:0] status_gen;
 
   az_dispatch_records u_records (
-      .core_clk_i    (core_clk_i),
-      .core_rst_ni   (core_rst_ni),
-      .chan_status_i (chan_status_i),
-      .acq_busy_i    (acq_busy_i),
-      .channel_i     ((opcode == OP_ACQ) ? CHANNEL_W'(ACQ_CHANNEL) : channel),
-      .lookup_i      (state_q == S_LOOKUP),
-      .scan_i        (state_q == S_SCAN),
-      .sec_slot_i    (arg0[1:0]),
-      .write_first_i (write_first_q),
-      .write_end_i   (write_end_q),
-      .gen_o         (look_gen),
-      .tag_o         (look_tag),
-      .active_o      (look_active),
-      .staged_o      (look_staged),
-      .sec_enable_o  (look_sec_enable),
-      .sec_slot_o    (look_sec_slot),
-      .sec_in_use_o  (sec_in_use),
-      .code_in_use_o (code_in_use),
-      .stage_i       (accepted && opcode == OP_CHAN_CODE),
-      .stage_cfg_i   (staged_cfg),
-      .start_i       (accepted && opcode == OP_CHAN_START),
-      .start_gen_i   (next_gen),
-      .start_cfg_i   (code_q),
-      .update_i      (accepted && opcode == OP_CHAN_UPDATE),
-      .update_tag_i  (next_tag),
-      .search_apply_i(accepted && opcode == OP_SECONDARY_SEARCH && arg0[8])
+      .core_clk_i     (core_clk_i),
+      .core_rst_ni    (core_rst_ni),
+      .chan_status_i  (chan_status_i),
+      .acq_busy_i     (acq_busy_i),
+      .channel_i      ((opcode == OP_ACQ) ? CHANNEL_W'(ACQ_CHANNEL) : channel),
+      .lookup_i       (state_q == S_LOOKUP),
+      .scan_i         (state_q == S_SCAN),
+      .sec_slot_i     (arg0[1:0]),
+      .write_first_i  (write_first_q),
+      .write_end_i    (write_end_q),
+      .gen_o          (look_gen),
+      .tag_o          (look_tag),
+      .active_o       (look_active),
+      .staged_o       (look_staged),
+      .sec_enable_o   (look_sec_enable),
+      .sec_slot_o     (look_sec_slot),
+      .sec_in_use_o   (sec_in_use),
+      .code_in_use_o  (code_in_use),
+      .status_active_o(status_active),
+      .status_gen_o   (status_gen),
+      .stage_i        (accepted && opcode == OP_CHAN_CODE),
+      .stage_cfg_i    (staged_cfg),
+      .start_i        (accepted && opcode == OP_CHAN_START),
+      .start_gen_i    (next_gen),
+      .start_cfg_i    (code_q),
+      .update_i       (accepted && opcode == OP_CHAN_UPDATE),
+      .update_tag_i   (next_tag),
+      .search_apply_i (accepted && opcode == OP_SECONDARY_SEARCH && arg0[8])
   );
 
   // Reduce chips per millisecond modulo the code length, one quotient bit per cycle
@@ -336,10 +339,21 @@ module az_dispatch
   logic stop_loop;
   logic stop_bsync;
   logic update_loop;
+  logic applied;
 
   assign stop_loop   = HAS_LOOP;
   assign stop_bsync  = HAS_BSYNC;
   assign update_loop = HAS_LOOP && (arg0[13] || arg0[8] || arg0[9]);
+
+  // The correlator holds a stop until the context's next slot and a start until its staging is
+  // free, so wait until its status shows the command before the next one checks the channel
+  always_comb begin
+    case (opcode)
+      OP_CHAN_START: applied = status_gen == next_gen;
+      OP_CHAN_STOP: applied = !status_active;
+      default: applied = 1'b1;
+    endcase
+  end
 
   always_comb begin
     state_d = state_q;
@@ -454,7 +468,7 @@ module az_dispatch
         end
       end
       S_SETTLE: begin
-        if (settle_q[SETTLE_CYCLES-1]) begin
+        if (settle_q[SETTLE_CYCLES-1] && applied) begin
           state_d = S_IDLE;
         end
       end
@@ -681,6 +695,10 @@ module az_dispatch
              rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(rd_cmd_addr_o)
              && $stable(rd_cmd_words_o))
 
+  `AZ_ASSERT(load_held, core_clk_i, core_rst_ni,
+             load_valid_o && !load_ready_i |=> load_valid_o && $stable
+             ({load_data_o, load_last_o, load_error_o}))
+
   `AZ_ASSERT(event_held, core_clk_i, core_rst_ni,
              ev_valid_o && !ev_ready_i |=> ev_valid_o && $stable(ev_o))
 
@@ -702,6 +720,12 @@ module az_dispatch
              state_q == S_WEIL_WAIT |-> !rd_data_valid_i)
 
   `AZ_COVER(reject_waits, core_clk_i, core_rst_ni, ev_valid_o && !ev_ready_i)
+
+  `AZ_COVER(stop_waits_for_slot, core_clk_i, core_rst_ni,
+            state_q == S_SETTLE && settle_q[SETTLE_CYCLES-1] && opcode == OP_CHAN_STOP && !applied)
+
+  `AZ_COVER(start_waits_for_context, core_clk_i, core_rst_ni,
+            state_q == S_SETTLE && settle_q[SETTLE_CYCLES-1] && opcode == OP_CHAN_START && !applied)
 
   `AZ_COVER(start_issued, core_clk_i, core_rst_ni,
             chan_cmd_valid_o && chan_cmd_ready_i && chan_cmd_o.op == CHAN_OP_START)

@@ -27,6 +27,8 @@ module az_dispatch_records
     output logic [           1:0] sec_slot_o,
     output logic                  sec_in_use_o,
     output logic                  code_in_use_o,
+    output logic                  status_active_o,
+    output logic [     GEN_W-1:0] status_gen_o,
 
     input logic                  stage_i,
     input code_cfg_t             stage_cfg_i,
@@ -131,6 +133,7 @@ module az_dispatch_records
   logic [GEN_W-1:0] gen_padded[CHANNEL_ENTRIES];
   logic [TAG_W-1:0] tag_padded[CHANNEL_ENTRIES];
   logic [1:0] sec_slot_padded[CHANNEL_ENTRIES];
+  logic [GEN_W-1:0] status_gen_padded[CHANNEL_ENTRIES];
   logic [CHANNEL_ENTRIES-1:0] active_padded;
   logic [CHANNEL_ENTRIES-1:0] staged_padded;
   logic [CHANNEL_ENTRIES-1:0] sec_enable_padded;
@@ -145,10 +148,12 @@ module az_dispatch_records
       gen_padded[c] = '0;
       tag_padded[c] = '0;
       sec_slot_padded[c] = '0;
+      status_gen_padded[c] = '0;
       if (c < NUM_CHANNELS) begin
         gen_padded[c] = gen_q[c];
         tag_padded[c] = tag_q[c];
         sec_slot_padded[c] = sec_slot_q[c];
+        status_gen_padded[c] = chan_status_i[c].gen;
         active_padded[c] = chan_status_i[c].active;
       end
     end
@@ -170,6 +175,18 @@ module az_dispatch_records
       staged_o <= staged_padded[channel_i];
       sec_enable_o <= sec_enable_padded[channel_i];
       sec_slot_o <= sec_slot_padded[channel_i];
+    end
+  end
+
+  // Follow the correlator's status of the command's channel, so that the dispatcher can wait until
+  // a start or stop has reached the context
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      status_active_o <= 1'b0;
+      status_gen_o <= '0;
+    end else begin
+      status_active_o <= active_padded[channel_i];
+      status_gen_o <= status_gen_padded[channel_i];
     end
   end
 

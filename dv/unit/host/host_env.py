@@ -133,6 +133,8 @@ class HostEnv:
         self.corr_ready_rate = 1.0
         self.event_ready = True
         self.done_delay = 20
+        self.start_status_delay = 1
+        self.stop_status_delay = 1
         self.acq_jobs = []
         self.weil_cmds = []
         self.loads = []
@@ -258,10 +260,10 @@ class HostEnv:
                 self.order.append(("corr", command["op"], command["channel"]))
                 channel = command["channel"]
                 if command["op"] == CHAN_OP_START:
-                    status_updates.append((self.cycle + 1, channel,
+                    status_updates.append((self.cycle + self.start_status_delay, channel,
                                            dict(active=1, gen=command["gen"], tag=0)))
                 elif command["op"] == CHAN_OP_STOP:
-                    status_updates.append((self.cycle + 1, channel,
+                    status_updates.append((self.cycle + self.stop_status_delay, channel,
                                            dict(self.status[channel], active=0)))
 
             # Serve memory reads

@@ -295,6 +295,82 @@ async def test_slot_in_use(dut):
     dut._log.info("%d code RAM commands checked against the slots in use", len(env.weil_cmds) + 9)
 
 
+async def push_pair(env, args, first, second):
+    """Write the shared argument words, then push two opcodes back to back."""
+    for index, word in enumerate(args):
+        await env.write(CMD_ARG0 + 4 * index, word)
+    assert await env.write(CMD_OPCODE, first) == 0
+    assert await env.write(CMD_OPCODE, second) == 0
+    await env.idle(timeout=20_000)
+
+
+def rejections(env, count):
+    return [((e["word1"] >> 8) & 0xFF, e["word1"] & 0xFF) for e in env.events[count:]
+            if e["event_type"] == EV_CMD_REJECTED]
+
+
+@cocotb.test()
+async def test_commands_behind_stop(dut):
+    """A command right behind a CHAN_STOP or CHAN_START sees the channel as the correlator will.
+
+    The stub correlator shows a stop or a start in its channel status only 60 cycles after it
+    takes the command, as a context that waits for its next slot does.
+    """
+    env = await start_env(dut, seed=14)
+    env.stop_status_delay = 60
+    low, high = SRC & 0xFFFFFFFF, SRC >> 32
+    if env.has_weil:
+        await expect_accept(env, CHAN_CODE, memory_code_args(30, 8000, 30))
+    else:
+        await expect_accept(env, CHAN_CODE, chan_code_args(30))
+    start_args = chan_start_args(30)
+    await expect_accept(env, CHAN_START, start_args)
+
+    # A restart right behind the stop is taken
+    count = len(env.events)
+    await push_pair(env, start_args, CHAN_STOP, CHAN_START)
+    assert rejections(env, count) == [], f"restart refused: {rejections(env, count)}"
+    assert [c["op"] for c in env.chan_cmds[-2:]] == [CHAN_OP_STOP, CHAN_OP_START]
+    assert await env.read(CHAN_STATUS + 4 * 30) & 0x1F == (2 << 1) | 1
+    dut._log.info("CHAN_START right behind CHAN_STOP accepted")
+
+    # Commands that need a running channel are refused right behind the stop
+    followers = [(CHAN_UPDATE, [30 | 1 << 8, 0x100, 0, 0])]
+    if env.has_loop:
+        followers.append((CHAN_LOOP, loop_args(30)))
+    if env.has_bsync:
+        followers.append((BITSYNC, bitsync_args(30)))
+    for opcode, args in followers:
+        loops, bsyncs = len(env.loop_cmds), len(env.bsync_cmds)
+        count = len(env.events)
+        await push_pair(env, args, CHAN_STOP, opcode)
+        assert rejections(env, count) == [(CHANNEL_IDLE, opcode)], (opcode, rejections(env, count))
+        assert env.chan_cmds[-1]["op"] == CHAN_OP_STOP, f"opcode {opcode:#x} reached the correlator"
+        assert all(c["op"] != LOOP_OP_STAGE for c in env.loop_cmds[loops:])
+        assert len(env.bsync_cmds) == bsyncs + int(env.has_bsync), "unit saw more than the stop"
+        await expect_accept(env, CHAN_START, start_args)
+    dut._log.info("%d commands refused right behind a stop", len(followers))
+
+    # A load into the slots of the channel just stopped is taken (ARG0 names both)
+    if env.has_weil:
+        count = len(env.events)
+        await push_pair(env, [30, low, high, 8000], CHAN_STOP, CODE_LOAD)
+        assert rejections(env, count) == [], rejections(env, count)
+        assert env.events[-1]["event_type"] == EV_CMD_DONE
+        dut._log.info("CODE_LOAD right behind the stop of the slot's channel accepted")
+
+    # A second start right behind a start that the correlator still holds is refused
+    env.stop_status_delay = 1
+    env.start_status_delay = 60
+    await expect_accept(env, CHAN_CODE, chan_code_args(31))
+    starts = len(env.chan_cmds)
+    count = len(env.events)
+    await push_pair(env, chan_start_args(31), CHAN_START, CHAN_START)
+    assert rejections(env, count) == [(CHANNEL_BUSY, CHAN_START)], rejections(env, count)
+    assert len(env.chan_cmds) == starts + 1
+    dut._log.info("second CHAN_START behind a held start refused")
+
+
 @cocotb.test()
 async def test_acq(dut):
     """ACQ checks its fields, the staged code and the queue, then queues the job."""
