@@ -39,6 +39,7 @@ module az_dma
 
     output logic  loss_valid_o,
     output loss_t loss_o,
+    input  logic  copy_lost_status_i,
 
     output logic [NUM_RINGS-1:0] ring_irq_o,
     output logic [NUM_RINGS-1:0] ring_error_o,
@@ -237,7 +238,6 @@ module az_dma
   logic [NUM_RINGS-1:0] error_decerr;
   logic [NUM_RINGS-1:0][31:0] error_index;
   logic [NUM_RINGS-1:0] full_event;
-  logic [NUM_RINGS-1:0] published_ok;
   logic [NUM_RINGS-1:0] disabled_event;
   logic [NUM_RINGS-1:0][RING_DROP_W-1:0] disabled_dropped;
   record_beats_t [NUM_RINGS-1:0] record_beats;
@@ -269,7 +269,6 @@ module az_dma
   logic internal_valid;
   event_t internal_event;
 
-  logic copy_lost_q;
   logic unused_event_ring_error;
   logic loss_valid_q;
   loss_t loss_q;
@@ -336,7 +335,6 @@ module az_dma
         .error_decerr_o    (error_decerr[r]),
         .error_index_o     (error_index[r]),
         .full_event_o      (full_event[r]),
-        .published_ok_o    (published_ok[r]),
         .disabled_event_o  (disabled_event[r]),
         .disabled_dropped_o(disabled_dropped[r])
     );
@@ -458,16 +456,12 @@ module az_dma
   // Report dump copies dropped at a full ring
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
-      copy_lost_q <= 1'b0;
       loss_valid_q <= 1'b0;
       loss_q <= '0;
     end else begin
       loss_valid_q <= ring_drop[DUMP_RING];
       if (ring_drop[DUMP_RING]) begin
-        copy_lost_q <= 1'b1;
         loss_q <= '{kind: LOSS_RING_COPY, channel: dump_i.channel, gen: dump_i.gen};
-      end else if (published_ok[DUMP_RING]) begin
-        copy_lost_q <= 1'b0;
       end
     end
   end
@@ -517,11 +511,13 @@ module az_dma
         };
   end
 
-  assign raise[COPY_LOST_SLOT] = ring_drop[DUMP_RING] && !copy_lost_q;
+  // Raise the copy-lost event only on the loss that sets the error bit, which the registers set
+  // from loss_valid_o in this cycle
+  assign raise[COPY_LOST_SLOT] = loss_valid_q && !copy_lost_status_i;
   assign raise_event[COPY_LOST_SLOT] = '{
           event_type: EV_DUMP_COPY_LOST,
-          channel: dump_i.channel,
-          word1: 32'(dump_i.gen),
+          channel: loss_q.channel,
+          word1: 32'(loss_q.gen),
           words23: sample_count_i
       };
 

@@ -65,6 +65,8 @@ module az_dma_axi_read
 
   logic busy_q;
   logic [1:0] settle_q;
+  logic command_has_words;
+  logic command_ready;
   logic accept;
   command_t command_in;
   command_t command;
@@ -95,24 +97,26 @@ module az_dma_axi_read
   logic deliver;
   logic unused_okay_kind;
 
-  // Register the command
+  // Register the command, refusing one of no words because nothing would ever end it
   assign command_in.address = rd_cmd_addr_i;
   assign command_in.words   = rd_cmd_words_i;
+  assign command_has_words  = rd_cmd_words_i != '0;
 
   az_skid #(
       .WIDTH($bits(command_t))
   ) u_command (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (rd_cmd_valid_i),
-      .in_ready_o (rd_cmd_ready_o),
+      .in_valid_i (rd_cmd_valid_i && command_has_words),
+      .in_ready_o (command_ready),
       .in_data_i  (command_in),
       .out_valid_o(command_valid),
       .out_ready_i(!busy_q),
       .out_data_o (command)
   );
 
-  assign accept = command_valid && !busy_q && command.words != '0;
+  assign rd_cmd_ready_o = command_ready && command_has_words;
+  assign accept = command_valid && !busy_q;
 
   // Size the next burst by the words left, the page end and the burst limit
   always_comb begin
@@ -197,7 +201,8 @@ module az_dma_axi_read
   assign address_in.last_beat = (BURST_W - 1)'(burst_beats - 1'b1);
 
   az_skid #(
-      .WIDTH($bits(read_address_t))
+      .WIDTH($bits(read_address_t)),
+      .RESET_DATA(1'b1)
   ) u_address (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -251,6 +256,10 @@ module az_dma_axi_read
   `AZ_ASSERT(command_held, clk_i, rst_ni,
              rd_cmd_valid_i && !rd_cmd_ready_o |=> rd_cmd_valid_i && $stable
              ({rd_cmd_addr_i, rd_cmd_words_i}))
+
+  `AZ_ASSERT(data_held, clk_i, rst_ni,
+             rd_data_valid_o && !rd_data_ready_i |=> rd_data_valid_o && $stable
+             ({rd_data_o, rd_data_last_o, rd_data_error_o}))
 
   `AZ_ASSERT(data_expected, clk_i, rst_ni, m_axi_rvalid_i |-> busy_q && outstanding_q != '0)
 

@@ -99,7 +99,8 @@ module az_dma_axi_write
   assign address_in.last_beat = req_last_beat_i;
 
   az_skid #(
-      .WIDTH($bits(address_entry_t))
+      .WIDTH($bits(address_entry_t)),
+      .RESET_DATA(1'b1)
   ) u_address (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -25,7 +25,7 @@ module az_dma_event_merge
     output logic lost_o
 );
 
-  localparam int unsigned LOST_W = 8;
+  localparam int unsigned LOST_W = 32;
 
   logic   [   NUM_SOURCES-1:0] buffer_valid;
   event_t [   NUM_SOURCES-1:0] buffer_data;

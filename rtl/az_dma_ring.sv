@@ -44,7 +44,6 @@ module az_dma_ring
     output logic                error_decerr_o,
     output logic         [31:0] error_index_o,
     output logic                full_event_o,
-    output logic                published_ok_o,
 
     output logic                   disabled_event_o,
     output logic [RING_DROP_W-1:0] disabled_dropped_o
@@ -71,6 +70,7 @@ module az_dma_ring
   logic idle;
   logic session_q;
   logic cooldown_q;
+  logic [1:0] warm_q;
   logic [OUTSTANDING_W-1:0] outstanding_q;
 
   logic offered_drop;
@@ -93,6 +93,7 @@ module az_dma_ring
   logic [HIGH_W-1:0] base_high_next_q;
   logic [LOW_W:0] record_low;
   logic [LOW_W:0] copy_low_q;
+  logic [15:0] copy_offset_q;
   logic copy_enable_q;
   logic [AXI_ADDR_W-1:0] copy_address_q;
   logic [LEVEL_W-1:0] read_index;
@@ -113,7 +114,6 @@ module az_dma_ring
   logic error_q;
   logic error_event_q;
   logic error_decerr_q;
-  logic published_ok_q;
   logic copy_pending_q;
 
   logic [15:0] threshold_m1_q;
@@ -209,10 +209,10 @@ module az_dma_ring
     end
   end
 
-  // Register the configuration that feeds arithmetic
+  // Take the base, size and copy offset as they stand when the ring starts
   //
-  // The incremented base settles three cycles after a base write. Only a ring that crosses a
-  // 2^LOW_W-byte boundary uses it, and firmware writes the base long before it enables the ring.
+  // The incremented base and the copy address settle three cycles after the start, so the first
+  // record request waits for them (warm_q).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       base_low_q <= '0;
@@ -220,26 +220,32 @@ module az_dma_ring
       base_lower_next_q <= '0;
       base_upper_next_q <= '0;
       base_high_next_q <= '0;
+      copy_offset_q <= '0;
       copy_enable_q <= 1'b0;
       copy_low_q <= '0;
       copy_address_q <= '0;
       timeout_q <= '0;
       size_mask_q <= '0;
       threshold_m1_q <= '0;
+      warm_q <= '0;
     end else begin
-      base_low_q <= cfg_i.base[LOW_W-1:0] & ~LOW_W'(RECORD_MASK);
-      base_high_q <= cfg_i.base[AXI_ADDR_W-1:LOW_W];
+      if (start) begin
+        base_low_q <= cfg_i.base[LOW_W-1:0] & ~LOW_W'(RECORD_MASK);
+        base_high_q <= cfg_i.base[AXI_ADDR_W-1:LOW_W];
+        copy_offset_q <= cfg_i.copy_offset;
+        size_mask_q <= ~('1 << cfg_i.size_log2);
+      end
+      warm_q <= start ? '0 : {warm_q[0], 1'b1};
       base_lower_next_q <= {1'b0, base_high_q[HALF_W-1:0]} + 1'b1;
       base_upper_next_q <= base_high_q[HIGH_W-1:HALF_W] + 1'b1;
       base_high_next_q <= {
         base_lower_next_q[HALF_W] ? base_upper_next_q : base_high_q[HIGH_W-1:HALF_W],
         base_lower_next_q[HALF_W-1:0]
       };
-      copy_enable_q <= cfg_i.copy_offset != '0;
-      copy_low_q <= {1'b0, base_low_q} + (LOW_W + 1)'({cfg_i.copy_offset[15:3], 3'b000});
+      copy_enable_q <= copy_offset_q != '0;
+      copy_low_q <= {1'b0, base_low_q} + (LOW_W + 1)'({copy_offset_q[15:3], 3'b000});
       copy_address_q <= {copy_low_q[LOW_W] ? base_high_next_q : base_high_q, copy_low_q[LOW_W-1:0]};
       timeout_q <= cfg_i.coalesce_timeout;
-      size_mask_q <= ~('1 << cfg_i.size_log2);
       threshold_m1_q <= (cfg_i.coalesce_count == '0) ? '0 : cfg_i.coalesce_count - 1'b1;
     end
   end
@@ -250,7 +256,7 @@ module az_dma_ring
   assign full_d = active_q && (((write_q[LEVEL_W-1:0] - read_index) & ~size_mask_q) != '0);
 
   // Request a record burst
-  assign record_request_o = queue_out_valid && active_q && room_q && !cooldown_q;
+  assign record_request_o = queue_out_valid && active_q && room_q && !cooldown_q && warm_q[1];
   assign record_seq_o = issue_q[SEQ_W-1:0];
   assign record_low = {1'b0, base_low_q} +
       (LOW_W + 1)'({issue_q[SLOT_W-1:0] & size_mask_q[SLOT_W-1:0], {RECORD_BYTES_LOG2{1'b0}}});
@@ -312,12 +318,10 @@ module az_dma_ring
       error_q <= 1'b0;
       error_event_q <= 1'b0;
       error_decerr_q <= 1'b0;
-      published_ok_q <= 1'b0;
     end else begin
       error_q <= write_failed;
       error_event_q <= publish_failed;
       error_decerr_q <= publish_resp_i == AXI_RESP_DECERR;
-      published_ok_q <= publish && !publish_resp_i[1];
       if (publish_failed) begin
         last_fail_q <= write_q;
       end
@@ -339,8 +343,13 @@ module az_dma_ring
       irq_q   <= 1'b0;
     end else begin
       irq_q <= active_q && (fire_count || fire_timeout);
-      if (!active_q || fire_count || fire_timeout) begin
+      if (!active_q || fire_count) begin
         count_q <= '0;
+        timer_q <= '0;
+      end else if (fire_timeout) begin
+        // Count a record published as the timeout fires toward the next interrupt, so that it
+        // never waits for a later record to be reported
+        count_q <= 16'(publish);
         timer_q <= '0;
       end else begin
         if (publish && count_q != '1) begin
@@ -369,7 +378,6 @@ module az_dma_ring
   assign error_decerr_o = error_decerr_q;
   assign error_index_o = last_fail_q;
   assign full_event_o = full_event_q;
-  assign published_ok_o = published_ok_q;
 
   `AZ_ASSERT(grant_only_when_requested, clk_i, rst_ni, record_grant_i |-> record_request_o)
 
@@ -448,5 +456,10 @@ module az_dma_ring
   `AZ_COVER(copy_dropped, clk_i, rst_ni, drop_o)
 
   `AZ_COVER(interrupt_by_timeout, clk_i, rst_ni, fire_timeout && !fire_count)
+
+  `AZ_COVER(publish_at_timeout, clk_i, rst_ni, fire_timeout && !fire_count && publish)
+
+  `AZ_COVER(base_written_while_running, clk_i, rst_ni,
+            active_q && cfg_i.base[AXI_ADDR_W-1:LOW_W] != base_high_q)
 
 endmodule

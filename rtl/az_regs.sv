@@ -59,19 +59,20 @@ module az_regs
     input  logic         [NUM_RINGS-1:0] ring_error_i,
     input  logic                         events_lost_i,
 
-    input chan_status_t [NUM_CHANNELS-1:0]       chan_status_i,
-    input logic         [NUM_CHANNELS-1:0]       phase_lock_i,
-    input logic         [NUM_CHANNELS-1:0]       code_lock_i,
-    input logic         [NUM_CHANNELS-1:0]       bsync_running_i,
-    input logic         [NUM_CHANNELS-1:0][15:0] cn0_i,
-    input logic                                  corr_loss_valid_i,
-    input loss_t                                 corr_loss_i,
-    input logic                                  dma_loss_valid_i,
-    input loss_t                                 dma_loss_i,
-    input logic                                  late_start_i,
-    input logic                                  loop_input_lost_i,
-    input logic                                  bsync_input_lost_i,
-    input logic                                  acq_busy_i,
+    input  chan_status_t [NUM_CHANNELS-1:0]       chan_status_i,
+    input  logic         [NUM_CHANNELS-1:0]       phase_lock_i,
+    input  logic         [NUM_CHANNELS-1:0]       code_lock_i,
+    input  logic         [NUM_CHANNELS-1:0]       bsync_running_i,
+    input  logic         [NUM_CHANNELS-1:0][15:0] cn0_i,
+    input  logic                                  corr_loss_valid_i,
+    input  loss_t                                 corr_loss_i,
+    input  logic                                  dma_loss_valid_i,
+    input  loss_t                                 dma_loss_i,
+    output logic                                  copy_lost_status_o,
+    input  logic                                  late_start_i,
+    input  logic                                  loop_input_lost_i,
+    input  logic                                  bsync_input_lost_i,
+    input  logic                                  acq_busy_i,
 
     input  logic [15:0] refill_max_i,
     output logic        refill_max_clear_o,
@@ -398,10 +399,14 @@ module az_regs
               RING_BASE_HI:
               ring_base_hi_q[r] <= apply_strobes(ring_base_hi_q[r], w_data_q, w_strb_q);
               RING_CTRL: begin
-                ring_ctrl_q[r] <= apply_strobes(ring_ctrl_q[r], w_data_q, w_strb_q) & RING_CTRL_MASK;
+                ring_ctrl_q[r] <= apply_strobes(
+                    ring_ctrl_q[r], w_data_q, w_strb_q
+                ) & RING_CTRL_MASK;
 
                 // Restart the read index with the write index, so a re-enabled ring is empty
-                if (!ring_ctrl_q[r][0] && apply_strobes(ring_ctrl_q[r], w_data_q, w_strb_q)[0]) begin
+                if (!ring_ctrl_q[r][0] && apply_strobes(
+                        ring_ctrl_q[r], w_data_q, w_strb_q
+                    ) [0]) begin
                   ring_read_index_q[r] <= '0;
                 end
               end
@@ -480,6 +485,9 @@ module az_regs
       irq_time_mark_q <= (irq_time_mark_q && !irq_clear[IRQ_TIME_MARK]) || time_mark_irq_i;
     end
   end
+
+  // Show the ring writer whether a dump copy loss still stands in ERR_STATUS
+  assign copy_lost_status_o = err_status_q[ERR_DUMP_COPY_LOST];
 
   // The error bit follows ERR_STATUS and is cleared there
   always_comb begin

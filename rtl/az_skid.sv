@@ -3,7 +3,8 @@
 `include "az_assert.svh"
 
 module az_skid #(
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned WIDTH = 32,
+    parameter bit RESET_DATA = 1'b0
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -18,9 +19,11 @@ module az_skid #(
   logic out_valid_q;
   logic out_valid_d;
   logic [WIDTH-1:0] out_data_q;
+  logic [WIDTH-1:0] out_data_d;
   logic skid_valid_q;
   logic skid_valid_d;
   logic [WIDTH-1:0] skid_data_q;
+  logic [WIDTH-1:0] skid_data_d;
   logic in_ready_q;
   logic accept;
   logic output_free;
@@ -53,16 +56,36 @@ module az_skid #(
     end
   end
 
-  // Register the data
-  always_ff @(posedge clk_i) begin
+  // Move the data
+  always_comb begin
+    out_data_d  = out_data_q;
+    skid_data_d = skid_data_q;
     if (output_free) begin
       if (skid_valid_q) begin
-        out_data_q <= skid_data_q;
+        out_data_d = skid_data_q;
       end else if (accept) begin
-        out_data_q <= in_data_i;
+        out_data_d = in_data_i;
       end
     end else if (accept) begin
-      skid_data_q <= in_data_i;
+      skid_data_d = in_data_i;
+    end
+  end
+
+  // Register the data, with a reset only where the outputs must be known after reset
+  if (RESET_DATA) begin : gen_reset_data
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_data_q  <= '0;
+        skid_data_q <= '0;
+      end else begin
+        out_data_q  <= out_data_d;
+        skid_data_q <= skid_data_d;
+      end
+    end
+  end else begin : gen_data
+    always_ff @(posedge clk_i) begin
+      out_data_q  <= out_data_d;
+      skid_data_q <= skid_data_d;
     end
   end
 

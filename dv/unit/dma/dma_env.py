@@ -409,6 +409,7 @@ class DmaEnv:
         self.irq_cycles = [[] for _ in range(NUM_RINGS)]
         self.errors = [0] * NUM_RINGS
         self.losses = []
+        self.copy_lost_status = 0
         self.dropped = [0] * NUM_RINGS
         self.sessions = [[[]] for _ in range(NUM_RINGS)]
         self.cycle = 0
@@ -429,6 +430,7 @@ class DmaEnv:
         dut.rd_cmd_addr_i.value = 0
         dut.rd_cmd_words_i.value = 0
         dut.rd_data_ready_i.value = 1
+        dut.copy_lost_status_i.value = 0
         for name in ("dump", "meas", "acq"):
             getattr(dut, f"{name}_valid_i").value = 0
             getattr(dut, f"{name}_i").value = 0
@@ -473,6 +475,16 @@ class DmaEnv:
             if Bits.get(dut.loss_valid_o):
                 loss = Bits.get(dut.loss_o)
                 self.losses.append((field(loss, 11, 2), field(loss, 4, 7), field(loss, 0, 4)))
+
+                # Keep ERR_STATUS[5] as the registers do: set by a copy loss, cleared by firmware
+                if field(loss, 11, 2) == LOSS_RING_COPY:
+                    self.copy_lost_status = 1
+                    dut.copy_lost_status_i.value = 1
+
+    def clear_copy_lost(self):
+        """Clear ERR_STATUS[5], as a firmware W1C write does."""
+        self.copy_lost_status = 0
+        self.dut.copy_lost_status_i.value = 0
 
     def configure(self, ring, **settings):
         self.cfg[ring].update(settings)

@@ -191,7 +191,8 @@ async def test_dump_copy_dropped(dut):
     assert len(copy_lost) == 1, f"{len(copy_lost)} DUMP_COPY_LOST events"
     assert copy_lost[0][1] == dropped[0]["gen"] and (copy_lost[0][0] >> 24) == dropped[0]["channel"]
 
-    # Drain, write a copy, then lose again for a second event
+    # Clear ERR_STATUS[5], drain, write a copy, then lose again for a second event
+    env.clear_copy_lost()
     env.configure(DUMP, read_index=4)
     await env.wait_index(DUMP, 8)
     expect_records(env, DUMP, kept[4:8], first_index=4)
@@ -641,6 +642,26 @@ async def test_events_lost_and_waiting_sources(dut):
 
 
 @cocotb.test()
+async def test_events_lost_storm(dut):
+    """A storm of lost events, several a cycle for longer than 255 cycles, is counted in full."""
+    env = DmaEnv(dut)
+    await env.start()
+    await env.enable(EVENTS, size_log2=2)
+    rng = random.Random(27)
+    for source in (SOURCE_CORR, SOURCE_FE, SOURCE_TIME, SOURCE_LOOP):
+        for _ in range(300):
+            env.events.send(source, random_event(rng, EV_LOCK))
+    while not env.events.idle():
+        await RisingEdge(dut.core_clk_i)
+    lost = sum(len(x) for x in env.events.lost)
+    dut._log.info("%d events lost in the storm, waiting for their pulses", lost)
+    await env.settle(lost + 200)
+    assert lost > 1000, f"only {lost} events lost"
+    assert env.events.lost_pulses == lost, f"{env.events.lost_pulses} pulses for {lost} lost events"
+    dut._log.info("%d lost events counted", lost)
+
+
+@cocotb.test()
 async def test_own_events_lost_at_full_events_ring(dut):
     """Ring errors raised while the events ring stays full are counted as lost when their slot
     still holds an earlier one, and those that found room arrive in order when the ring drains."""
@@ -958,6 +979,61 @@ async def disable_case(dut, ring, length, hold_writes, seed):
                   published_second)
     env.bus.check()
 
+
+
+@cocotb.test()
+async def test_dump_copy_lost_once_per_error_bit(dut):
+    """DUMP_COPY_LOST is raised only when ERR_STATUS[5] goes from 0 to 1, not after every drain."""
+    env = DmaEnv(dut)
+    await env.start()
+    await env.enable(DUMP, size_log2=2)
+    await env.enable(EVENTS, size_log2=5)
+    rng = random.Random(23)
+
+    async def fill_and_lose(lost):
+        """Fill the four slots and the queue of eight, then offer copies that are lost."""
+        items = [random_dump(rng) for _ in range(4 + 8 + lost)]
+        for item in items:
+            env.send(DUMP, item)
+        while not env.drivers[DUMP].idle():
+            await RisingEdge(dut.core_clk_i)
+        await env.settle(50)
+        return items[-lost:]
+
+    async def drain(first, last):
+        """Consume the ring up to index last, so that the queued copies are all written."""
+        for index in range(first, last - 4, 4):
+            env.configure(DUMP, read_index=index + 4)
+            await env.wait_index(DUMP, index + 8)
+        env.configure(DUMP, read_index=last)
+        await env.settle(50)
+
+    def copy_lost_events():
+        return events_of_type(env, env.status(EVENTS)["write_index"], EV_DUMP_COPY_LOST)
+
+    dropped = await fill_and_lose(3)
+    assert env.losses == [(LOSS_RING_COPY, d["channel"], d["gen"]) for d in dropped], env.losses
+    assert len(copy_lost_events()) == 1
+    dut._log.info("first fill: 3 copies lost, one event, ERR_STATUS[5] set")
+
+    # Copies written after a drain do not rearm the event while ERR_STATUS[5] stays set
+    await drain(0, 12)
+    assert env.status(DUMP)["write_index"] == 12
+    await fill_and_lose(2)
+    assert len(env.losses) == 5
+    events = copy_lost_events()
+    assert len(events) == 1, f"{len(events)} DUMP_COPY_LOST events while ERR_STATUS[5] stayed set"
+    dut._log.info("second fill after a drain: 2 more copies lost, still one event")
+
+    # Clearing the bit rearms it for the next loss
+    await drain(12, 24)
+    env.clear_copy_lost()
+    dropped = await fill_and_lose(1)
+    events = copy_lost_events()
+    assert len(events) == 2, f"{len(events)} DUMP_COPY_LOST events after ERR_STATUS[5] was cleared"
+    assert events[1][1] == dropped[0]["gen"] and (events[1][0] >> 24) == dropped[0]["channel"]
+    dut._log.info("third fill after clearing ERR_STATUS[5]: one more event")
+    env.bus.check()
 
 
 def read_at(env, ring, address):

@@ -243,6 +243,7 @@ async def test_counters_and_sticky_bits(dut):
     for kind, channel, repeats in [(LOSS_MEAS, 9, 4), (LOSS_DUMP, 9, 3), (LOSS_DUMP, 40, 1)]:
         dut.corr_loss_i.value = pack(dict(kind=kind, channel=channel, gen=2), LOSS)
         await pulse_cycles(dut, dut.corr_loss_valid_i, repeats)
+    assert int(dut.copy_lost_status_o.value) == 0
     dut.dma_loss_i.value = pack(dict(kind=LOSS_RING_COPY, channel=9, gen=1), LOSS)
     await pulse_cycles(dut, dut.dma_loss_valid_i, 2)
     await ClockCycles(dut.core_clk_i, 2)
@@ -252,7 +253,12 @@ async def test_counters_and_sticky_bits(dut):
     assert await env.read(CHAN_LOSS + 4 * 40) == 1
     err = await env.read(ERR_STATUS)
     assert err == (1 << ERR_MEAS_LOST) | (1 << ERR_DUMP_LOST) | (1 << ERR_DUMP_COPY_LOST), hex(err)
+
+    # The ring writer sees ERR_STATUS[5] until firmware clears it
+    assert int(dut.copy_lost_status_o.value) == 1, "copy-lost status not shown to the ring writer"
     await env.write(ERR_STATUS, 0xFFFFFFFF)
+    await ClockCycles(dut.core_clk_i, 1)
+    assert int(dut.copy_lost_status_o.value) == 0, "copy-lost status kept after the W1C write"
 
     # Per-ring write errors, late start and lost inputs
     for ring in range(4):
