@@ -9,7 +9,8 @@ plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-1
 review of the feature-complete block, and each of them held against the RTL as it then stood,
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
 transforms, and both held. Rows KI-1 to KI-3 come from the known issues of the finished block, and
-each held against the RTL as it then stood.
+each held against the RTL as it then stood. Rows HR-1 to HR-3 come from a tape-out review of the
+dispatcher, the registers and the ring writer, and each held against the RTL as it then stood.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -332,3 +333,36 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        which fails on the former wiring with an assertion of the sample FIFO);
        ``wrap_async_fifo_verilator`` (the FIFO alone from the same start); ``make pnr UNIT=az_fe``
        (the reset crossings fall under the synchronizer exceptions, no constraint gap)
+   * - HR-1
+     - ``CHAN_STOP`` of channel 17 and then ``CHAN_START`` of it, pushed back to back. The
+       correlator holds the stop until the context's next slot, up to two slots, but the dispatcher
+       waited four cycles after handing it over, so the start found the channel still active and
+       was rejected with ``CHANNEL_BUSY``. For the same reason ``CHAN_UPDATE``, ``CHAN_LOOP`` and
+       ``BITSYNC`` right behind a stop were accepted for the dying channel (a bit-sync slot that
+       never ends), a code load into its slots was refused with ``SLOT_IN_USE``, and a second
+       ``CHAN_START`` behind one that the correlator still held was accepted.
+     - high
+     - The dispatcher ends a ``CHAN_STOP`` only once the correlator's status shows the channel
+       stopped, and a ``CHAN_START`` only once the status carries the new generation, so the next
+       command checks the channel as the correlator will run it.
+     - ``test_top_host`` StopThenStart; ``host_units`` test_commands_behind_stop (the correlator
+       stub shows a stop or a start 60 cycles late: restart, update, loop, bit sync and code load
+       behind a stop, and a second start behind a held one)
+   * - HR-2
+     - A ring runs with base B. Firmware writes a new base, or a smaller size with the enable bit
+       set. The next record went to the new base, and the smaller size stalled the running ring,
+       although the specification takes base, size and copy offset when the ring starts.
+     - medium
+     - The ring takes base, size and copy offset in the cycle it starts and issues its first
+       record three cycles later, once the address arithmetic has settled. The write-index copies
+       of records still publishing after a disable keep the address of their own session.
+     - ``dma`` test_ring_base_taken_at_start, test_ring_size_taken_at_start
+   * - HR-3
+     - The dump ring fills, copies are lost and ``DUMP_COPY_LOST`` is raised. Firmware drains the
+       ring but leaves ``ERR_STATUS[5]`` set, and the ring fills again. A second ``DUMP_COPY_LOST``
+       was raised, because any successfully written dump rearmed the event.
+     - low
+     - The registers show ``ERR_STATUS[5]`` to the ring writer, which raises the event only on a
+       loss that finds the bit clear, the loss that sets it.
+     - ``dma`` test_dump_copy_lost_once_per_error_bit, test_dump_copy_dropped; ``host``
+       test_counters_and_sticky_bits

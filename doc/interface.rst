@@ -727,7 +727,9 @@ start and a ``LATE_START`` event names it. The code engine slews 32 chips at a t
 takes about 12 x ceil(f / 32) + 200 core cycles on an otherwise idle dispatcher, where f is the first
 window chip (``start_chip`` - 2 modulo L). That is under 500 cycles for a 1,023-chip code and about
 49,400 cycles for the longest LFSR code, so a start 4,096 samples ahead of the current count is always
-in time. Rejections: ``BAD_CHANNEL``, ``BAD_ARGUMENT`` (rate, chip or
+in time. The dispatcher takes the next command only once the correlator holds the start, so a second
+``CHAN_START`` of the channel right behind it is rejected with ``CHANNEL_BUSY``. Rejections:
+``BAD_CHANNEL``, ``BAD_ARGUMENT`` (rate, chip or
 dump periods out of range, or a secondary index not below the slot's length), ``UNIT_ABSENT``
 (band or loop), ``CHANNEL_BUSY``, ``NO_CODE``.
 
@@ -735,7 +737,9 @@ CHAN_STOP
 =========
 
 ARG0 [6:0] names channel c (0 to 103). The channel stops at the first slot that starts after the
-command reaches the correlator, at most two slots after the dispatcher takes it. A dump that closed
+command reaches the correlator, at most two slots after the dispatcher takes it. The dispatcher
+takes the next command only after that slot, so a command right behind the stop finds the channel
+stopped. A dump that closed
 before that slot is still delivered. The running dump is discarded and not delivered, its measurement stops, and any bit sync or
 secondary search on it ends with an ``ABORTED`` status event. Stopping a stopped channel has no
 effect. Rejection: ``BAD_CHANNEL``.
@@ -2179,7 +2183,8 @@ Interrupt coalescing
 Each ring counts records published since its interrupt bit was last set. ``IRQ_STATUS[r]`` is set
 when the count reaches the threshold, or when at least one record is pending and the timeout has
 elapsed since the first of them was published. Setting the bit clears the count. Clearing the bit
-does not clear the count.
+does not clear the count. A record published in the cycle in which the timeout sets the bit counts
+toward the next interrupt, and its timeout starts then.
 
 Dump record (ring 0, 64 bytes)
 ==============================
@@ -2370,6 +2375,10 @@ Requests that meet
      - Results of the old generation are discarded wherever they land. A refill requested by the old
        run is still answered (with zero chips) so the requester's outstanding flag clears, but it
        writes nothing. The new run starts clean.
+   * - ``CHAN_STOP`` of a channel and the next command right behind it
+     - The next command finds the channel stopped. ``CHAN_START`` is accepted, ``CHAN_UPDATE``,
+       ``CHAN_LOOP``, ``BITSYNC`` and ``SECONDARY_SEARCH`` are rejected with ``CHANNEL_IDLE``, and a
+       load into the channel's slots is not refused for that channel.
    * - ``CODE_LOAD`` or ``LEGENDRE_BUILD`` and a refill on the code RAM
      - Refills have priority. The command is rejected if an active channel or queued job uses a slot
        it writes, so a refill never reads a slot being written.

@@ -71,9 +71,12 @@ Unit tests
      - The drop counts with drops on one ring at a time, run in Verilator as well, because the long
        top-level tests run there and rely on its reading of the register block's assertions
    * - ``dma``
-     - Every record layout, ring wrap, full and recovery, dropped dump copies, SLVERR and DECERR in
+     - Every record layout, ring wrap, full and recovery, dropped dump copies with one
+       ``DUMP_COPY_LOST`` for each setting of ``ERR_STATUS[5]``, base and size taken at the ring's
+       start, SLVERR and DECERR in
        mid-record, the events ring failing without an event, publication order under backpressure,
-       8 writes outstanding, 4 KB boundaries, coalescing, the read path, lost events, the block's
+       8 writes outstanding, 4 KB boundaries, coalescing, the read path, lost events (a storm of
+       more than 1,000 counted in full), the block's
        own ring errors lost at a full events ring, throughput at 25% write-ready, reset in
        mid-burst, disabled rings
    * - ``model``
@@ -127,8 +130,8 @@ Unit tests
        and its apply, a dump every cycle, and reset in traffic
    * - ``host_units``, ``host_units_nb1``
      - The dispatcher's loop, code RAM, acquisition and bit-sync commands against testbench models
-       of the units: checks in order, waits, slot in use, the remainder check of ACQ, and a reset in
-       mid-command
+       of the units: checks in order, waits, slot in use, the remainder check of ACQ, commands right
+       behind a stop or a start that the correlator shows late, and a reset in mid-command
    * - ``fe_capture``
      - The snapshot capture bit-exact against the model from the next sample, a future start, a past
        start, two requests back to back, a reset in mid-capture, front-end resets and sample
@@ -176,7 +179,7 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        and recovery with one ``RING_FULL`` and one ``DUMP_COPY_LOST`` event, SLVERR and DECERR in
        mid-record on the dump and events rings, the events ring full during a fault (the
        ``RING_ERROR`` event counted as lost), write-index publication under random backpressure,
-       coalescing by count and by timeout
+       coalescing by count and by timeout, and a start right behind the stop of its channel
    * - ``test_top_random``
      - ``RandomHostTraffic`` runs three phases of constrained-random host traffic on the runner's
        seed, with a core reset and a front-end reset between them in random order. Each phase
