@@ -73,12 +73,11 @@ Unit tests
    * - ``dma``
      - Every record layout, ring wrap, full and recovery, dropped dump copies with one
        ``DUMP_COPY_LOST`` for each setting of ``ERR_STATUS[5]``, base and size taken at the ring's
-       start, SLVERR and DECERR in
-       mid-record, the events ring failing without an event, publication order under backpressure,
-       8 writes outstanding, 4 KB boundaries, coalescing, the read path, lost events (a storm of
-       more than 1,000 counted in full), the block's
-       own ring errors lost at a full events ring, throughput at 25% write-ready, reset in
-       mid-burst, disabled rings
+       start, SLVERR and DECERR in mid-record, the events ring failing without an event, publication
+       order under backpressure, 8 writes outstanding, 4 KB boundaries, coalescing (with a record
+       published in the cycle in which the timeout fires), the read path, lost events (a storm of
+       more than 1,000 counted in full), the block's own ring errors lost at a full events ring,
+       throughput at 25% write-ready, reset in mid-burst, disabled rings
    * - ``model``
      - The model against galois, Golomb's properties, Gold correlation, Legendre symbols, Weil
        windows at the insertion and the Legendre wrap, the bit-sync worked sequence, the all-ones

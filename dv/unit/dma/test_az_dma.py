@@ -515,6 +515,66 @@ async def test_coalesce_by_timeout(dut):
     assert 256 * timeout <= delay <= 256 * timeout + 4, f"interrupt {delay} cycles after publication"
 
 
+@cocotb.test()
+async def test_publish_as_timeout_fires(dut):
+    """A record published in the cycle in which the timeout fires counts toward the next interrupt."""
+    env = DmaEnv(dut)
+    await env.start()
+    await env.enable(ACQ, size_log2=6, count=100, timeout=1)
+    rng = random.Random(29)
+    seen = []
+    clock = [0]
+
+    async def watch():
+        """Note every publication and interrupt of the ring by cycle."""
+        index = 0
+        while True:
+            await RisingEdge(dut.core_clk_i)
+            clock[0] += 1
+            if env.status(ACQ)["write_index"] != index:
+                index = env.status(ACQ)["write_index"]
+                seen.append((clock[0], "publish"))
+            if Bits.get(dut.ring_irq_o) >> ACQ & 1:
+                seen.append((clock[0], "irq"))
+
+    async def publish():
+        sent = clock[0]
+        count = len([k for _, k in seen if k == "publish"])
+        env.send(ACQ, random_acq(rng))
+        while len([k for _, k in seen if k == "publish"]) == count:
+            await RisingEdge(dut.core_clk_i)
+        return sent, [c for c, k in seen if k == "publish"][-1]
+
+    cocotb.start_soon(watch())
+
+    # Measure the delay from a send to its publication and from a publication to its timeout
+    sent, published = await publish()
+    latency = published - sent
+    await ClockCycles(dut.core_clk_i, 400)
+    to_interrupt = [c for c, k in seen if k == "irq"][0] - published
+    dut._log.info("publication %d cycles after the send, timeout %d cycles after the publication",
+                  latency, to_interrupt)
+
+    # Publish a second record around the timeout of the first, one cycle apart in each trial
+    met = 0
+    for offset in range(-3, 4):
+        start = len(seen)
+        _, first = await publish()
+        await ClockCycles(dut.core_clk_i, first + to_interrupt - latency + offset - clock[0])
+        _, second = await publish()
+        await ClockCycles(dut.core_clk_i, 700)
+        interrupts = [c for c, k in seen[start:] if k == "irq"]
+        assert interrupts, f"offset {offset}: no interrupt"
+        want = 1 if second < interrupts[0] else 2
+        met += second == interrupts[0]
+        assert len(interrupts) == want, (f"offset {offset}: second record published {second - first}"
+                                         f" cycles after the first, interrupts at "
+                                         f"{[c - first for c in interrupts]}, expected {want}")
+    assert met >= 1, "no trial published its record in the cycle of the timeout"
+    dut._log.info("%d of 7 trials published a record as the timeout fired, each got its interrupt",
+                  met)
+
+
 async def read_command(env, address, words, ready_rate=1.0, rng=None):
     dut = env.dut
     dut.rd_cmd_addr_i.value = address
