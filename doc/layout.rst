@@ -111,9 +111,9 @@ The folder of each unit holds these results, below ``build/pnr/<unit>/``:
    * - ``equivalence/run.log``
      - the proof
 
-You can reproduce each row with the command in it. The rows of ``az_codeng``, ``az_dispatch`` and
-of ``az_acq`` with its parts ran with ``PNR_CORES=4`` added, ``az_fe`` and ``az_regs`` on 2 cores
-(``PNR_CORES=2``), and the others on the default 3. Every unit but ``az_acq`` was laid
+You can reproduce each row with the command in it. The rows of ``az_codeng`` and of ``az_acq``
+with its parts ran with ``PNR_CORES=4`` added, ``az_fe`` on 2 cores (``PNR_CORES=2``), and the
+others on the default 3. Every unit but ``az_acq`` was laid
 out whole, with the parameters that it has inside the full design. One correlator slice stands for
 all eight, and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of
 every unit is routed, with no router DRC violation. Slacks are the worst over all paths of the
@@ -122,11 +122,11 @@ target on a machine shared with other jobs, so it can differ by a factor of two 
 same size.
 
 Every row is from the current RTL and ``syn/unit.sdc``. Every row but
-those of ``az_time`` and ``az_dma`` is also from the current ``syn/config.mk``, which keeps a halo
-of 4 um round each macro. Those two units were laid out with the former halo of 2 um, and their RTL
-has not changed since. They have no macros, and the flow reads the halo only when a unit has
-macros, so their rows hold for the current configuration too (``az_acq_peak``, which has none
-either, gave the same cells and slacks at both halos). At 2 um the macro placer set two of the four
+that of ``az_time`` is also from the current ``syn/config.mk``, which keeps a halo of 4 um round
+each macro. That unit was laid out with the former halo of 2 um, and its RTL has not changed since.
+It has no macros, and the flow reads the halo only when a unit has macros, so its row holds for the
+current configuration too (``az_acq_peak``, which has none either, gave the same cells and slacks at
+both halos). At 2 um the macro placer set two of the four
 register files of the loop engine's dump queue 2.3 um apart with their pin edges facing, and the
 router ended ``az_loop`` with 367 violations, all at those pins. The same RTL at 4 um routes with
 none.
@@ -164,26 +164,26 @@ none.
      - proved, 6 s
      - 163 s
    * - ``make pnr UNIT=az_dma``
-     - 43,898
-     - 64,731 (0)
-     - +306.0, +798.8
-     - +44.0, +19.7
-     - proved, 56 s
-     - 492 s
+     - 44,478
+     - 67,569 (0)
+     - +210.2, +528.4
+     - +49.9, +18.5
+     - proved, 110 s
+     - 649 s
    * - ``make pnr UNIT=az_regs``
-     - 26,092
-     - 35,398 (7)
-     - +290.3, +537.9
-     - +58.1, +18.8
-     - proved, 59 s
-     - 308 s
+     - 26,081
+     - 35,277 (7)
+     - +268.9, +540.0
+     - +65.8, +18.9
+     - proved, 37 s
+     - 364 s
    * - ``make pnr UNIT=az_dispatch``
-     - 15,082
-     - 20,555 (3)
-     - +275.2, +564.5
-     - +43.8, +19.0
-     - proved, 16 s
-     - 181 s
+     - 15,145
+     - 20,634 (3)
+     - +250.1, +577.4
+     - +40.3, +20.8
+     - proved, 9 s
+     - 183 s
    * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=0"``
      - 62,778
      - 69,784 (29)
@@ -293,10 +293,10 @@ Hold is checked with 10 ps of clock uncertainty and repaired to a slack of 20 ps
 global-route estimate and the extracted layout. At the fast corner a register's clock-to-output
 delay is about 40 ps, so register-to-register paths with little logic between them still start
 short of that aim, and the repair adds buffers to each. In ``az_dma`` (``make pnr UNIT=az_dma``)
-8,992 endpoints start short, and the repair adds 14,752 hold buffers, most of the growth from
-43,898 to 64,731 cells. Under the former constraints, with 40 ps of uncertainty on hold as well as
+9,716 endpoints start short, and the repair after the clock tree adds 13,691 hold buffers, most of
+the growth from 44,478 to 67,569 cells. Under the former constraints, with 40 ps of uncertainty on hold as well as
 setup, and the former RTL, the unit grew from 42,326 to 85,186 cells with 36,735 hold buffers. The
-flow's own hold repair stops at 20% more instances (10,436 buffers in ``az_dma``), so
+flow's own hold repair stops at 20% more instances (10,617 buffers in ``az_dma``), so
 ``pnr/hold.tcl`` repeats the repair with a larger budget after the clock tree, and the flow repairs
 again after global routing. The extracted slack at the fast corner still ends below 20 ps in most
 units, down to 10.3 ps in the inverse transform, but none is negative.

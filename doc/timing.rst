@@ -107,8 +107,8 @@ macros, and counters that synthesis merged across pipeline stages.
 The ``az_acq`` row is from the current RTL, with the product's 18-bit parts. Its worst path before
 repair runs from the bin's rate register into the sample feed's phase accumulator.
 
-The dispatcher and the front end meet the clock in the netlist before repair, by 107 ps (``make
-synth-unit UNIT=az_dispatch``, 15,082 cells) and 53 ps (``make synth-unit UNIT=az_fe``, 4,666 cells).
+The dispatcher and the front end meet the clock in the netlist before repair, by 95 ps (``make
+synth-unit UNIT=az_dispatch``, 15,145 cells) and 53 ps (``make synth-unit UNIT=az_fe``, 4,666 cells).
 
 Synthesis spends spare time on area, so the slack of a unit that meets the clock ends close to zero.
 The figures show that every path fits the period, not how much margin the logic leaves. In the slice
