@@ -70,13 +70,13 @@ VERILATOR_ROWS := full_verilator host_verilator fe_phase0_verilator wrap_async_f
 ROW_HOOKS := $(foreach r,$(VERILATOR_ROWS),--row-hook $(r)=$(VERILATOR_HOOK))
 
 # Unit rows that the simulator runs only in part: their shortest job and every catching test of a
-# planted fault, so that make mutants finds its clean runs. The simulator takes about 3.5 times as
-# long as Verilator on them, and their random-start copies run them whole in Verilator
-PARTIAL_ROWS := acq_directed acq_model loop_model
+# planted fault, so that make mutants finds its clean runs. The simulator takes two to 3.5 times as
+# long as Verilator on them, CI's processor budget cannot hold both whole runs, and their
+# random-start copies run them whole in Verilator
+PARTIAL_ROWS := acq_directed acq_model loop_model corr_2x2 weil codeng dma fe_capture
 
-# Every unit row runs again whole in Verilator from its random initial state, and the full build's
-# smoke, host and reset modules in the simulator from random two-state values, as rows named
-# ROW:rand, unless RANDOM_START_SEED is empty (dv/run_tests.py random_rows gives the rule)
+# Every unit row and the full build's smoke, host and reset modules run again in Verilator from
+# its random initial state, as rows named ROW:rand, unless RANDOM_START_SEED is empty (dv/run_tests.py random_rows gives the rule)
 RANDOM_START := $(if $(RANDOM_START_SEED),--random-start $(RANDOM_START_SEED) \
   --random-hook $(VERILATOR_HOOK) $(addprefix --partial-row ,$(PARTIAL_ROWS)))
 

@@ -21,18 +21,19 @@ Verilator.
    * - Rows
      - Simulator
      - Verilator, with coverage
-   * - every unit row (``wrap_*``, ``fe_*``, ``dma``, ``host*``, ``codeng*``, ``corr_*``,
-       ``acqfft_*``, ``bsync_*``, ``weil``, ``saturate``, ``time_epoch``, ``acq_directed_budget``,
-       ``loop_directed``)
+   * - every other unit row (``wrap_*``, ``fe_*``, ``host*``, ``codeng_stages``, ``corr_full``,
+       ``corr_refill_max``, ``corr_fullscale``, ``corr_meas_loss``, ``acqfft_*``, ``bsync_*``,
+       ``saturate``, ``time_*``, ``acq_directed_budget``, ``loop_directed``)
      - the whole row from X
      - the whole row as ``<row>:rand``, from random values (seed 1)
-   * - ``acq_directed``, ``acq_model``, ``loop_model``
+   * - ``acq_directed``, ``acq_model``, ``loop_model``, ``corr_2x2``, ``weil``, ``codeng``,
+       ``dma``, ``fe_capture``
      - the shortest job by ``dv/test_times.txt`` and every catching test of a planted fault
      - the whole row as ``<row>:rand``, from random values (seed 1)
    * - ``full``
-     - every module from X, and ``test_top_smoke``, ``test_top_host`` and ``test_top_reset`` again
-       as ``full:rand`` with the design in random two-state values (seed 1)
-     -
+     - every module from X
+     - ``test_top_smoke``, ``test_top_host`` and ``test_top_reset`` as ``full:rand``, from random
+       values (seed 1), on the model of ``full_verilator``
    * - ``nb1``, ``noweil``, ``noloop``, ``noweil_codes``, ``noloop_firmware``
      - the whole row from X
      -
@@ -44,12 +45,13 @@ Verilator.
      - the whole row, in place of the ``:rand`` copies of ``fe_phase0`` and ``wrap_async_fifo``,
        which would be the same runs
 
-The rows in Verilator are ``VERILATOR_ROWS`` in the Makefile, and the three rows that the
-simulator runs in part are ``PARTIAL_ROWS``. The simulator takes about 3.5 times as long as
-Verilator on those three, and the planted faults of ``make mutants`` take the clean runs of their
-catching tests from the simulator's run. The test runner builds the ``:rand`` rows
-(``random_rows`` in ``dv/run_tests.py``). Set ``RANDOM_START_SEED`` to another seed, or to nothing
-to leave them out, which also runs the three partial rows whole in the simulator.
+The rows in Verilator are ``VERILATOR_ROWS`` in the Makefile, and the eight rows that the
+simulator runs in part are ``PARTIAL_ROWS``. The simulator takes two to 3.5 times as long as
+Verilator on those rows, and CI's processor budget cannot hold both whole runs of them. Their part
+in the simulator still starts each of them from X, and the planted faults of ``make mutants`` take
+the clean runs of their catching tests from the simulator's run. The test runner builds the
+``:rand`` rows (``random_rows`` in ``dv/run_tests.py``). Set ``RANDOM_START_SEED`` to another seed,
+or to nothing to leave them out, which also runs the partial rows whole in the simulator.
 
 Running it
 ==========
@@ -385,13 +387,12 @@ wrapper and front-end benches also write their clocks low and their resets high 
 first evaluation, and the wrapper benches start their clocks 1 ns after the resets assert, for the
 reasons given below.
 
-The ``:rand`` copies of the unit rows run in Verilator, where every variable of the testbench and
-the design starts from a random value (``+verilator+rand+reset+2``, seed 1). ``full:rand`` runs in
-the simulator, where the design under test starts from random two-state values drawn from seed 1
-while the testbench stays in four states. The design under test is every module of ``rtl/`` that
-the testbench ``az_tb`` holds. Verilator's
-random start replaced the simulator's for the unit rows because it found the former reset wiring
-of the sample FIFO (below), which the simulator's did not.
+Every ``:rand`` copy runs in Verilator, where every variable of the testbench and the design starts
+from a random value (``+verilator+rand+reset+2``, seed 1). ``full:rand`` runs on the model that
+Verilator builds for ``full_verilator``, so it needs no build of its own. Verilator's random start
+replaced the simulator's two-state start, first for the unit rows, because it found the former reset
+wiring of the sample FIFO (below), which the simulator's did not, and then for ``full:rand``, where
+it takes about a third of the simulator's processor time and counts coverage as well.
 
 In the run of the Results section, the 39 ``:rand`` unit rows passed 256 tests in 1,993 CPU
 seconds of their jobs, and ``full:rand`` passed 15 tests in 524 CPU seconds. The machine was

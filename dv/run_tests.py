@@ -24,8 +24,6 @@ TIMES = os.path.join(ROOT, "dv", "test_times.txt")
 RUNNING = re.compile(r"running (\S+)\.(\w+) \(\d+/\d+\)")
 USES_COCOTB = re.compile(r"^\s*(import|from) (cocotb|pyuvm)\b", re.MULTILINE)
 SOURCE_FOLDERS = ("rtl", "dv", "tools", "formal")
-MODULE = re.compile(r"^\s*module\s+(\w+)", re.MULTILINE)
-INSTANCE = re.compile(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", re.MULTILINE)
 RANDOM_TOP_ROW = "full"
 RANDOM_TOP_MODULES = ("test_top_smoke", "test_top_host", "test_top_reset")
 COCOTB = {}
@@ -162,19 +160,6 @@ def absolute_list(source, out):
         elif word not in ("-f", "-v", "-y"):
             out.append(word)
         option = word if word in ("-f", "-v", "-y") and not option else None
-
-
-def design_modules(top, sources):
-    """The top if it is a module of rtl/, else the modules of rtl/ that the testbench top holds."""
-    files = [w for w in open(sources).read().split() if not w.startswith(("+", "-"))]
-    texts = {path: open(path, errors="replace").read() for path in files if os.path.isfile(path)}
-    rtl = os.path.join(ROOT, "rtl") + os.sep
-    design = {name for path, text in texts.items() if path.startswith(rtl)
-              for name in MODULE.findall(text)}
-    if top in design:
-        return [top]
-    bench = next((t for t in texts.values() if top in MODULE.findall(t)), "")
-    return sorted({name for name in INSTANCE.findall(bench) if name in design})
 
 
 def hook_options(row):
@@ -366,18 +351,10 @@ def build_row(row, hook, args):
     with open(sources, "w") as listing:
         listing.write("\n".join(words) + "\n")
 
-    # Start every variable from random values, or find the design under the testbench, whose
-    # modules start from random values
+    # Start every variable from random values
     if row.get("random_start") == "whole":
         row["random_start"] = (None, args.random_start)
         say(f"[{row['name']}] starting every variable from random values, seed "
-            f"{args.random_start}")
-    elif row.get("random_start") == "design":
-        modules = design_modules(row["top"], sources)
-        if not modules:
-            return None, f"no module of rtl/ found in {row['top']} to start from random values"
-        row["random_start"] = (modules, args.random_start)
-        say(f"[{row['name']}] starting {', '.join(modules)} from random values, seed "
             f"{args.random_start}")
     say(" ".join([f"[{row['name']}] building {row['top']}"]
                  + [f"{k}={v}" for k, v in row["params"].items()]))
@@ -717,8 +694,8 @@ def random_rows(rows, random_hook_rows=()):
 
     Every unit row runs whole as a copy in the random-start hook (Verilator), whose initial state
     is random, unless a row that already runs in that hook is the same run (random_hook_rows).
-    The full build's RANDOM_TOP_MODULES run as a copy in the main hook, with the design under
-    test in random two-state values."""
+    The full build's RANDOM_TOP_MODULES run as a copy in the random-start hook too, on the model
+    that the hook builds for the full build's long tests."""
     units = [row for row in rows if row["top"] not in ("-", "az_tb")]
     verilator = [row for row in rows if row["name"] in random_hook_rows]
     chosen = [row for row in units if row["name"] not in random_hook_rows
@@ -726,7 +703,8 @@ def random_rows(rows, random_hook_rows=()):
     top = [row for row in rows if row["name"] == RANDOM_TOP_ROW]
     return [dict(row, name=row["name"] + ":rand", random_start="whole", random_hook=True)
             for row in chosen] \
-        + [dict(row, name=row["name"] + ":rand", random_start="design", top_level=True)
+        + [dict(row, name=row["name"] + ":rand", random_start="whole", top_level=True,
+                random_hook=True)
            for row in top]
 
 
@@ -753,8 +731,7 @@ def main():
     parser.add_argument("--random-start", type=int, metavar="SEED",
                         help="also run every unit row whole in the --random-hook from its random "
                         "initial state, and " + ", ".join(RANDOM_TOP_MODULES) + " of the "
-                        + RANDOM_TOP_ROW + " row with the design in random two-state values, "
-                        "both drawn from SEED, as rows named ROW:rand")
+                        + RANDOM_TOP_ROW + " row there too, from SEED, as rows named ROW:rand")
     parser.add_argument("--random-hook", metavar="HOOK",
                         help="simulator hook module of the unit rows' random-start copies")
     parser.add_argument("--partial-row", action="append", default=[], metavar="ROW",
