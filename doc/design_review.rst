@@ -9,7 +9,10 @@ plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-1
 review of the feature-complete block, and each of them held against the RTL as it then stood,
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
 transforms, and both held. Rows KI-1 to KI-3 come from the known issues of the finished block, and
-each held against the RTL as it then stood.
+each held against the RTL as it then stood. Rows TR-1 and TR-2 come from a tape-out review of the
+acquisition engine and the code RAM. TR-2 held against the RTL as it then stood. TR-1 held at the
+unit's ports but could not be reached in the block, because the code engine leaves reset in the
+same cycle.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -332,3 +335,26 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        which fails on the former wiring with an assertion of the sample FIFO);
        ``wrap_async_fifo_verilator`` (the FIFO alone from the same start); ``make pnr UNIT=az_fe``
        (the reset crossings fall under the synchronizer exceptions, no constraint gap)
+   * - TR-1
+     - A window request is offered to the code RAM in the first cycle after reset. The request is
+       dropped because the unit is not yet running, but ``window_req_ready_o`` comes from the
+       request FIFO and is high, so the requester counts it as taken and its refill never returns.
+     - low
+     - The ready output is gated by the running flag like the request, and an assertion checks
+       that no request is taken while the unit is not running.
+     - ``weil`` test_window_request_at_reset_end (a request held through reset is taken in the
+       second cycle after it and answered exactly once)
+   * - TR-2
+     - A job waits in the queue while a long ``CODE_LOAD`` into other slots runs, and it starts its
+       spectrum pass during the load. The code RAM flagged a write only in the cycle it took the
+       command, so the new entry stayed valid, while the specification said that every write
+       invalidates the Weil and memory entries, including one being built.
+     - low
+     - The code RAM holds its write flag from the cycle after it takes a load or build until the
+       cycle after its last word, and the acquisition engine drops every Weil and memory entry
+       while the flag is high, including one whose pass starts under it. The specification states
+       that window, and the model drops an entry whose pass overlaps a write.
+     - ``weil`` test_legendre_tables, test_memory_codes (every weil test checks that the flag
+       rises once per command and falls only with its done pulse);
+       ``acq_directed`` cache_invalidation_while_writing, cache_invalidation; ``model``
+       test_spectrum_cache_and_saturated_frames

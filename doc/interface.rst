@@ -1514,8 +1514,11 @@ first sample count and the invalid-sample count of the held snapshot, or 0 when 
 The unit caches two code spectra, each tagged with the whole code definition and the chips per
 millisecond. A job whose tag matches a valid entry skips the spectrum pass and requests no chips.
 Otherwise the spectrum pass replaces an invalid entry, the lower one first, or else the entry that
-the last searched job did not use. Every code RAM write (``CODE_LOAD``, ``LEGENDRE_BUILD``)
-invalidates the Weil and memory entries, including one that is being built at that moment.
+the last searched job did not use. A code RAM write (``CODE_LOAD``, ``LEGENDRE_BUILD``)
+invalidates the Weil and memory entries for as long as it runs, from the cycle after the code RAM
+takes the command until its last word is written, which is before its ``CMD_DONE``. This holds
+whichever slots it writes. A spectrum pass that overlaps any part of that time therefore leaves no
+valid entry, even when it starts after the command, although the job that ran it searches with it.
 
 The search of a job starts when it leaves the queue, or when its capture ends. Its frames then
 follow each other with no gap: the spectrum frame on a cache miss, and for every bin b (0 to bins - 1)

@@ -32,7 +32,7 @@ module az_acq
     input  logic                           code_rsp_valid_i,
     input  logic          [HALF_CHIPS-1:0] code_rsp_i,
 
-    input logic code_ram_written_i,
+    input logic code_ram_writing_i,
 
     output logic                      result_valid_o,
     output acq_result_t               result_o,
@@ -46,6 +46,10 @@ module az_acq
 );
 
   localparam int unsigned FRAME_FIFO_DEPTH = 4;
+
+  // Take coh x noncoh at the full width of the job fields, so that no job word aliases into range
+  localparam int unsigned JOB_COH_W = $bits(job_i.coh_m1) + 1;
+  localparam int unsigned JOB_MS_W = JOB_COH_W + $bits(job_i.noncoh);
 
   typedef enum logic [2:0] {
     ACQ_IDLE,
@@ -67,11 +71,11 @@ module az_acq
   } cache_tag_t;
 
   typedef struct packed {
-    logic               valid;
-    logic               band;
-    logic [4:0]         ms;
-    logic [COUNT_W-1:0] count;
-    logic [31:0]        invalid;
+    logic                 valid;
+    logic                 band;
+    logic [SNAP_MS_W-1:0] ms;
+    logic [COUNT_W-1:0]   count;
+    logic [31:0]          invalid;
   } held_t;
 
   // Bits of rounding that bring a coherent sum of coh terms back to the word, ceil(log2(coh))
@@ -129,7 +133,7 @@ module az_acq
   logic ev_valid_q;
   event_t ev_q;
   logic reporting;
-  logic [8:0] job_ms;
+  logic [JOB_MS_W-1:0] job_ms;
   logic snapshot_ok;
   logic capture_done;
   logic [COUNT_W-1:0] capture_count;
@@ -150,8 +154,9 @@ module az_acq
   // Take the next job only once the last record is in the ring queue and its ACQ_DONE is accepted
   assign reporting = result_valid_q || ev_valid_q;
   assign job_pop = (state_q == ACQ_IDLE) && job_fifo_valid && !reporting;
-  assign job_ms = (9'(job_q.coh_m1) + 9'd1) * 9'(job_q.noncoh);
-  assign snapshot_ok = held_q.valid && (held_q.band == job_q.band) && (9'(held_q.ms) >= job_ms);
+  assign job_ms = JOB_MS_W'(JOB_COH_W'(job_q.coh_m1) + JOB_COH_W'(1)) * JOB_MS_W'(job_q.noncoh);
+  assign snapshot_ok = held_q.valid && (held_q.band == job_q.band) &&
+      (JOB_MS_W'(held_q.ms) >= job_ms);
   assign search_done = (state_q == ACQ_SEARCH) && !feed_busy && !accum_busy && !peak_busy;
 
   // Look the code up in the spectrum cache
@@ -224,7 +229,7 @@ module az_acq
             held_q <= '{
                 valid: 1'b1,
                 band: job_q.band,
-                ms: 5'(job_ms),
+                ms: SNAP_MS_W'(job_ms),
                 count: capture_count,
                 invalid: snap_invalid_i
             };
@@ -303,10 +308,10 @@ module az_acq
           band: job_q.band,
           lo_rate: job_q.lo_rate,
           start_count: job_q.start_count,
-          ms: 5'(job_ms)
+          ms: SNAP_MS_W'(job_ms)
       };
 
-  // Keep the cache tags and drop Weil and memory spectra when the code RAM is written
+  // Keep the cache tags and drop Weil and memory spectra while the code RAM is written
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
       cache_q <= '0;
@@ -326,7 +331,7 @@ module az_acq
         cache_q[entry_q].building <= 1'b0;
         cache_q[entry_q].exponent <= spectrum_exponent;
       end
-      if (code_ram_written_i) begin
+      if (code_ram_writing_i) begin
         for (int e = 0; e < CACHE_ENTRIES; e++) begin
           if ((cache_q[e].code.code_type != CODE_LFSR) &&
               !(search_start && search_cfg.spectrum && (CACHE_INDEX_W'(e) == victim))) begin
@@ -358,7 +363,7 @@ module az_acq
       .core_rst_ni     (core_rst_ni),
       .capture_start_i (capture_valid_o && capture_ready_i),
       .capture_abort_i (capture_abort_i),
-      .capture_ms_i    (5'(job_ms)),
+      .capture_ms_i    (SNAP_MS_W'(job_ms)),
       .capture_done_o  (capture_done),
       .capture_count_o (capture_count),
       .snap_valid_i    (snap_valid_i),
@@ -631,7 +636,7 @@ module az_acq
 
   `AZ_ASSERT(
       job_size_in_range, core_clk_i, core_rst_ni,
-      (state_q == ACQ_SETUP) |-> (job_ms >= 9'd1) && (job_ms <= 9'(ACQ_MAX_MS)) && (job_q.bin_count != '0) && (job_q.chips_per_ms != '0))
+      (state_q == ACQ_SETUP) |-> (job_ms >= JOB_MS_W'(1)) && (job_ms <= JOB_MS_W'(ACQ_MAX_MS)) && (job_q.bin_count != '0) && (job_q.chips_per_ms != '0))
 
   `AZ_ASSERT(abort_only_in_capture, core_clk_i, core_rst_ni,
              capture_abort_i |-> (state_q == ACQ_CAPTURE))

@@ -35,6 +35,8 @@ module az_acq_accum
   localparam int unsigned HALF_POWER_W = POWER_W / 2;
   localparam int unsigned SCALE_LIMIT = SQUARE_W + 2;
   localparam int unsigned SHIFTED_W = SQUARE_W + 1 + POWER_W;
+  localparam int unsigned SHIFT_W = $clog2(ALIGN_LIMIT + 1);
+  localparam int unsigned AMOUNT_W = $clog2(SCALE_LIMIT + 1);
   localparam logic signed [COH_W-1:0] COH_MAX = COH_W'((1 << (COH_W - 1)) - 1);
   localparam logic signed [COH_W-1:0] COH_MIN = -COH_W'(1 << (COH_W - 1));
   localparam logic [POWER_W-1:0] POWER_MAX = '1;
@@ -43,7 +45,8 @@ module az_acq_accum
   typedef logic signed [ALIGN_W-1:0] align_t;
   typedef logic signed [SEG_EXP_W-1:0] exp_t;
   typedef logic signed [SCALE_W-1:0] scale_t;
-  typedef logic [4:0] shift_t;
+  typedef logic [SHIFT_W-1:0] shift_t;
+  typedef logic [AMOUNT_W-1:0] amount_t;
   typedef logic signed [SQUARE_W-1:0] square_t;
 
   typedef struct packed {
@@ -375,15 +378,16 @@ module az_acq_accum
   logic [HALF_SQUARE_W:0] s9_low_q;
   logic [HALF_SQUARE_W:0] s9_high_q;
   logic s9_left_q;
-  logic [5:0] s9_amount_q;
-  logic [5:0] scale_amount;
+  amount_t s9_amount_q;
+  amount_t scale_amount;
 
   // Turn the frame's scale into a shift
   always_comb begin
     if (s8_scale_q >= 0) begin
-      scale_amount = (s8_scale_q > scale_t'(POWER_W)) ? 6'(POWER_W) : 6'(s8_scale_q);
+      scale_amount = (s8_scale_q > scale_t'(POWER_W)) ? amount_t'(POWER_W) : amount_t'(s8_scale_q);
     end else begin
-      scale_amount = (-s8_scale_q > scale_t'(SCALE_LIMIT)) ? 6'(SCALE_LIMIT) : 6'(-s8_scale_q);
+      scale_amount = (-s8_scale_q > scale_t'(SCALE_LIMIT)) ? amount_t'(SCALE_LIMIT) :
+          amount_t'(-s8_scale_q);
     end
   end
 
@@ -432,7 +436,7 @@ module az_acq_accum
   stage_t s10_q;
   logic [SQUARE_W:0] s10_power_q;
   logic s10_left_q;
-  logic [5:0] s10_amount_q;
+  amount_t s10_amount_q;
   stage_t s11_q;
   logic [POWER_W-1:0] s11_shifted_q;
   logic s11_round_q;

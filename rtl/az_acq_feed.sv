@@ -41,6 +41,20 @@ module az_acq_feed
   localparam int unsigned CREDIT_W = $clog2(CHIP_FIFO_DEPTH + 1);
   localparam int unsigned WORDS_W = ACQ_CPM_W - 4;
 
+  // A point advances the replica by under two chips, in steps of 1/8192 chip
+  localparam int unsigned CHIP_POS_W = $clog2(HALF_CHIPS);
+  localparam int unsigned FRACTION_W = ACQ_POINT_W;
+  localparam int unsigned ADVANCE_W = ACQ_CPM_W + 1 - FRACTION_W;
+  localparam int unsigned FRACTION_SUM_W = FRACTION_W + ADVANCE_W;
+
+  // One snapshot sample repeats every 1,024 points, eight times a frame
+  localparam int unsigned REPEAT_W = ACQ_POINT_W - $clog2(ACQ_POINTS - SNAPSHOT_MS_SAMPLES);
+
+  // Wipe-off table of 64 steps, indexed by the top of the phase
+  localparam int unsigned WIPE_STEPS = 64;
+  localparam int unsigned WIPE_INDEX_W = $clog2(WIPE_STEPS);
+  localparam logic [WIPE_INDEX_W-1:0] QUARTER_STEPS = WIPE_INDEX_W'(WIPE_STEPS / 4);
+
   typedef enum logic [1:0] {
     FEED_IDLE,
     FEED_RATE,
@@ -153,9 +167,9 @@ module az_acq_feed
   logic [1:0] window_count_q;
   logic [HALF_CHIPS-1:0] window_low_q;
   logic [HALF_CHIPS-1:0] window_high_q;
-  logic [4:0] chip_pos_q;
-  logic [12:0] chip_fraction_q;
-  logic [1:0] chip_advance_q;
+  logic [CHIP_POS_W-1:0] chip_pos_q;
+  logic [FRACTION_W-1:0] chip_fraction_q;
+  logic [ADVANCE_W-1:0] chip_advance_q;
 
   assign last_coh = (coh_index_q == cfg_q.coh_m1);
   assign last_group = (group_q == cfg_q.noncoh - 1'b1);
@@ -283,7 +297,7 @@ module az_acq_feed
       if (emit) begin
         point_q <= point_q + 1'b1;
         point_last_q <= (point_q == LAST_POINT - 1'b1);
-        if ((kind_q == FRAME_SEGMENT) && (point_q[9:0] != '0)) begin
+        if ((kind_q == FRAME_SEGMENT) && (point_q[REPEAT_W-1:0] != '0)) begin
           sample_q <= sample_q + 1'b1;
           phase_q  <= phase_q + bin_rate_q;
         end
@@ -401,14 +415,14 @@ module az_acq_feed
 
   // Step through the chips at chips per ms / 8192 chips per point, with each point's advance
   // worked out a point ahead to keep the adder off the window update
-  logic [14:0] fraction_sum;
-  logic [5:0] next_pos;
+  logic [FRACTION_SUM_W-1:0] fraction_sum;
+  logic [CHIP_POS_W:0] next_pos;
   logic consume;
   logic [1:0] kept_count;
 
-  assign fraction_sum = 15'(chip_fraction_q) + 15'(cfg_q.chips_per_ms);
-  assign next_pos = 6'(chip_pos_q) + 6'(chip_advance_q);
-  assign consume = emit && (kind_q == FRAME_SPECTRUM) && next_pos[5];
+  assign fraction_sum = FRACTION_SUM_W'(chip_fraction_q) + FRACTION_SUM_W'(cfg_q.chips_per_ms);
+  assign next_pos = (CHIP_POS_W + 1)'(chip_pos_q) + (CHIP_POS_W + 1)'(chip_advance_q);
+  assign consume = emit && (kind_q == FRAME_SPECTRUM) && next_pos[CHIP_POS_W];
   assign kept_count = window_count_q - 2'(consume);
   assign chip_pop = chip_fifo_valid && (kept_count != 2'd2);
 
@@ -424,13 +438,13 @@ module az_acq_feed
       if (start_i || (frame_end && (kind_q == FRAME_SPECTRUM))) begin
         window_count_q <= '0;
         chip_pos_q <= '0;
-        chip_fraction_q <= cfg_i.chips_per_ms[12:0];
-        chip_advance_q <= 2'(cfg_i.chips_per_ms[13]);
+        chip_fraction_q <= cfg_i.chips_per_ms[FRACTION_W-1:0];
+        chip_advance_q <= ADVANCE_W'(cfg_i.chips_per_ms[ACQ_CPM_W-1:FRACTION_W]);
       end else begin
         if (emit && (kind_q == FRAME_SPECTRUM)) begin
-          chip_pos_q <= next_pos[4:0];
-          chip_fraction_q <= fraction_sum[12:0];
-          chip_advance_q <= fraction_sum[14:13];
+          chip_pos_q <= next_pos[CHIP_POS_W-1:0];
+          chip_fraction_q <= fraction_sum[FRACTION_W-1:0];
+          chip_advance_q <= fraction_sum[FRACTION_SUM_W-1:FRACTION_W];
         end
         if (consume) begin
           window_low_q <= window_high_q;
@@ -490,7 +504,7 @@ module az_acq_feed
   logic read_valid_q;
   frame_kind_e read_kind_q;
   logic [1:0] read_lane_q;
-  logic [5:0] read_index_q;
+  logic [WIPE_INDEX_W-1:0] read_index_q;
   logic read_chip_q;
   logic mix_valid_q;
   frame_kind_e mix_kind_q;
@@ -535,13 +549,13 @@ module az_acq_feed
       read_valid_q <= emit;
       read_kind_q <= kind_q;
       read_lane_q <= sample_q[1:0];
-      read_index_q <= phase_q[31:26];
+      read_index_q <= phase_q[PHASE_W-1-:WIPE_INDEX_W];
       read_chip_q <= window_low_q[chip_pos_q];
 
       mix_valid_q <= read_valid_q;
       mix_kind_q <= read_kind_q;
       mix_sample_q <= read_sample;
-      mix_cos_q <= table_sine(read_index_q + 6'd16);
+      mix_cos_q <= table_sine(read_index_q + QUARTER_STEPS);
       mix_sin_q <= table_sine(read_index_q);
       mix_chip_q <= read_chip_q;
 

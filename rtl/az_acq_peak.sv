@@ -22,7 +22,8 @@ module az_acq_peak
 
   localparam logic [ACQ_POINT_W-1:0] LAST_POINT = ACQ_POINT_W'(ACQ_POINTS - 1);
   localparam logic [ACQ_POINT_W-1:0] TAIL_START = ACQ_POINT_W'(ACQ_POINTS - REACH_MAX);
-  localparam int unsigned NOISE_LOW_W = 24;
+  // Add the noise sum in two parts, the low three quarters of each value first
+  localparam int unsigned NOISE_LOW_W = 3 * POWER_W / 4;
   localparam int unsigned NOISE_W = POWER_W + ACQ_POINT_W;
   localparam int unsigned NOISE_HIGH_W = NOISE_W - NOISE_LOW_W;
   localparam int unsigned DISTANCE_W = REACH_W + 1;

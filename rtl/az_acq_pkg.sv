@@ -19,6 +19,7 @@ package az_acq_pkg;
   localparam int unsigned SNAP_WORD_SAMPLES = 4;
   localparam int unsigned SNAP_WORDS = SNAPSHOT_SAMPLES / SNAP_WORD_SAMPLES;
   localparam int unsigned SNAP_WORD_ADDR_W = SNAPSHOT_ADDR_W - 2;
+  localparam int unsigned SNAP_MS_W = $clog2(ACQ_MAX_MS + 1);
 
   // Wipe-off points reach 2032 before the shift, and the replica is a quarter of full scale
   localparam int unsigned WIPE_SHIFT = ACQ_WORD_W - 12;

@@ -340,7 +340,7 @@ module az_top
   );
 
   // Acquisition engine
-  logic code_ram_written;
+  logic code_ram_writing;
   logic acq_job_valid;
   acq_job_t acq_job;
   logic acq_job_ready;
@@ -375,7 +375,7 @@ module az_top
       .code_req_ready_i       (acq_code_req_ready),
       .code_rsp_valid_i       (acq_code_rsp_valid),
       .code_rsp_i             (acq_code_rsp),
-      .code_ram_written_i     (code_ram_written),
+      .code_ram_writing_i     (code_ram_writing),
       .result_valid_o         (acq_result_valid),
       .result_o               (acq_result),
       .result_ready_i         (acq_result_ready),
@@ -412,7 +412,7 @@ module az_top
         .load_ready_o      (load_ready),
         .done_o            (weil_done),
         .done_error_o      (weil_done_error),
-        .code_ram_written_o(code_ram_written),
+        .code_ram_writing_o(code_ram_writing),
         .window_req_valid_i(window_req_valid),
         .window_req_i      (window_req),
         .window_req_ready_o(window_req_ready),
@@ -426,7 +426,7 @@ module az_top
     assign weil_done = 1'b0;
     assign weil_done_error = 1'b0;
     assign load_ready = 1'b0;
-    assign code_ram_written = 1'b0;
+    assign code_ram_writing = 1'b0;
     assign window_req_ready = 1'b0;
     assign window_rsp_valid = 1'b0;
     assign window_rsp = '0;

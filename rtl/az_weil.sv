@@ -19,7 +19,7 @@ module az_weil
     output logic                       load_ready_o,
     output logic                       done_o,
     output logic                       done_error_o,
-    output logic                       code_ram_written_o,
+    output logic                       code_ram_writing_o,
     input  logic                       window_req_valid_i,
     input  weil_req_t                  window_req_i,
     output logic                       window_req_ready_o,
@@ -48,7 +48,7 @@ module az_weil
   logic                            cmd_accept;
   logic                            done_q;
   logic                            done_error_q;
-  logic                            written_q;
+  logic                            writing_q;
 
   // Builder
   logic                            build_start;
@@ -126,14 +126,14 @@ module az_weil
       load_failed_q <= 1'b0;
       done_q        <= 1'b0;
       done_error_q  <= 1'b0;
-      written_q     <= 1'b0;
+      writing_q     <= 1'b0;
     end else begin
       state_q   <= state_d;
-      written_q <= cmd_accept;
+      writing_q <= state_d != RAM_IDLE;
       done_q    <= state_q == RAM_DRAIN && state_d == RAM_IDLE;
       done_error_q <= state_q == RAM_DRAIN && state_d == RAM_IDLE && load_failed_q;
       if (cmd_accept) begin
-        load_addr_q   <= {cmd_i.slot, 6'd0};
+        load_addr_q   <= {cmd_i.slot, {SLOT_WORD_W{1'b0}}};
         load_failed_q <= 1'b0;
       end else if (load_take) begin
         load_addr_q <= load_addr_q + CODE_ADDR_W'(1);
@@ -146,7 +146,9 @@ module az_weil
 
   assign done_o = done_q;
   assign done_error_o = done_error_q;
-  assign code_ram_written_o = written_q;
+  // Flag the code RAM as written from the cycle after the command until the cycle after its last
+  // word, so that the acquisition drops a spectrum whose pass overlaps any part of the command.
+  assign code_ram_writing_o = writing_q;
 
   // Take load words while the queue has room. A word that reports a read error is not written,
   // and after it the rest of the load is taken and dropped.
@@ -190,12 +192,16 @@ module az_weil
   );
 
   // Answer window requests
+  logic window_ready;
+
+  assign window_req_ready_o = window_ready && running_q;
+
   az_weil_window u_window (
       .clk_i      (core_clk_i),
       .rst_ni     (core_rst_ni),
       .req_valid_i(window_req_valid_i && running_q),
       .req_i      (window_req_i),
-      .req_ready_o(window_req_ready_o),
+      .req_ready_o(window_ready),
       .rsp_valid_o(window_rsp_valid_o),
       .rsp_o      (window_rsp_o),
       .rsp_ready_i(window_rsp_ready_i),
@@ -235,8 +241,10 @@ module az_weil
   end
 
   // Return the word of the bank read last cycle
-  always_ff @(posedge core_clk_i) begin
-    if (rd_valid) begin
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      rd_bank_q <= '0;
+    end else if (rd_valid) begin
       rd_bank_q <= rd_bank;
     end
   end
@@ -280,6 +288,11 @@ module az_weil
   `AZ_ASSERT(load_only_when_loading, core_clk_i, core_rst_ni, load_valid_i |-> state_q == RAM_LOAD)
 
   `AZ_ASSERT(load_word_not_lost, core_clk_i, core_rst_ni, load_write |-> queue_in_ready)
+
+  `AZ_ASSERT(request_only_when_running, core_clk_i, core_rst_ni,
+             window_req_valid_i && window_req_ready_o |-> running_q)
+
+  `AZ_ASSERT(writing_covers_writes, core_clk_i, core_rst_ni, $past(queue_pop) |-> writing_q)
 
   `AZ_ASSERT(window_response_held, core_clk_i, core_rst_ni,
              window_rsp_valid_o && !window_rsp_ready_i |=> window_rsp_valid_o && $stable

@@ -139,7 +139,7 @@ module az_weil_builder
   always_ff @(posedge clk_i) begin
     if (start_i && state_q == BUILD_IDLE) begin
       prime_q     <= prime_i;
-      base_q      <= {slot_i, 6'd0};
+      base_q      <= {slot_i, {SLOT_WORD_W{1'b0}}};
       last_word_q <= TABLE_WORD_W'((prime_i - PRIME_W'(1)) >> BIT_W);
     end
   end

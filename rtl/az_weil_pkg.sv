@@ -13,6 +13,7 @@ package az_weil_pkg;
   localparam int unsigned BANK_WORDS = CODE_WORDS / CODE_BANKS;
   localparam int unsigned BANK_ADDR_W = CODE_ADDR_W - CODE_BANK_W;
   localparam int unsigned SLOT_WORDS = 64;
+  localparam int unsigned SLOT_WORD_W = $clog2(SLOT_WORDS);
   localparam int unsigned BIT_W = $clog2(CODE_WORD_W);
   localparam int unsigned INSERT_CHIPS = 7;
 

@@ -204,10 +204,18 @@ module az_weil_window
       p3_valid_q <= 1'b0;
       p4_valid_q <= 1'b0;
     end else begin
-      if (p1_ready) p1_valid_q <= queue_valid;
-      if (p2_ready) p2_valid_q <= p1_valid_q;
-      if (p3_ready) p3_valid_q <= p2_valid_q;
-      if (p4_ready) p4_valid_q <= p3_valid_q;
+      if (p1_ready) begin
+        p1_valid_q <= queue_valid;
+      end
+      if (p2_ready) begin
+        p2_valid_q <= p1_valid_q;
+      end
+      if (p3_ready) begin
+        p3_valid_q <= p2_valid_q;
+      end
+      if (p4_ready) begin
+        p4_valid_q <= p3_valid_q;
+      end
     end
   end
 
@@ -263,7 +271,7 @@ module az_weil_window
   always_ff @(posedge clk_i) begin
     if (p2_valid_q && p3_ready) begin
       logic [CODE_ADDR_W-1:0] base;
-      base = {p2_q.slot, 6'd0};
+      base = {p2_q.slot, {SLOT_WORD_W{1'b0}}};
       p3_q.ticket <= p2_q.ticket;
       p3_q.weil <= p2_q.weil;
       p3_q.period <= p2_q.weil ? CHIP_W'(p2_q.prime) : p2_q.length;

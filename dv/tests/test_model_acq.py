@@ -496,6 +496,13 @@ def test_spectrum_cache_and_saturated_frames():
     engine.code_ram_written()
     assert engine.spectrum_lookup(b"weil", True) is True
 
+    # A write during a job's pass leaves no entry for its memory code, and keeps an LFSR entry
+    engine.run(2, 0, 1, 1, 0, 500, 1, codes_chips[2], 1023, code_tag=b"memory", in_code_ram=True,
+               written_in_pass=True)
+    assert engine.spectrum_lookup((b"memory", 1023), True) is True
+    engine.run(3, 0, 1, 1, 0, 500, 1, codes_chips[0], 1023, written_in_pass=True)
+    assert engine.spectrum_lookup((bytes(codes_chips[0]), 1023), False) is False
+
     # Full-scale frames saturate the output words; a quiet one does not
     _, _, _, flag = acq.transform_flagged(np.full(acq.POINTS, 131071), np.full(acq.POINTS, -131072))
     assert not flag

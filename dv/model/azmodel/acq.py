@@ -521,7 +521,9 @@ class AcqEngine:
         return job_record(job_id, status, bins, coh, noncoh, 0, first_bin_hz, None, ring_seq)
 
     def code_ram_written(self):
-        """A code RAM write drops the cached spectra of Weil and memory codes."""
+        """A code RAM write drops the cached spectra of Weil and memory codes. A write that
+        overlaps a job's spectrum pass drops that job's entry too, so call this after run() or
+        spectrum_lookup() for such a job, as well as before any job that starts after the write."""
         self.spectra = [None if entry is not None and entry[1] else entry
                         for entry in self.spectra]
 
@@ -542,9 +544,10 @@ class AcqEngine:
         return True
 
     def run(self, job_id, band, coh, noncoh, first_bin_hz, step_hz, bins, chips, chips_per_ms,
-            ring_seq=0, code_tag=None, in_code_ram=False):
+            ring_seq=0, code_tag=None, in_code_ram=False, written_in_pass=False):
         """Record of the next job. code_tag names the code definition for the spectrum cache
-        (the chips when None)."""
+        (the chips when None). written_in_pass tells that a code RAM write overlapped the job's
+        search, which leaves no Weil or memory entry behind."""
         snap = self.snapshot
         if snap is None or snap.band != band or snap.ms < coh * noncoh:
             count, invalid = (0, 0) if snap is None else (snap.first_count, snap.invalid_samples)
@@ -553,6 +556,8 @@ class AcqEngine:
         if code_tag is None:
             code_tag = bytes(np.asarray(chips, dtype=np.uint8))
         miss = self.spectrum_lookup((code_tag, chips_per_ms), in_code_ram)
+        if written_in_pass:
+            self.code_ram_written()
         result = search_exact(snap.i, snap.q, chips, chips_per_ms, first_bin_hz, step_hz, bins,
                               coh, noncoh, spectrum_pass=miss)
         return job_record(job_id, STATUS_DONE, bins, coh, noncoh, snap.first_count, first_bin_hz,

@@ -63,7 +63,7 @@ module az_acq_directed_tb;
       .code_req_ready_i       (code_req_ready),
       .code_rsp_valid_i       (code_rsp_valid),
       .code_rsp_i             (code_rsp),
-      .code_ram_written_i     (1'b0),
+      .code_ram_writing_i     (1'b0),
       .result_valid_o         (result_valid),
       .result_o               (result),
       .result_ready_i         (1'b1),

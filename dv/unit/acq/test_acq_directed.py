@@ -158,6 +158,7 @@ class Bench:
         self.invalid_value = 0
         self.capture_wait = None
         self.written_pulse = False
+        self.writing = False
         self.driving = False
 
     async def start(self):
@@ -185,7 +186,7 @@ class Bench:
         for name in ("job_valid_i", "job_i", "capture_ready_i", "capture_abort_i",
                      "capture_discontinuity_i", "snap_invalid_i", "snap_valid_i", "snap_sample_i",
                      "snap_first_i", "snap_count_i", "code_req_ready_i", "code_rsp_valid_i",
-                     "code_rsp_i", "code_ram_written_i", "result_ready_i"):
+                     "code_rsp_i", "code_ram_writing_i", "result_ready_i"):
             getattr(dut, name).value = 0
         self.done.idle()
 
@@ -217,6 +218,11 @@ class Bench:
 
     def pulse_written(self):
         self.written_pulse = True
+        self.wake.set()
+
+    def hold_writing(self, writing):
+        """Hold the code RAM write flag, as the code RAM does for the whole of a load or build."""
+        self.writing = writing
         self.wake.set()
 
     def quiet(self):
@@ -308,7 +314,7 @@ class Bench:
         else:
             dut.code_rsp_valid_i.value = 0
 
-        dut.code_ram_written_i.value = int(self.written_pulse)
+        dut.code_ram_writing_i.value = int(self.written_pulse or self.writing)
         self.written_pulse = False
         self.driving = driving
         dut.result_ready_i.value = int(rng.random() < self.result_ready_rate)
@@ -568,6 +574,46 @@ async def cache_invalidation(dut):
     await bench.wait_results(8, 3 * 6 * POINTS)
     restarts = [c for c, restart in bench.requests if c > end and restart]
     assert len(restarts) == 2, f"{len(restarts)} restarts, the spoiled spectrum was kept"
+    await bench.finish()
+
+
+@cocotb.test()
+async def cache_invalidation_while_writing(dut):
+    """A write held over a whole spectrum pass drops the Weil entry cached before it and the one
+    built under it, as the model's cache predicts, and the next pass of either code runs again."""
+    bench = await new_bench(dut, 18)
+    model = acq.AcqEngine()
+    first = weil_code(21)
+    second = weil_code(22)
+
+    def restarts(since, until):
+        return len([c for c, restart in bench.requests if since < c <= until and restart])
+
+    # Cache the first code, then build the second one while the flag is held
+    bench.submit(Job(40, first, chips_per_ms=10230, capture=True))
+    await bench.wait_results(1, capture_cycles(Job(0, first, capture=True)) + 4 * POINTS)
+    want = [model.spectrum_lookup(("first",), True)]
+    await FallingEdge(dut.core_clk_i)
+    bench.hold_writing(True)
+    model.code_ram_written()
+    built = Job(41, second, chips_per_ms=10230)
+    bench.submit(built)
+    await bench.wait_results(2, frame_budget(built, True))
+    want.append(model.spectrum_lookup(("second",), True))
+    model.code_ram_written()
+    await FallingEdge(dut.core_clk_i)
+    bench.hold_writing(False)
+
+    # Both codes miss once after the write, then the first one hits
+    after = [Job(42, second, chips_per_ms=10230), Job(43, first, chips_per_ms=10230),
+             Job(44, first, chips_per_ms=10230)]
+    bench.submit(*after)
+    await bench.wait_results(5, sum(frame_budget(job, True) for job in after))
+    want += [model.spectrum_lookup(tag, True) for tag in (("second",), ("first",), ("first",))]
+    ends = [0] + [cycle for cycle, _ in bench.results]
+    got = [restarts(ends[k], ends[k + 1]) for k in range(len(ends) - 1)]
+    dut._log.info("spectrum passes per job %s, model %s", got, [int(miss) for miss in want])
+    assert got == [int(miss) for miss in want], "a spectrum built under the write was kept"
     await bench.finish()
 
 

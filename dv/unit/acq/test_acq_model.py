@@ -179,7 +179,7 @@ class Bench:
         dut.code_req_ready_i.value = 0
         dut.code_rsp_valid_i.value = 0
         dut.code_rsp_i.value = 0
-        dut.code_ram_written_i.value = 0
+        dut.code_ram_writing_i.value = 0
         dut.result_ready_i.value = 0
         self.done.idle()
 
@@ -299,7 +299,7 @@ class Bench:
         else:
             dut.code_rsp_valid_i.value = 0
 
-        dut.code_ram_written_i.value = int(self.written_pulse)
+        dut.code_ram_writing_i.value = int(self.written_pulse)
         self.written_pulse = False
         dut.result_ready_i.value = int(rng.random() < self.result_ready_rate)
         self.done.drive(self.cycle)

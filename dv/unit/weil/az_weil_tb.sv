@@ -30,7 +30,13 @@ module az_weil_tb
     output logic                           load_ready_o,
     output logic                           weil_done_o,
     output logic                           weil_done_error_o,
-    output logic                           code_ram_written_o
+    output logic                           code_ram_writing_o,
+    input  logic                           probe_i,
+    input  logic                           probe_req_valid_i,
+    input  weil_req_t                      probe_req_i,
+    output logic                           probe_req_ready_o,
+    output logic                           probe_rsp_valid_o,
+    output weil_rsp_t                      probe_rsp_o
 );
 
   logic      weil_req_valid;
@@ -39,6 +45,11 @@ module az_weil_tb
   logic      weil_rsp_valid;
   weil_rsp_t weil_rsp;
   logic      weil_rsp_ready;
+  logic      window_req_valid;
+  weil_req_t window_req;
+  logic      window_req_ready;
+  logic      window_rsp_valid;
+  logic      window_rsp_ready;
 
   // Unused secondary-code port
   /* verilator lint_off UNUSEDSIGNAL */
@@ -81,6 +92,16 @@ module az_weil_tb
       .weil_rsp_ready_o    (weil_rsp_ready)
   );
 
+  // Hand the window port to the probe, which takes every response
+  assign window_req_valid = probe_i ? probe_req_valid_i : weil_req_valid;
+  assign window_req = probe_i ? probe_req_i : weil_req;
+  assign weil_req_ready = window_req_ready && !probe_i;
+  assign probe_req_ready_o = window_req_ready;
+  assign window_rsp_ready = probe_i || weil_rsp_ready;
+  assign weil_rsp_valid = window_rsp_valid && !probe_i;
+  assign probe_rsp_valid_o = window_rsp_valid && probe_i;
+  assign probe_rsp_o = weil_rsp;
+
   az_weil u_weil (
       .core_clk_i        (core_clk_i),
       .core_rst_ni       (core_rst_ni),
@@ -94,13 +115,13 @@ module az_weil_tb
       .load_ready_o      (load_ready_o),
       .done_o            (weil_done_o),
       .done_error_o      (weil_done_error_o),
-      .code_ram_written_o(code_ram_written_o),
-      .window_req_valid_i(weil_req_valid),
-      .window_req_i      (weil_req),
-      .window_req_ready_o(weil_req_ready),
-      .window_rsp_valid_o(weil_rsp_valid),
+      .code_ram_writing_o(code_ram_writing_o),
+      .window_req_valid_i(window_req_valid),
+      .window_req_i      (window_req),
+      .window_req_ready_o(window_req_ready),
+      .window_rsp_valid_o(window_rsp_valid),
       .window_rsp_o      (weil_rsp),
-      .window_rsp_ready_i(weil_rsp_ready)
+      .window_rsp_ready_i(window_rsp_ready)
   );
 
 endmodule

@@ -7,7 +7,7 @@ from pathlib import Path
 import cocotb
 import galois
 import numpy as np
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "codeng"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
@@ -22,6 +22,10 @@ ACQ_REQ_FIELDS = (("restart", 1),) + CFG_FIELDS
 WEIL_CMD_FIELDS = (("op", 1), ("slot", 7), ("prime", 14), ("chips", 20))
 WEIL_OP_LOAD = 0
 WEIL_OP_BUILD = 1
+WEIL_REQ_FIELDS = (("channel", 7), ("gen", 4), ("half", 1), ("acq", 1), ("code_type", 2),
+                   ("length", 17), ("first_chip", 17), ("prime", 14), ("shift", 14),
+                   ("insert_index", 14), ("inserted", 7), ("slot", 7))
+CODE_MEMORY = 2
 SAMPLES_PER_CHIP = 4
 SLOT_CYCLES = 13
 
@@ -82,6 +86,7 @@ class WeilBench(Bench):
         self.ram = codes.CodeRam()
         self.done = []
         self.written = 0
+        self.was_writing = False
         self.acq_responses = []
         self.load_stalls = 0
         self.rng = random.Random(1)
@@ -91,7 +96,8 @@ class WeilBench(Bench):
         dut.core_rst_ni.value = 0
         for name in ("cmd_valid_i", "cmd_i", "refill_req_valid_i", "refill_req_i",
                      "acq_code_req_valid_i", "acq_code_req_i", "weil_cmd_valid_i", "weil_cmd_i",
-                     "load_valid_i", "load_data_i", "load_last_i", "load_error_i"):
+                     "load_valid_i", "load_data_i", "load_last_i", "load_error_i", "probe_i",
+                     "probe_req_valid_i", "probe_req_i"):
             getattr(dut, name).value = 0
         await ClockCycles(dut.core_clk_i, cycles)
         await FallingEdge(dut.core_clk_i)
@@ -102,6 +108,7 @@ class WeilBench(Bench):
         while True:
             await FallingEdge(dut.core_clk_i)
             if not int(dut.core_rst_ni.value):
+                self.was_writing = False
                 continue
             if int(dut.refill_rsp_valid_o.value):
                 rsp = {"channel": 0}
@@ -114,12 +121,23 @@ class WeilBench(Bench):
                 self._check_refill(rsp)
             if int(dut.acq_code_rsp_valid_o.value):
                 self.acq_responses.append(int(dut.acq_code_rsp_o.value))
-            if int(dut.weil_done_o.value):
+            done = int(dut.weil_done_o.value)
+            if done:
                 self.done.append((self.cycle, int(dut.weil_done_error_o.value)))
-            if int(dut.code_ram_written_o.value):
-                self.written += 1
+            self._check_writing(int(dut.code_ram_writing_o.value), done)
             if int(dut.load_valid_i.value) and not int(dut.load_ready_o.value):
                 self.load_stalls += 1
+
+    def _check_writing(self, writing, done):
+        """The write flag rises once a command, stays high until the cycle of its done pulse and
+        is low in that cycle."""
+        if writing and not self.was_writing:
+            self.written += 1
+        if self.was_writing and not writing and not done:
+            self.errors.append(f"cycle {self.cycle}: code RAM write flag fell before done")
+        if done and (writing or not self.was_writing):
+            self.errors.append(f"cycle {self.cycle}: done without the write flag just before")
+        self.was_writing = bool(writing)
 
     async def command(self, op, channel, gen, code=None, first_chip=0):
         dut = self.dut
@@ -254,7 +272,7 @@ async def test_legendre_tables(dut):
         await bench.stream([channel], -(-span // HALF_CHIPS))
         bench.check()
     dut._log.info(f"{len(cases)} tables match galois, bits past p are zero")
-    assert bench.written == len(cases), "code RAM write pulse per build"
+    assert bench.written == len(cases), "one code RAM write window per build"
 
     # The build does not check that p is prime, and marks the nonzero squares as the model does
     for index, (p, slot) in enumerate([(15, 3), (1000, 30), (16383, 124)]):
@@ -604,3 +622,43 @@ async def test_reset_in_traffic(dut):
     await bench.stream([0, 1], 128)
     bench.check()
     dut._log.info("reset in a build left no command open and a clean start after it")
+
+
+@cocotb.test()
+async def test_window_request_at_reset_end(dut):
+    """A window request held through reset is taken only once the unit runs, and answered once."""
+    bench = await start_weil_bench(dut)
+    rng = random.Random(29)
+    chips = np.array([rng.randrange(2) for _ in range(2 * WORD_CHIPS)], dtype=np.uint8)
+    assert not await bench.load(20, chips)
+    want = int(sum(int(c) << j for j, c in enumerate(chips[:HALF_CHIPS])))
+
+    # Offer the request in reset and in the first cycles after it
+    await FallingEdge(dut.core_clk_i)
+    dut.core_rst_ni.value = 0
+    dut.probe_i.value = 1
+    dut.probe_req_valid_i.value = 1
+    dut.probe_req_i.value = pack(WEIL_REQ_FIELDS, {"channel": 5, "gen": 2,
+                                                   "code_type": CODE_MEMORY,
+                                                   "length": len(chips), "slot": 20})
+    for _ in range(3):
+        await FallingEdge(dut.core_clk_i)
+        assert not int(dut.probe_req_ready_o.value), "window request ready in reset"
+    dut.core_rst_ni.value = 1
+
+    taken = []
+    answers = []
+    for cycle in range(40):
+        await ReadOnly()
+        if int(dut.probe_req_valid_i.value) and int(dut.probe_req_ready_o.value):
+            taken.append(cycle)
+        if int(dut.probe_rsp_valid_o.value):
+            answers.append(int(dut.probe_rsp_o.value) & ((1 << HALF_CHIPS) - 1))
+        await FallingEdge(dut.core_clk_i)
+        if taken:
+            dut.probe_req_valid_i.value = 0
+    dut.probe_i.value = 0
+    dut._log.info(f"request taken in cycle {taken} after reset, {len(answers)} answers")
+    assert taken == [1], f"request taken in cycles {taken}, want only the second cycle"
+    assert answers == [want], f"answers {answers}, want one window of slot 20"
+    bench.check()
