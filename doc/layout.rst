@@ -203,15 +203,15 @@ none.
      - 10,292 (16)
      - +76.5, +510.4
      - +33.7, +19.2
-     - proved, 18 s
-     - 352 s
+     - proved, 7 s
+     - 272 s
    * - ``make pnr UNIT=az_acq_accum``
      - 5,421
      - 7,149 (12)
      - +169.2, +504.9
      - +47.0, +13.6
-     - proved, 9 s
-     - 159 s
+     - proved, 15 s
+     - 163 s
    * - ``make pnr UNIT=az_acq_product``
      - 4,154
      - 5,438 (8)
@@ -224,16 +224,16 @@ none.
      - 15,732 (0)
      - +438.2, +976.8
      - +36.1, +22.0
-     - proved, 15 s
-     - 172 s
+     - proved, 8 s
+     - 170 s
    * - ``make pnr UNIT=az_acq PNR_BOXES="az_acq_feed az_acqfft az_acq_product az_acq_accum
        az_acq_peak"``
-     - 14,255
-     - 19,452 (0)
-     - +459.2, +634.9
-     - +28.5, +22.1
-     - proved, 33 s
-     - 240 s
+     - 14,269
+     - 19,249 (0)
+     - +480.0, +604.1
+     - +28.5, +22.2
+     - proved, 18 s
+     - 153 s
    * - ``make pnr UNIT=az_bsync``
      - 143,118
      - 170,295 (126)
@@ -242,12 +242,12 @@ none.
      - proved, 311 s
      - 1,511 s
    * - ``make pnr UNIT=az_weil``
-     - 26,931
-     - 33,738 (64)
-     - +416.6, +859.9
-     - +57.8, +19.4
-     - proved, 38 s
-     - 354 s
+     - 27,260
+     - 34,665 (64)
+     - +401.9, +851.1
+     - +60.7, +21.5
+     - proved, 89 s
+     - 659 s
    * - ``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
      - 70,868
      - 81,625 (9)
@@ -311,7 +311,7 @@ UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=5 NUM_BANDS=2"``, setup +170.7
 hold +37.2 ps and +12.0 ps).
 
 ``az_acq`` is laid out as its parts and its own top level. With both transforms inside it
-synthesizes to 163,256 cells (``make synth-unit UNIT=az_acq``), and it was not laid out whole,
+synthesizes to 163,356 cells (``make synth-unit UNIT=az_acq``), and it was not laid out whole,
 because the flow places only the platform's RAM macros and cannot take a laid-out transform as a
 macro. These parts have rows in the table:
 

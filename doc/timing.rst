@@ -65,9 +65,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - 21,711 (3,515)
    * - ``az_weil``
      - ``make synth-unit UNIT=az_weil``
-     - -1,031 ps
-     - +88 ps
-     - 26,931 (4,673)
+     - -1,110 ps
+     - +4 ps
+     - 27,260 (4,673)
    * - ``az_acqfft``, forward
      - ``make synth-unit UNIT=az_acqfft PARAMS="INVERSE=0"``
      - -130 ps
@@ -80,9 +80,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - 65,741 (11,498)
    * - ``az_acq`` with both transforms
      - ``make synth-unit UNIT=az_acq``
-     - -359 ps
-     - +18 ps
-     - 163,256 (33,744)
+     - -259 ps
+     - +40 ps
+     - 163,356 (33,744)
    * - ``az_acq_product``
      - ``make synth-unit UNIT=az_acq_product``
      - -80 ps
@@ -105,7 +105,7 @@ macros, and counters that synthesis merged across pipeline stages.
      - 143,118 (35,411)
 
 The ``az_acq`` row is from the current RTL, with the product's 18-bit parts. Its worst path before
-repair runs from the bin's rate register into the sample feed's phase accumulator.
+repair is a twiddle multiply in stage 6 of the forward transform.
 
 The dispatcher and the front end meet the clock in the netlist before repair, by 107 ps (``make
 synth-unit UNIT=az_dispatch``, 15,082 cells) and 53 ps (``make synth-unit UNIT=az_fe``, 4,666 cells).
