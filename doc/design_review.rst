@@ -8,7 +8,8 @@ DR-01 to DR-13 come from the first review. Rows SR-1 to SR-6 come from a second 
 plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-10 come from a code
 review of the feature-complete block, and each of them held against the RTL as it then stood,
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
-transforms, and both held. Rows KI-1 to KI-3 come from the known issues of the finished block, and
+transforms, and both held. Rows CR-13 to CR-15 come from a code review of the loop engine and
+the bit synchronizer before layout, and each held against the RTL as it then stood. Rows KI-1 to KI-3 come from the known issues of the finished block, and
 each held against the RTL as it then stood.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
@@ -292,6 +293,35 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        ``acqfft_forward``, ``acqfft_inverse``, ``acq_model``, ``acq_directed`` (bit-exact as
        before); the equivalence checker proved the synthesized transform equal to the RTL from
        before and after the change, in both directions
+   * - CR-13
+     - A ``STOP``, or a ``BITSYNC`` or ``SECONDARY_SEARCH`` of a new generation, landed in the
+       cycle in which a slot's deciding trellis step finished. The step wrote status, edge and
+       signs, the abort then overwrote only the status, and the ``BITSYNC`` event read aborted
+       with edge 7 and signs 0b010.
+     - high
+     - The abort also clears the edge and the sign word, so an aborted event carries edge 0 and
+       sign word 0 as specified. An assertion checks every slot event that is not decided.
+     - ``bsync_directed`` stop_meets_decision (stops in each cycle around the decision)
+   * - CR-14
+     - A ``STOP`` that arrived while the search's phase write waited for the correlator was
+       ignored, so a stopped channel got a ``SECONDARY`` event reading found and applied. The
+       specification did not cover the case.
+     - medium
+     - The write cannot be withdrawn and still completes, but the event reports aborted with
+       applied 0. The specification states the outcome and that the correlator discards the write
+       of a stopped or restarted channel. The block model lists a stop inside a search's pass and
+       write as uncertain.
+     - ``bsync_directed`` stop_meets_phase_write (ready held low, stop, then released)
+   * - CR-15
+     - A sequence gap aborted a slot at once, even after all of its maximum sums were formed or
+       while a step that would have decided was in flight, so a finished result was thrown away.
+       The block model, which decides at each sum, reported it.
+     - medium
+     - A gap is checked only while the slot still needs sums. The slot then takes no more dumps,
+       the sums formed before the gap still run, and it ends aborted only if none of them decides.
+     - ``bsync_directed`` gap_after_formed_sums (gap on the deciding step, after the maximum and
+       after the minimum, against the model), sequence_gap_aborts; ``bsync_model``
+       sequence_gap_aborts
    * - KI-1
      - A capture that met a sample discontinuity (the front-end FIFO empty at a slot or full at a
        push) joined the samples from both sides of the gap into one snapshot, and the job searched

@@ -1981,9 +1981,14 @@ Sums
 A slot skips every dump of its channel up to and including the first dump whose boundary count is
 above the command's sample count, because that dump was running when the command executed. The next
 dump is the first summed dump, and its sequence number goes into the event. Every later dump must
-carry the next sequence number (modulo 2^16). A dump that does not (a dump was lost in the
-correlator or in the input queue of az_bsync) ends the slot with status aborted. Note that the first
-dump of a run (sequence number 0) is skipped even when the command was executed before the run began.
+carry the next sequence number (modulo 2^16) until the slot has formed its maximum number of sums.
+A dump that does not (a dump was lost in the correlator or in the input queue of az_bsync) is a
+gap. The slot takes no dump after a gap, and a partial 3 ms sum is dropped, but every sum formed
+before the gap still goes through the trellis. If one of those sums decides, the event reports
+decided as usual. Otherwise the slot ends with status aborted once the last of them has been
+taken. Dumps after the maximum number of sums are not checked, so a gap there changes nothing.
+Note that the first dump of a run (sequence number 0) is skipped even when the command was executed
+before the run began.
 
 Sum x_i is the exact sum of ``tint`` consecutive 28-bit prompt I values (30 bits).
 
@@ -2056,6 +2061,8 @@ Slots and commands
 channel. A ``BITSYNC`` or ``SECONDARY_SEARCH`` for a channel that a slot of another generation still
 follows aborts that slot, because its run ended without a ``STOP``, and a ``BITSYNC`` aborts such a
 search likewise. Each aborted slot raises its own event. az_bsync takes a command in every cycle.
+A slot can be aborted until its deciding trellis step has finished. A command that aborts it in the
+cycle in which that step finishes wins, and the event reports aborted with edge 0 and sign word 0.
 
 az_bsync accepts a dump in every cycle and keeps a 32-entry input queue for the dumps that a slot or
 the search follows. A dump that finds the queue full is lost, and ``input_lost_o`` pulses for it.
@@ -2093,6 +2100,17 @@ is the index of the period after the one that begins at the boundary that closed
 dump, where the correlator applies the write when it arrives within one code period of that boundary.
 Words 2 and 3 of the ``SECONDARY`` event hold the boundary count of the last correlated dump (of the
 last dump taken for an aborted search, 0 if none).
+
+The search stays busy after its last correlated dump, through the correlation pass and, with apply
+set, the phase write, until its event has been accepted. A ``STOP`` of its channel (or a ``BITSYNC``
+of a new generation) aborts it until the pass has ended or, with apply set, up to and including the
+cycle in which the correlator takes the phase write. A write that is already offered cannot be
+withdrawn, so it still completes, but the event then reports status aborted with the applied bit,
+the phase and the magnitude 0. The correlator takes a phase write only for a channel that runs in
+the write's generation, so the write of a stopped or restarted channel is discarded there. A write
+that reaches the correlator before the ``STOP`` is cleared by the stop with the rest of the channel,
+and a new run starts with the secondary settings of its own ``CHAN_START``. A ``STOP`` that arrives
+after the write was taken leaves the event as found and applied.
 
 az_bsync keeps its own copy of the four secondary slots from the ``SECONDARY_LOAD`` writes that it
 snoops, so a slot must be loaded before it is searched.
@@ -2396,3 +2414,14 @@ Requests that meet
    * - Two channels' dumps on the collector
      - Round robin between slices, so the order between channels is free. One channel's dumps stay
        in order.
+   * - A ``STOP`` (or a ``BITSYNC`` or ``SECONDARY_SEARCH`` of a new generation) and a bit-sync
+       slot's deciding trellis step
+     - The command wins up to and including the cycle in which the step finishes. The event then
+       reports aborted with edge 0 and sign word 0, never a decided edge with an aborted status.
+   * - A sequence gap and the bit-sync steps still to run for earlier sums
+     - The earlier sums still run. The slot reports decided if one of them decides, and aborted
+       otherwise (`Sums`_).
+   * - A ``STOP`` and a secondary search's phase write
+     - The write completes. The event reports aborted with applied 0 if the stop reaches az_bsync
+       before or in the cycle in which the correlator takes the write, and the correlator discards
+       the write of a stopped or restarted channel (`Secondary search`_).

@@ -45,6 +45,7 @@ module az_bsync
   logic        [  BSYNC_SLOTS-1:0] live_q;
   logic        [  BSYNC_SLOTS-1:0] scale_ready_q;
   logic        [  BSYNC_SLOTS-1:0] inflight_q;
+  logic        [  BSYNC_SLOTS-1:0] gap_q;
   status_e                         status_q      [BSYNC_SLOTS];
   logic        [    CHANNEL_W-1:0] channel_q     [BSYNC_SLOTS];
   logic        [        GEN_W-1:0] gen_q         [BSYNC_SLOTS];
@@ -213,18 +214,22 @@ module az_bsync
   logic                        p1_live;
   logic                        p1_follow;
   logic                        p1_skip_ends;
+  logic                        p1_needed;
   logic                        p1_gap;
+  logic                        p1_early_gap;
   logic                        p1_add;
   logic                        p1_complete;
   logic                        p1_full;
   logic signed [      X_W-1:0] p1_sum;
   logic        [COUNT16_W-1:0] p1_backlog;
 
-  assign p1_live = p1_valid_q && live_q[p1_slot_q];
+  assign p1_live = p1_valid_q && live_q[p1_slot_q] && !gap_q[p1_slot_q];
   assign p1_follow = follow_q[p1_slot_q] != FOLLOW_WAIT;
   assign p1_skip_ends = follow_q[p1_slot_q] == FOLLOW_WAIT && p1_boundary_q > after_q[p1_slot_q];
-  assign p1_gap = follow_q[p1_slot_q] == FOLLOW_SUM && p1_seq_q != expect_q[p1_slot_q];
-  assign p1_add = p1_live && p1_follow && !p1_gap && written_q[p1_slot_q] != max_q[p1_slot_q];
+  assign p1_needed = written_q[p1_slot_q] != max_q[p1_slot_q];
+  assign p1_gap = follow_q[p1_slot_q] == FOLLOW_SUM && p1_seq_q != expect_q[p1_slot_q] && p1_needed;
+  assign p1_early_gap = p1_gap && written_q[p1_slot_q] < min_q[p1_slot_q];
+  assign p1_add = p1_live && p1_follow && !p1_gap && p1_needed;
   assign p1_sum = ((pcount_q[p1_slot_q] == '0) ? '0 : partial_q[p1_slot_q]) + X_W'(p1_prompt_q);
   assign p1_complete = pcount_q[p1_slot_q] == (tint3_q[p1_slot_q] ? 2'd2 : 2'd0);
   assign p1_backlog = written_q[p1_slot_q] - taken_q[p1_slot_q];
@@ -287,6 +292,13 @@ module az_bsync
   for (genvar s = 0; s < BSYNC_SLOTS; s++) begin : gen_eligible
     assign eligible[s] = live_q[s] && scale_ready_q[s] && !inflight_q[s]
         && taken_q[s] != written_q[s];
+  end
+
+  // A slot past a sequence gap ends once the sums before the gap are stepped
+  logic [BSYNC_SLOTS-1:0] drained;
+
+  for (genvar s = 0; s < BSYNC_SLOTS; s++) begin : gen_drained
+    assign drained[s] = live_q[s] && gap_q[s] && !inflight_q[s] && taken_q[s] == written_q[s];
   end
 
   assign above_last = ~(({{(BSYNC_SLOTS - 2) {1'b0}}, 2'b10} << last_issue_q) - 1'b1);
@@ -378,7 +390,7 @@ module az_bsync
   assign cmd_stop   = cmd_take && cmd_i.op == BSYNC_OP_STOP;
   assign free       = ~busy_q;
 
-  assign free_slot = lowest_slot(free);
+  assign free_slot  = lowest_slot(free);
 
   // A stop ends every slot of its channel, a new run ends the slots of an older one
   for (genvar s = 0; s < BSYNC_SLOTS; s++) begin : gen_abort
@@ -424,7 +436,7 @@ module az_bsync
         && !(ev_valid_q && ev_is_slot_q && ev_slot_q == SLOT_W'(s));
   end
 
-  assign finished_slot = lowest_slot(finished);
+  assign finished_slot   = lowest_slot(finished);
 
   assign search_ev_ready = ev_free && search_ev_valid;
 
@@ -466,6 +478,7 @@ module az_bsync
       live_q <= '0;
       scale_ready_q <= '0;
       inflight_q <= '0;
+      gap_q <= '0;
       for (int s = 0; s < BSYNC_SLOTS; s++) begin
         status_q[s] <= STATUS_NONE;
         channel_q[s] <= '0;
@@ -496,9 +509,14 @@ module az_bsync
         if (p1_skip_ends) begin
           follow_q[p1_slot_q] <= FOLLOW_FIRST;
         end
-        if (p1_gap || p1_add && p1_full) begin
+        if (p1_early_gap || p1_add && p1_full) begin
           live_q[p1_slot_q]   <= 1'b0;
           status_q[p1_slot_q] <= STATUS_ABORTED;
+        end
+
+        // Let the formed sums still decide, because a gap only ends the slot if none does
+        if (p1_gap && !p1_early_gap) begin
+          gap_q[p1_slot_q] <= 1'b1;
         end
         if (p1_follow && !p1_gap) begin
           follow_q[p1_slot_q] <= FOLLOW_SUM;
@@ -544,11 +562,21 @@ module az_bsync
         end
       end
 
-      // Abort on a command
+      // End a slot drained after a gap
+      for (int s = 0; s < BSYNC_SLOTS; s++) begin
+        if (drained[s]) begin
+          live_q[s]   <= 1'b0;
+          status_q[s] <= STATUS_ABORTED;
+        end
+      end
+
+      // Abort on a command, over a decision in the same cycle
       for (int s = 0; s < BSYNC_SLOTS; s++) begin
         if (abort_slots[s]) begin
           live_q[s]   <= 1'b0;
           status_q[s] <= STATUS_ABORTED;
+          edge_q[s]   <= '0;
+          signs_q[s]  <= '0;
         end
       end
 
@@ -557,6 +585,7 @@ module az_bsync
         busy_q[free_slot] <= 1'b1;
         live_q[free_slot] <= 1'b1;
         scale_ready_q[free_slot] <= 1'b0;
+        gap_q[free_slot] <= 1'b0;
         status_q[free_slot] <= STATUS_NONE;
         channel_q[free_slot] <= cmd_i.channel;
         gen_q[free_slot] <= cmd_i.gen;
@@ -665,6 +694,12 @@ module az_bsync
 
   `AZ_ASSERT(step_of_busy_slot, core_clk_i, core_rst_ni, result_valid |-> busy_q[result.slot])
 
+  `AZ_ASSERT(drained_slot_idle, core_clk_i, core_rst_ni, result_valid |-> !drained[result.slot])
+
+  `AZ_ASSERT(
+      aborted_event_clean, core_clk_i, core_rst_ni,
+      ev_valid_o && ev_is_slot_q && ev_o.word1[1:0] != 2'(STATUS_DECIDED) |-> ev_o.word1[6:2] == '0 && ev_o.words23 == '0)
+
   `AZ_ASSERT(one_step_per_slot, core_clk_i, core_rst_ni, issue |-> !inflight_q[issue_slot])
 
   `AZ_ASSERT(event_held, core_clk_i, core_rst_ni,
@@ -680,6 +715,10 @@ module az_bsync
   `AZ_COVER(all_slots_busy, core_clk_i, core_rst_ni, slots_full_o)
 
   `AZ_COVER(two_slots_one_dump, core_clk_i, core_rst_ni, head_valid && !slots_finished)
+
+  `AZ_COVER(gap_after_min_sums, core_clk_i, core_rst_ni, p1_live && p1_gap && !p1_early_gap)
+
+  `AZ_COVER(stop_meets_result, core_clk_i, core_rst_ni, result_live && abort_slots[result.slot])
 
   `AZ_COVER(buffer_overflow, core_clk_i, core_rst_ni, p1_live && p1_add && p1_full)
 

@@ -479,7 +479,11 @@ module az_bsync_search
             state_q <= cmd_q.apply ? S_PHASE : S_EVENT;
           end
         end
+        // A write under way cannot be withdrawn, so an abort now only marks the event
         S_PHASE: begin
+          if (abort_i) begin
+            status_q <= STATUS_ABORTED;
+          end
           if (phase_ready_i) begin
             state_q <= S_EVENT;
           end
@@ -533,6 +537,8 @@ module az_bsync_search
   `AZ_ASSERT(fold_lane_in_range, clk_i, rst_ni, fold_q |-> fold_lane_q <= cmd_q.length_m1)
 
   `AZ_COVER(search_found, clk_i, rst_ni, ev_valid_o && ev_ready_i && status_q == STATUS_DECIDED)
+
+  `AZ_COVER(abort_during_phase_write, clk_i, rst_ni, phase_valid_o && abort_i)
 
   `AZ_COVER(search_aborted, clk_i, rst_ni, ev_valid_o && ev_ready_i && status_q == STATUS_ABORTED)
 

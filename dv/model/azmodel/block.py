@@ -24,7 +24,17 @@ ERR_CMD_REJECTED = 1
 ERR_SAMPLE_GAP = 3
 ERR_LATE_START = 12
 LOOP_WRITE_DELAY = 1
+CYCLES_PER_SAMPLE = 13
+DUMP_BURST_CYCLES = 6660
 DEFAULT_PPS_PERIOD = 40_920_000
+
+
+# Samples from a search's last correlated boundary by which its pass and phase write are over:
+# twice the specification's estimate of the pass, after a full burst of 104 dumps has drained
+# (6,660 cycles). A stop before then may still abort the search.
+def search_settle_samples(length, periods):
+    cycles = 2 * (length * (-(-min(periods, length) // 64) + 1) + 10) + DUMP_BURST_CYCLES
+    return -(-cycles // CYCLES_PER_SAMPLE)
 
 
 class Rejected(Exception):
@@ -111,6 +121,7 @@ class Block:
         self.acq_jobs = []
         self.bitsync_jobs = []
         self.secondary_job = None
+        self.search_settles = {}
         self.epoch_period = 0
         self.epoch_next = None
         self.epoch_number = 0
@@ -297,6 +308,7 @@ class Block:
 
     # Long jobs fed from dumps
 
+    # A job ends at its deciding or last needed sum, so a later sequence gap never reaches it
     def _feed_jobs(self, ch, dumps):
         for job in [j for j in self.bitsync_jobs if j.ch == ch]:
             for dump in dumps:
@@ -342,6 +354,8 @@ class Block:
         self.events.append(records.secondary_event(job.ch, phase, job.apply, magnitude,
                                                    job.last_boundary))
         self.secondary_job = None
+        self.search_settles[job.ch] = job.last_boundary + search_settle_samples(len(job.chips),
+                                                                                job.periods)
 
     # Dispatcher
 
@@ -429,6 +443,8 @@ class Block:
             return
         channel.stop(t)
         channel.active = False
+        if t <= self.search_settles.pop(ch, -1):
+            self.uncertain.append((number, "stop while a search correlates or writes its phase"))
         self.sec_applying.discard(ch)
         self.loops.pop(ch, None)
         self.staged_loop.pop(ch, None)

@@ -1,11 +1,17 @@
 # Bit synchronizer directed tests
 
+import sys
+from pathlib import Path
+
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
-from env.bench import (BSYNC_CMD_FIELDS, BSYNC_OP_SEARCH, BSYNC_OP_START, BSYNC_OP_STOP,
-                       DUMP_FIELDS, NUM_TAPS, BsyncBench, pack_sums)
-from env.fields import pack
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from azmodel import bsync  # noqa: E402
+from env.bench import (BSYNC_CMD_FIELDS, BSYNC_OP_SEARCH, BSYNC_OP_START,  # noqa: E402
+                       BSYNC_OP_STOP, DUMP_FIELDS, NUM_TAPS, BsyncBench, pack_sums)
+from env.fields import pack  # noqa: E402
 
 SLOTS = 32
 MS_SAMPLES = 40_920
@@ -277,6 +283,101 @@ async def sequence_gap_aborts(dut):
     event = bench.bitsync_events(30)[0]
     dut._log.info("sequence gap: %s", event)
     assert event["status"] == ABORTED and event["first_seq"] == first
+
+
+@cocotb.test()
+async def gap_after_formed_sums(dut):
+    """A sequence gap lets the sums formed before it decide, and aborts the slot only when none does."""
+    bench = Bench(dut, 12)
+    await bench.start()
+
+    # Prompts and limits of each run, with the number of prompts sent paced and then back to back
+    plans = [
+        ("worked sequence, gap on the deciding step", 80, 3, worked_prompts(12_000), 256, 13, 100,
+         0),
+        ("constant, gap after the maximum", 81, 1, [9000] * 40, 0, 10, 40, 30),
+        ("constant, gap after the minimum", 82, 1, [9000] * 20, 0, 10, 400, 0),
+    ]
+    for label, channel, tint, prompts, margin, min_sums, max_sums, paced in plans:
+        job = bsync.BitSyncJob(tint, 20, margin, min_sums, max_sums)
+        expected = None
+        for value in prompts:
+            expected = job.push(value)
+        if expected is None:
+            expected = bsync.BitSyncResult(bsync.ABORTED)
+        await bench.start_bitsync(channel, 2, tint=tint, margin=margin, min_sums=min_sums,
+                                  max_sums=max_sums)
+        await bench.dump(channel, 2, 0)
+        first = bench.seq[channel]
+
+        # Keep the paced sums a trellis step apart, then send the rest and the gap at once
+        for index, value in enumerate(prompts):
+            await bench.dump(channel, 2, value, gap=40 if index < paced else 0)
+        bench.seq[channel] += 1
+        await bench.dump(channel, 2, 5000)
+        assert await bench.wait_for(lambda: bench.bitsync_events(channel), 3000), \
+            f"{label}: no event"
+        event = bench.bitsync_events(channel)[0]
+        want = dict(channel=channel, status=expected.status, edge=expected.edge,
+                    first_seq=first, signs=expected.signs)
+        dut._log.info("%s: %s, model %s", label, event, want)
+        assert event == want, f"{label}: {event}, model {want}"
+    assert bench.lost == 0
+
+
+@cocotb.test()
+async def stop_meets_phase_write(dut):
+    """A stop while the phase write waits reports aborted with applied 0, and the write completes."""
+    bench = Bench(dut, 13)
+    await bench.start()
+    length, phase, periods = 25, 9, 40
+    chips = [bench.rng.randrange(2) for _ in range(length)]
+    await bench.load_secondary(2, chips)
+
+    async def search(channel, stop):
+        signs = [1 - 2 * chips[(phase + k) % length] for k in range(periods)]
+        now = bench.boundary.get(channel, 5000 + 100 * channel) + MS_SAMPLES // 2
+        bench.phase.ready_share = 0.0
+        await bench.command(op=BSYNC_OP_SEARCH, channel=channel, gen=4, sample_count=now, apply=1,
+                            periods=periods, sec_slot=2, sec_length_m1=length - 1)
+        await bench.dump(channel, 4, 99)
+        for sign in signs:
+            await bench.dump(channel, 4, 7000 * sign, gap=1)
+        last = bench.boundary[channel]
+        assert await bench.wait_for(lambda: int(dut.sec_phase_valid_o.value), 20_000), \
+            "no phase write"
+        await bench.cycles(5)
+        if stop:
+            await bench.command(op=BSYNC_OP_STOP, channel=channel, gen=4)
+            await bench.cycles(3)
+        assert not bench.secondary_events(), "event before the phase write was taken"
+        bench.phase.ready_share = 1.0
+        assert await bench.wait_for(lambda: bench.secondary_events(), 500), "no SECONDARY event"
+        event = bench.secondary_events()[0]
+        writes = list(bench.phases)
+        bench.events.clear()
+        bench.phases.clear()
+        return event, writes, last
+
+    # Without a stop the search is found and applied, as the model gives it
+    found, magnitude = bsync.secondary_search([7000 * (1 - 2 * chips[(phase + k) % length])
+                                               for k in range(periods)], chips)
+    event, writes, last = await search(110, stop=False)
+    dut._log.info("no stop: %s, writes %s", event, writes)
+    assert found == phase
+    assert event == dict(channel=110, phase=found, applied=1, status=FOUND, magnitude=magnitude,
+                         count=last), event
+    index = (found + periods + 1) % length
+    assert writes == [dict(channel=110, gen=4, sec_index=index)], writes
+
+    # A stop while the write waits cannot withdraw it, and the event says aborted, not applied
+    event, writes, last = await search(111, stop=True)
+    dut._log.info("stop during the write: %s, writes %s", event, writes)
+    assert event == dict(channel=111, phase=0, applied=0, status=ABORTED, magnitude=0,
+                         count=last), event
+    assert writes == [dict(channel=111, gen=4, sec_index=index)], writes
+    await bench.cycles(2)
+    assert not int(dut.search_busy_o.value)
 
 
 @cocotb.test()
