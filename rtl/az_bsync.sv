@@ -19,10 +19,10 @@ module az_bsync
     input  dump_t dump_i,
     output logic  dump_ready_o,
 
-    input logic        sec_wr_valid_i,
-    input logic [ 1:0] sec_wr_slot_i,
-    input logic [ 4:0] sec_wr_word_i,
-    input logic [63:0] sec_wr_data_i,
+    input logic                  sec_wr_valid_i,
+    input logic [           1:0] sec_wr_slot_i,
+    input logic [SEC_WORD_W-1:0] sec_wr_word_i,
+    input logic [          63:0] sec_wr_data_i,
 
     output logic             sec_phase_valid_o,
     output sec_phase_write_t sec_phase_o,
@@ -51,7 +51,7 @@ module az_bsync
   logic        [        GEN_W-1:0] gen_q         [BSYNC_SLOTS];
   logic                            tint3_q       [BSYNC_SLOTS];
   logic        [      ALIGN_W-1:0] ppb_q         [BSYNC_SLOTS];
-  logic        [             15:0] margin_q      [BSYNC_SLOTS];
+  logic        [     MARGIN_W-1:0] margin_q      [BSYNC_SLOTS];
   logic        [    COUNT16_W-1:0] min_q         [BSYNC_SLOTS];
   logic        [       HEAD_W-1:0] head_q        [BSYNC_SLOTS];
   logic        [    COUNT16_W-1:0] max_q         [BSYNC_SLOTS];

@@ -37,6 +37,7 @@ package az_bsync_pkg;
   localparam int unsigned BRANCH_W = 19;
   localparam int unsigned METRIC_W = 36;
   localparam int unsigned COUNT16_W = 16;
+  localparam int unsigned MARGIN_W = 16;
 
   localparam logic signed [Y_W-1:0] Y_LIMIT = 16'sd32767;
   localparam logic signed [METRIC_W:0] METRIC_NONE = {1'b0, {METRIC_W{1'b1}}};
@@ -86,7 +87,7 @@ package az_bsync_pkg;
   typedef struct packed {
     logic                   tint3;
     logic [ALIGN_W-1:0]     ppb;
-    logic [15:0]            margin;
+    logic [MARGIN_W-1:0]    margin;
     logic [COUNT16_W-1:0]   min_sums;
     logic [COUNT16_W-1:0]   max_sums;
     logic [COUNT16_W-1:0]   taken;

@@ -227,7 +227,7 @@ module az_bsync_trellis
     end
 
     always_ff @(posedge clk_i) begin
-      d_edge_q[a] <= ({3'b000, first_new} < {6'b0, c_tint}) && !(c_first && first_new == '0);
+      d_edge_q[a] <= first_new < ALIGN_W'(c_tint) && !(c_first && first_new == '0);
       d_used_q[a] <= ALIGN_W'(a) < c_ppb;
       d_to_plus_cost_q[a] <= c_cost[plus_index];
       d_to_minus_cost_q[a] <= c_cost[minus_index];
