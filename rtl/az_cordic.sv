@@ -63,7 +63,6 @@ module az_cordic
   logic signed [ CORDIC_W-1:0] y_q     [CORDIC_STEPS+1];
   logic signed [  ANGLE_W-1:0] z_q     [CORDIC_STEPS+1];
 
-
   // Rotate the left half-plane by half a cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

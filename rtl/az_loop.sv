@@ -24,39 +24,19 @@ module az_loop
     output rate_write_t rate_o,
     input  logic        rate_ready_i,
 
-    output logic [NUM_CHANNELS-1:0]       phase_lock_o,
-    output logic [NUM_CHANNELS-1:0]       code_lock_o,
-    output logic [NUM_CHANNELS-1:0][15:0] cn0_o,
-    output logic                          input_lost_o,
+    output logic [NUM_CHANNELS-1:0]            phase_lock_o,
+    output logic [NUM_CHANNELS-1:0]            code_lock_o,
+    output logic [NUM_CHANNELS-1:0][CN0_W-1:0] cn0_o,
+    output logic                               input_lost_o,
 
     output logic   ev_valid_o,
     output event_t ev_o,
     input  logic   ev_ready_i
 );
 
-  // Cycles after issue at which each step happens
-  localparam int unsigned AT_SETTINGS = 1;
-  localparam int unsigned AT_PROMPT = 1;
-  localparam int unsigned AT_MONITOR = 2;
-  localparam int unsigned AT_LOCK = 16;
-  localparam int unsigned AT_CONTROL_WRITE = 18;
-  localparam int unsigned AT_FILTER_READ = 18;
-  localparam int unsigned AT_SEED = AT_FILTER_READ + 1;
-  localparam int unsigned AT_SEED_WRITE = AT_FILTER_READ + 3;
-  localparam int unsigned AT_FILTER = 21;
-  localparam int unsigned AT_SETTINGS_AGAIN = 22;
-  localparam int unsigned AT_DIVIDE = 24;
-  localparam int unsigned AT_FILTER_WRITE = 33;
-  localparam int unsigned AT_CODE_ERROR = AT_DIVIDE + CORDIC_LATENCY;
-  localparam int unsigned AT_RATE = 52;
-  localparam int unsigned LAST_RATES_DISTANCE = AT_RATE - AT_FILTER_READ;
-  localparam int unsigned HAZARD_CYCLES = (AT_CONTROL_WRITE > LAST_RATES_DISTANCE) ?
-      AT_CONTROL_WRITE : LAST_RATES_DISTANCE;
-  localparam int unsigned HAZARD_SLOTS = (HAZARD_CYCLES + SLOT) / SLOT - 1;
   localparam int unsigned SETTINGS_DEPTH = SETTINGS_BANKS * NUM_CHANNELS;
   localparam int unsigned SETTINGS_ADDR_W = $clog2(SETTINGS_DEPTH);
   localparam int unsigned CHANNEL_ADDR_W = $clog2(NUM_CHANNELS);
-  localparam int unsigned CREDIT_W = $clog2(RATE_DEPTH + 1);
   localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned RATE_LEVEL_W = $clog2(RATE_DEPTH + 1);
 
@@ -82,127 +62,115 @@ module az_loop
     return CORDIC_W'(value) <<< 4;
   endfunction
 
-  logic                                       running_q;
-  logic           [           SLOT-1:0]       phase_q;
+  logic running_q;
+  logic [SLOT-1:0] slot_phase;
 
   // Input queue
-  loop_entry_t                                queue_in;
-  loop_entry_t                                queue_out;
-  logic                                       queue_in_ready;
-  logic                                       queue_out_valid;
-  logic                                       queue_take;
-  logic           [  QUEUE_LEVEL_W-1:0]       queue_level;
-  logic                                       lost_q;
+  loop_entry_t queue_in;
+  loop_entry_t queue_out;
+  logic queue_in_ready;
+  logic queue_out_valid;
+  logic queue_take;
+  logic [QUEUE_LEVEL_W-1:0] queue_level;
+  logic lost_q;
 
   // Issue
-  logic                                       slot_start;
-  logic           [   HAZARD_SLOTS-1:0]       recent_valid_q;
-  logic           [      CHANNEL_W-1:0]       recent_channel_q     [              HAZARD_SLOTS];
-  logic                                       cmd_blocked;
-  logic                                       dump_blocked;
-  logic                                       cmd_take;
-  logic                                       issue;
-  loop_token_t                                issue_token;
-  logic           [       CREDIT_W-1:0]       credits_q;
-  logic                                       credit_return;
-  logic                                       rate_pop;
+  logic cmd_take;
+  logic issue;
+  loop_token_t issue_token;
+  logic [CREDIT_W-1:0] credits;
+  logic credit_return;
+  logic rate_pop;
 
   // Pipeline
-  logic                                       token_valid_q        [                 1:AT_RATE];
-  loop_token_t                                token_q              [                 1:AT_RATE];
-  loop_entry_t                                entry_q              [                       1:3];
-  logic                                       cmd_loop_enable_q;
-  logic                                       cmd_settings_bind_q;
-  logic                                       cmd_carrier_set_q;
-  logic                                       cmd_code_set_q;
-  loop_settings_t                             cmd_settings_q;
-  logic           [          TAG_W-1:0]       tag_q;
-  logic           [        PHASE_W-1:0]       start_carrier_q      [          1:AT_FILTER_READ];
-  logic           [        PHASE_W-1:0]       start_code_q         [          1:AT_FILTER_READ];
-  logic           [        COUNT_W-1:0]       count_q              [                 1:AT_LOCK];
-  logic           [   NUM_CHANNELS-1:0]       active_q;
-  loop_control_t                              control_read;
-  loop_control_t                              control_next;
-  loop_control_t                              control_q;
-  loop_control_t                              control_write_q      [AT_LOCK+1:AT_CONTROL_WRITE];
-  logic                                       promote;
-  logic                                       promote_q;
-  logic           [               31:0]       length_q;
-  logic                                       length_valid_q;
-  logic           [                1:0]       staged_bank;
-  logic                                       prompt_zero_q        [               1:AT_FILTER];
-  logic                                       enable_now;
-  logic                                       channel_active;
-  logic           [          TAG_W-1:0]       tag_distance;
-  logic           [          TAG_W-1:0]       reseed_distance;
-  logic                                       reseed_now;
-  logic                                       reseed_later;
-  logic                                       process_now;
+  logic token_valid_q[1:AT_RATE];
+  loop_token_t token_q[1:AT_RATE];
+  loop_entry_t entry_q[1:3];
+  logic cmd_loop_enable_q;
+  logic cmd_settings_bind_q;
+  logic cmd_carrier_set_q;
+  logic cmd_code_set_q;
+  loop_settings_t cmd_settings_q;
+  logic [TAG_W-1:0] tag_q;
+  logic [PHASE_W-1:0] start_carrier_q[1:AT_FILTER_READ];
+  logic [PHASE_W-1:0] start_code_q[1:AT_FILTER_READ];
+  logic [COUNT_W-1:0] count_q[1:AT_LOCK];
+  logic [NUM_CHANNELS-1:0] active_q;
+  loop_control_t control_read;
+  loop_control_t control_next;
+  loop_control_t control_q;
+  loop_control_t control_write_q[AT_LOCK+1:AT_CONTROL_WRITE];
+  logic promote;
+  logic promote_q;
+  logic [LENGTH_W-1:0] length_q;
+  logic length_valid_q;
+  logic [1:0] staged_bank;
+  logic prompt_zero_q[1:AT_FILTER];
+  logic enable_now;
+  logic channel_active;
+  logic [TAG_W-1:0] tag_distance;
+  logic [TAG_W-1:0] reseed_distance;
+  logic reseed_now;
+  logic reseed_later;
+  logic process_now;
 
   // Memories
-  logic                                       control_enable;
-  logic                                       control_write;
-  logic           [ CHANNEL_ADDR_W-1:0]       control_address;
-  logic                                       settings_enable;
-  logic                                       settings_write;
-  logic           [SETTINGS_ADDR_W-1:0]       settings_address_now;
-  loop_settings_t                             settings_read;
-  loop_settings_t                             settings_wdata;
-  logic                                       filter_enable;
-  logic                                       filter_write;
-  logic           [ CHANNEL_ADDR_W-1:0]       filter_address;
-  loop_filter_t                               filter_wdata;
-  loop_filter_t                               filter_read;
-  loop_filter_t                               filter_state_q       [AT_FILTER_READ+2:AT_FILTER];
-  loop_filter_t                               filter_seeded;
-  logic                                       seed_fetch_valid;
-  logic                                       seed_read_valid;
-  logic                                       seed_store_valid;
-  logic                                       last_computed;
-  loop_rates_t                                command_rates;
-  loop_rates_t                                computed_rates;
+  logic control_enable;
+  logic control_write;
+  logic [CHANNEL_ADDR_W-1:0] control_address;
+  logic settings_enable;
+  logic settings_write;
+  logic [SETTINGS_ADDR_W-1:0] settings_address_now;
+  loop_settings_t settings_read;
+  loop_settings_t settings_wdata;
+  logic filter_enable;
+  logic filter_write;
+  logic [CHANNEL_ADDR_W-1:0] filter_address;
+  loop_filter_t filter_wdata;
+  loop_filter_t filter_read;
+  loop_filter_t filter_state_q[AT_FILTER_READ+2:AT_FILTER];
+  loop_filter_t filter_seeded;
+  logic seed_fetch_valid;
+  logic seed_read_valid;
+  logic seed_store_valid;
+  logic last_computed;
+  loop_rates_t command_rates;
+  loop_rates_t computed_rates;
 
   // CORDIC
-  logic                                       cordic_valid;
-  logic                                       cordic_linear;
-  logic signed    [       CORDIC_W-1:0]       cordic_x;
-  logic signed    [       CORDIC_W-1:0]       cordic_y;
-  cordic_op_e                                 cordic_op;
-  logic                                       cordic_out_valid;
-  logic           [                1:0]       cordic_out_tag;
-  logic signed    [       CORDIC_W-1:0]       cordic_out_x;
-  logic signed    [        ANGLE_W-1:0]       cordic_out_z;
-  logic signed    [       CORDIC_W-1:0]       early_magnitude_q;
-  logic signed    [       CORDIC_W-1:0]       divide_x_q;
-  logic signed    [       CORDIC_W-1:0]       divide_y_q;
-  logic                                       divide_zero_q        [   AT_DIVIDE:AT_CODE_ERROR];
-  logic signed    [       CORDIC_W-1:0]       late_half;
-  logic signed    [       CORDIC_W-1:0]       early_half;
+  logic cordic_valid;
+  logic cordic_linear;
+  logic signed [CORDIC_W-1:0] cordic_x;
+  logic signed [CORDIC_W-1:0] cordic_y;
+  cordic_op_e cordic_op;
+  logic cordic_out_valid;
+  logic [1:0] cordic_out_tag;
+  logic signed [CORDIC_W-1:0] cordic_out_x;
+  logic signed [ANGLE_W-1:0] cordic_out_z;
+  logic signed [CORDIC_W-1:0] early_magnitude_q;
+  logic signed [CORDIC_W-1:0] divide_x_q;
+  logic signed [CORDIC_W-1:0] divide_y_q;
+  logic divide_zero_q[AT_DIVIDE:AT_CODE_ERROR];
+  logic signed [CORDIC_W-1:0] late_half;
+  logic signed [CORDIC_W-1:0] early_half;
 
   // Monitor
-  logic                                       monitor_valid;
-  logic                                       monitor_last;
-  loop_control_t                              monitor_control;
-  loop_control_t                              monitor_in;
-  loop_lock_t                                 monitor_lock;
-  logic           [   NUM_CHANNELS-1:0]       phase_lock_q;
-  logic           [   NUM_CHANNELS-1:0]       code_lock_q;
-  logic           [   2**CHANNEL_W-1:0]       phase_lock_read;
-  logic           [   2**CHANNEL_W-1:0]       code_lock_read;
-  logic           [   NUM_CHANNELS-1:0][15:0] cn0_q;
-  logic                                       ev_valid_q;
-  logic                                       unused_event_ready;
-  logic                                       unused_levels;
-  event_t                                     ev_q;
+  logic monitor_valid;
+  logic monitor_last;
+  loop_control_t monitor_control;
+  loop_control_t monitor_in;
+  loop_lock_t monitor_lock;
+  logic unused_event_ready;
+  logic unused_levels;
 
   // Filter
-  loop_filter_t                               filter_out;
-  logic           [        PHASE_W-1:0]       rate_carrier;
-  logic           [        PHASE_W-1:0]       rate_code;
-  rate_write_t                                rate_in;
-  logic                                       rate_in_valid;
-  logic                                       rate_in_ready;
-  logic           [   RATE_LEVEL_W-1:0]       rate_level;
+  loop_filter_t filter_out;
+  logic [PHASE_W-1:0] rate_carrier;
+  logic [PHASE_W-1:0] rate_code;
+  rate_write_t rate_in;
+  logic rate_in_valid;
+  logic rate_in_ready;
+  logic [RATE_LEVEL_W-1:0] rate_level;
 
   // Accept dumps from the first cycle after reset
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
@@ -250,86 +218,33 @@ module az_loop
 
   assign input_lost_o = lost_q;
 
-  // Count slot phases
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      phase_q <= SLOT'(1);
-    end else begin
-      phase_q <= {phase_q[SLOT-2:0], phase_q[SLOT-1]};
-    end
-  end
-
-  assign slot_start = phase_q[0];
-
-  // Hold a job whose channel is still in flight
-  always_comb begin
-    cmd_blocked  = 1'b0;
-    dump_blocked = 1'b0;
-    for (int unsigned s = 0; s < HAZARD_SLOTS; s++) begin
-      if (recent_valid_q[s] && recent_channel_q[s] == cmd_i.channel) begin
-        cmd_blocked = 1'b1;
-      end
-      if (recent_valid_q[s] && recent_channel_q[s] == queue_out.channel) begin
-        dump_blocked = 1'b1;
-      end
-    end
-  end
-
-  // Take operations ahead of queued dumps
-  assign cmd_take = slot_start && running_q && cmd_valid_i && !cmd_blocked;
-  assign queue_take = slot_start && !cmd_take && queue_out_valid && !dump_blocked &&
-      credits_q != '0;
-  assign issue = cmd_take || queue_take;
-  assign cmd_ready_o = cmd_take;
-
-  always_comb begin
-    issue_token = '0;
-    if (cmd_take) begin
-      issue_token.channel = cmd_i.channel;
-      issue_token.gen = cmd_i.gen;
-      case (cmd_i.op)
-        LOOP_OP_START: issue_token.kind = JOB_START;
-        LOOP_OP_STOP: issue_token.kind = JOB_STOP;
-        LOOP_OP_STAGE: issue_token.kind = JOB_STAGE;
-        default: issue_token.kind = JOB_BIND;
-      endcase
-    end else if (queue_take) begin
-      issue_token.channel = queue_out.channel;
-      issue_token.gen = queue_out.gen;
-      issue_token.kind = JOB_DUMP;
-    end
-  end
-
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      recent_valid_q <= '0;
-    end else if (slot_start) begin
-      recent_valid_q <= {recent_valid_q[HAZARD_SLOTS-2:0], issue};
-    end
-  end
-
-  always_ff @(posedge core_clk_i) begin
-    if (slot_start) begin
-      recent_channel_q[0] <= issue_token.channel;
-      for (int unsigned s = 1; s < HAZARD_SLOTS; s++) begin
-        recent_channel_q[s] <= recent_channel_q[s-1];
-      end
-    end
-  end
-
-  // Reserve a rate FIFO entry for every dump in flight
+  // Issue one job per slot, operations first
   assign rate_pop = rate_valid_o && rate_ready_i;
   assign credit_return = token_valid_q[AT_RATE] && token_q[AT_RATE].kind == JOB_DUMP &&
       !rate_in_valid;
 
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      credits_q <= CREDIT_W'(RATE_DEPTH);
-    end else begin
-      credits_q <= credits_q - CREDIT_W'(queue_take) + CREDIT_W'(rate_pop) +
-          CREDIT_W'(credit_return);
-    end
-  end
+  az_loop_issue u_issue (
+      .clk_i          (core_clk_i),
+      .rst_ni         (core_rst_ni),
+      .running_i      (running_q),
+      .cmd_valid_i    (cmd_valid_i),
+      .cmd_channel_i  (cmd_i.channel),
+      .cmd_gen_i      (cmd_i.gen),
+      .cmd_op_i       (cmd_i.op),
+      .queue_valid_i  (queue_out_valid),
+      .queue_channel_i(queue_out.channel),
+      .queue_gen_i    (queue_out.gen),
+      .rate_pop_i     (rate_pop),
+      .credit_return_i(credit_return),
+      .phase_o        (slot_phase),
+      .cmd_take_o     (cmd_take),
+      .queue_take_o   (queue_take),
+      .issue_o        (issue),
+      .token_o        (issue_token),
+      .credits_o      (credits)
+  );
+
+  assign cmd_ready_o = cmd_take;
 
   // Carry the job down the pipeline
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
@@ -464,7 +379,7 @@ module az_loop
           control_next.reseed_valid = 1'b0;
         end
         control_next.previous_valid = 1'b1;
-        control_next.previous_count = entry_q[1].boundary_count[31:0];
+        control_next.previous_count = entry_q[1].boundary_count[LENGTH_W-1:0];
       end
       default: begin
       end
@@ -494,7 +409,7 @@ module az_loop
     end
     control_q <= control_next;
     promote_q <= token_q[1].kind == JOB_DUMP && promote;
-    length_q <= entry_q[1].boundary_count[31:0] - control_read.previous_count;
+    length_q <= entry_q[1].boundary_count[LENGTH_W-1:0] - control_read.previous_count;
     length_valid_q <= control_read.previous_valid;
   end
 
@@ -580,53 +495,26 @@ module az_loop
   );
 
   // Publish lock and C/N0 at the end of a window
-  //   The old bits are read from copies padded with zeros to 128 channels, so that no read by
-  //   channel number can pass the end of the arrays.
-  assign phase_lock_read = {{(2 ** CHANNEL_W - NUM_CHANNELS) {1'b0}}, phase_lock_q};
-  assign code_lock_read  = {{(2 ** CHANNEL_W - NUM_CHANNELS) {1'b0}}, code_lock_q};
-
-  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
-    if (!core_rst_ni) begin
-      phase_lock_q <= '0;
-      code_lock_q  <= '0;
-      cn0_q        <= '0;
-      ev_valid_q   <= 1'b0;
-    end else begin
-      ev_valid_q <= 1'b0;
-      if (token_valid_q[AT_LOCK] && token_q[AT_LOCK].match) begin
-        if (token_q[AT_LOCK].kind == JOB_START || token_q[AT_LOCK].kind == JOB_STOP) begin
-          phase_lock_q[token_q[AT_LOCK].channel] <= 1'b0;
-          code_lock_q[token_q[AT_LOCK].channel]  <= 1'b0;
-          cn0_q[token_q[AT_LOCK].channel]        <= '0;
-        end else if (monitor_last) begin
-          phase_lock_q[token_q[AT_LOCK].channel] <= monitor_lock.phase_lock;
-          code_lock_q[token_q[AT_LOCK].channel] <= monitor_lock.code_lock;
-          cn0_q[token_q[AT_LOCK].channel] <= monitor_lock.cn0;
-          ev_valid_q <= monitor_lock.phase_lock != phase_lock_read[token_q[AT_LOCK].channel] ||
-              monitor_lock.code_lock != code_lock_read[token_q[AT_LOCK].channel];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge core_clk_i) begin
-    ev_q.event_type <= EV_LOCK;
-    ev_q.channel <= token_q[AT_LOCK].channel;
-    ev_q.word1 <= {
-      24'd0, token_q[AT_LOCK].gen, 2'b00, monitor_lock.code_lock, monitor_lock.phase_lock
-    };
-    ev_q.words23 <= count_q[AT_LOCK];
-  end
+  az_loop_lock u_lock (
+      .clk_i       (core_clk_i),
+      .rst_ni      (core_rst_ni),
+      .in_valid_i  (token_valid_q[AT_LOCK] && token_q[AT_LOCK].match),
+      .in_clear_i  (token_q[AT_LOCK].kind == JOB_START || token_q[AT_LOCK].kind == JOB_STOP),
+      .in_last_i   (monitor_last),
+      .in_channel_i(token_q[AT_LOCK].channel),
+      .in_gen_i    (token_q[AT_LOCK].gen),
+      .in_count_i  (count_q[AT_LOCK]),
+      .in_lock_i   (monitor_lock),
+      .phase_lock_o(phase_lock_o),
+      .code_lock_o (code_lock_o),
+      .cn0_o       (cn0_o),
+      .ev_valid_o  (ev_valid_o),
+      .ev_o        (ev_o)
+  );
 
   // Lock events never wait, and the event merge counts a refused one as lost
   assign unused_event_ready = ev_ready_i;
-  assign unused_levels      = ^{queue_level, monitor_valid};
-
-  assign ev_valid_o         = ev_valid_q;
-  assign ev_o               = ev_q;
-  assign phase_lock_o       = phase_lock_q;
-  assign code_lock_o        = code_lock_q;
-  assign cn0_o              = cn0_q;
+  assign unused_levels      = ^{queue_level, slot_phase[0]};
 
   // Write the control record back
   always_ff @(posedge core_clk_i) begin
@@ -732,14 +620,14 @@ module az_loop
     cordic_op     = OP_PROMPT;
     cordic_x      = cordic_input(entry_q[AT_PROMPT].prompt.i);
     cordic_y      = cordic_input(entry_q[AT_PROMPT].prompt.q);
-    if (phase_q[1]) begin
+    if (slot_phase[1]) begin
       cordic_valid = token_valid_q[AT_PROMPT] && token_q[AT_PROMPT].kind == JOB_DUMP;
-    end else if (phase_q[2]) begin
+    end else if (slot_phase[2]) begin
       cordic_valid = token_valid_q[AT_PROMPT+1] && token_q[AT_PROMPT+1].kind == JOB_DUMP;
       cordic_op    = OP_EARLY;
       cordic_x     = cordic_input(entry_q[AT_PROMPT+1].early.i);
       cordic_y     = cordic_input(entry_q[AT_PROMPT+1].early.q);
-    end else if (phase_q[3]) begin
+    end else if (slot_phase[3]) begin
       cordic_valid = token_valid_q[AT_PROMPT+2] && token_q[AT_PROMPT+2].kind == JOB_DUMP;
       cordic_op    = OP_LATE;
       cordic_x     = cordic_input(entry_q[AT_PROMPT+2].late.i);
@@ -788,6 +676,7 @@ module az_loop
 
   az_loop_filter u_filter (
       .clk_i         (core_clk_i),
+      .rst_ni        (core_rst_ni),
       .process_i     (token_q[AT_FILTER].process),
       .pilot_i       (token_q[AT_FILTER].pilot),
       .fll_i         (token_q[AT_FILTER].fll),
@@ -838,13 +727,29 @@ module az_loop
   `AZ_ASSERT(rate_has_room, core_clk_i, core_rst_ni, rate_in_valid |-> rate_in_ready)
 
   `AZ_ASSERT(credits_cover_rates, core_clk_i, core_rst_ni,
-             32'(credits_q) + 32'(rate_level) <= RATE_DEPTH)
+             32'(credits) + 32'(rate_level) <= RATE_DEPTH)
 
   `AZ_ASSERT(control_port_free, core_clk_i, core_rst_ni, !(issue && control_write))
 
   `AZ_ASSERT(
       settings_port_free, core_clk_i, core_rst_ni,
       !(token_valid_q[AT_SETTINGS] && token_valid_q[AT_SETTINGS_AGAIN] && token_q[AT_SETTINGS_AGAIN].process))
+
+  `AZ_ASSERT(monitor_aligned, core_clk_i, core_rst_ni, monitor_valid == token_valid_q[AT_LOCK])
+
+`ifndef SYNTHESIS
+  // The filter registers its settings word with the errors, from the read of the cycle before
+  logic filter_settings_read;
+
+  assign filter_settings_read = settings_enable && !settings_write &&
+      settings_address_now == settings_address(
+      token_q[AT_SETTINGS_AGAIN].bank, token_q[AT_SETTINGS_AGAIN].channel
+  );
+
+  `AZ_ASSERT(filter_settings_aligned, core_clk_i, core_rst_ni,
+             token_valid_q[AT_FILTER_SETTINGS] && token_q[AT_FILTER_SETTINGS].process |-> $past
+             (filter_settings_read))
+`endif
 
   `AZ_ASSERT(
       cordic_prompt_aligned, core_clk_i, core_rst_ni,
@@ -854,16 +759,9 @@ module az_loop
       cordic_quotient_aligned, core_clk_i, core_rst_ni,
       token_valid_q[AT_CODE_ERROR] && token_q[AT_CODE_ERROR].kind == JOB_DUMP && !divide_zero_q[AT_CODE_ERROR] |-> cordic_out_valid && cordic_out_tag == OP_DIVIDE)
 
-  `AZ_ASSERT(one_job_per_channel, core_clk_i, core_rst_ni,
-             issue |-> !(cmd_take ? cmd_blocked : dump_blocked))
-
   `AZ_ASSERT(dump_accepted_out_of_reset, core_clk_i, core_rst_ni, running_q |-> dump_ready_o)
 
   `AZ_COVER(dump_lost, core_clk_i, core_rst_ni, input_lost_o)
-
-  `AZ_COVER(hazard_wait, core_clk_i, core_rst_ni, slot_start && queue_out_valid && dump_blocked)
-
-  `AZ_COVER(lock_event, core_clk_i, core_rst_ni, ev_valid_o)
 
   `AZ_COVER(
       reseed_applied, core_clk_i, core_rst_ni,

@@ -1,10 +1,13 @@
 // Carrier and code loop filters
 
+`include "az_assert.svh"
+
 module az_loop_filter
   import az_pkg::*;
   import az_loop_pkg::*;
 (
     input logic clk_i,
+    input logic rst_ni,
 
     input logic                       process_i,
     input logic                       pilot_i,
@@ -27,15 +30,25 @@ module az_loop_filter
     output logic         [PHASE_W-1:0] code_rate_o
 );
 
-  localparam int unsigned FIRST = 21;
-  localparam int unsigned STATE_OUT = 33;
-  localparam int unsigned AIDED = 37;
-  localparam int unsigned CODE_ERROR = 44;
-  localparam int unsigned RATE_OUT = 52;
+  // Stages, in cycles after issue
+  localparam int unsigned FIRST = AT_FILTER;
+  localparam int unsigned ERRORS = AT_FILTER_SETTINGS;
+  localparam int unsigned COEFFICIENTS = ERRORS + 1;
+  localparam int unsigned ROUNDED = COEFFICIENTS + 3;
+  localparam int unsigned TERMS_READY = ROUNDED + 1;
+  localparam int unsigned STEPS = TERMS_READY + 1;
+  localparam int unsigned STATE_OUT = AT_FILTER_WRITE;
+  localparam int unsigned AID_INPUT = STATE_OUT + 1;
+  localparam int unsigned AIDED = AID_INPUT + 3;
+  localparam int unsigned CODE_ERROR = AT_CODE_ERROR;
+  localparam int unsigned CODE_ROUNDED = CODE_ERROR + 3;
+  localparam int unsigned CODE_STEP = CODE_ROUNDED + 3;
+  localparam int unsigned RATE_OUT = AT_RATE;
+
   localparam int unsigned TERMS = 5;
   localparam int unsigned PRODUCT_W = MANTISSA_W + ERROR_W;
   localparam int unsigned CODE_PRODUCT_W = MANTISSA_W + CODE_ERROR_W;
-  localparam int unsigned AID_W = PHASE_W + 1 + 17;
+  localparam int unsigned AID_W = PHASE_W + 1 + AIDING_W + 1;
 
   typedef enum int unsigned {
     TERM_K1 = 0,
@@ -52,11 +65,11 @@ module az_loop_filter
 
   // Coefficient words use bits [28:0]
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic signed [MANTISSA_W-1:0] mantissa(logic [31:0] word);
+  function automatic logic signed [MANTISSA_W-1:0] mantissa(logic [COEFF_WORD_W-1:0] word);
     return $signed(word[MANTISSA_W-1:0]);
   endfunction
 
-  function automatic logic [COEFF_SHIFT_W-1:0] shift_of(logic [31:0] word);
+  function automatic logic [COEFF_SHIFT_W-1:0] shift_of(logic [COEFF_WORD_W-1:0] word);
     return word[MANTISSA_W+:COEFF_SHIFT_W];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -65,24 +78,24 @@ module az_loop_filter
     return (shift == '0) ? '0 : (PRODUCT_W + 1)'(1) <<< (shift - 1'b1);
   endfunction
 
-  logic                              process_q         [   FIRST+1:RATE_OUT];
+  logic                              process_q         [         FIRST+1:RATE_OUT];
   logic                              pilot_q;
   logic                              fll_q;
-  logic                              third_order_q     [         FIRST+1:28];
-  loop_filter_t                      state_q           [FIRST+1:STATE_OUT-1];
+  logic                              third_order_q     [      FIRST+1:TERMS_READY];
+  loop_filter_t                      state_q           [      FIRST+1:STATE_OUT-1];
   logic signed  [       ERROR_W-1:0] theta_q;
   logic signed  [       ERROR_W-1:0] phase_error_q;
   logic signed  [       ERROR_W-1:0] frequency_error_q;
-  logic signed  [    MANTISSA_W-1:0] mantissa_q        [              TERMS];
-  logic signed  [       ERROR_W-1:0] error_q           [              TERMS];
-  logic signed  [     PRODUCT_W-1:0] product           [              TERMS];
-  logic         [ COEFF_SHIFT_W-1:0] shift_q           [              24:27] [TERMS];
-  logic signed  [       PRODUCT_W:0] rounded_q         [              TERMS];
-  logic signed  [       STATE_W-1:0] term_q            [              TERMS];
+  logic signed  [    MANTISSA_W-1:0] mantissa_q        [                    TERMS];
+  logic signed  [       ERROR_W-1:0] error_q           [                    TERMS];
+  logic signed  [     PRODUCT_W-1:0] product           [                    TERMS];
+  logic         [ COEFF_SHIFT_W-1:0] shift_q           [     COEFFICIENTS:ROUNDED] [TERMS];
+  logic signed  [       PRODUCT_W:0] rounded_q         [                    TERMS];
+  logic signed  [       STATE_W-1:0] term_q            [                    TERMS];
   logic signed  [       STATE_W-1:0] a_step_q;
-  logic signed  [       STATE_W-1:0] v_step_q          [              29:31];
-  logic signed  [       STATE_W-1:0] carrier_term_q    [              29:32];
-  logic signed  [       STATE_W-1:0] a_new_q           [              30:32];
+  logic signed  [       STATE_W-1:0] v_step_q          [            STEPS:STEPS+2];
+  logic signed  [       STATE_W-1:0] carrier_term_q    [        STEPS:STATE_OUT-1];
+  logic signed  [       STATE_W-1:0] a_new_q           [      STEPS+1:STATE_OUT-1];
   logic signed  [       STATE_W-1:0] v_partial_q;
   logic signed  [       STATE_W-1:0] v_new_q;
   // The rate drops the 16 fraction bits
@@ -90,23 +103,23 @@ module az_loop_filter
   logic signed  [       STATE_W-1:0] carrier_full;
   /* verilator lint_on UNUSEDSIGNAL */
   loop_filter_t                      state_out_q;
-  logic         [       PHASE_W-1:0] carrier_q         [ STATE_OUT:RATE_OUT];
-  logic         [       PHASE_W-1:0] code_start_q      [    STATE_OUT:AIDED];
+  logic         [       PHASE_W-1:0] carrier_q         [       STATE_OUT:RATE_OUT];
+  logic         [       PHASE_W-1:0] code_start_q      [          STATE_OUT:AIDED];
   logic         [       PHASE_W-1:0] carrier_start_q;
-  logic         [              31:0] code_word_q       [              24:47];
-  logic         [              15:0] aiding_q          [              24:34];
+  logic         [  COEFF_WORD_W-1:0] code_word_q       [COEFFICIENTS:CODE_ROUNDED];
+  logic         [      AIDING_W-1:0] aiding_q          [   COEFFICIENTS:AID_INPUT];
   logic signed  [         PHASE_W:0] carrier_change_q;
   logic signed  [         AID_W-1:0] aid_product;
   logic         [       PHASE_W-1:0] aid_q;
-  logic         [       PHASE_W-1:0] code_base_q       [ AIDED+1:RATE_OUT-1];
+  logic         [       PHASE_W-1:0] code_base_q       [       AIDED+1:RATE_OUT-1];
   logic signed  [  CODE_ERROR_W-1:0] code_error_q;
   logic signed  [CODE_PRODUCT_W-1:0] code_product;
   logic signed  [  CODE_PRODUCT_W:0] code_rounded_q;
   logic signed  [  CODE_PRODUCT_W:0] code_shifted_q;
-  logic         [       PHASE_W-1:0] code_step_q       [              50:51];
+  logic         [       PHASE_W-1:0] code_step_q       [     CODE_STEP:RATE_OUT-1];
   logic         [       PHASE_W-1:0] code_rate_q;
   logic         [ COEFF_SHIFT_W-1:0] code_shift_q;
-  logic signed  [       ERROR_W-1:0] theta_carry_q     [              23:32];
+  logic signed  [       ERROR_W-1:0] theta_carry_q     [       ERRORS:STATE_OUT-1];
 
   // Quantize the prompt angle
   always_ff @(posedge clk_i) begin
@@ -124,7 +137,7 @@ module az_loop_filter
     end
   end
 
-  for (genvar s = FIRST + 2; s <= 28; s++) begin : gen_order
+  for (genvar s = FIRST + 2; s <= TERMS_READY; s++) begin : gen_order
     always_ff @(posedge clk_i) begin
       third_order_q[s] <= third_order_q[s-1];
     end
@@ -149,7 +162,7 @@ module az_loop_filter
 
   // Multiply the errors by the coefficients
   for (genvar t = 0; t < TERMS; t++) begin : gen_term
-    logic [31:0] word;
+    logic [COEFF_WORD_W-1:0] word;
     logic signed [ERROR_W-1:0] error;
 
     always_comb begin
@@ -176,41 +189,42 @@ module az_loop_filter
         .LOW_W(12)
     ) u_product (
         .clk_i(clk_i),
-        .a_i  (error_q[t]),
-        .b_i  (mantissa_q[t]),
-        .p_o  (product[t])
+        .rst_ni(rst_ni),
+        .a_i(error_q[t]),
+        .b_i(mantissa_q[t]),
+        .p_o(product[t])
     );
 
     always_ff @(posedge clk_i) begin
-      shift_q[24][t] <= shift_of(word);
-      shift_q[25][t] <= shift_q[24][t];
-      shift_q[26][t] <= shift_q[25][t];
-      shift_q[27][t] <= shift_q[26][t];
+      shift_q[COEFFICIENTS][t] <= shift_of(word);
+      for (int unsigned s = COEFFICIENTS + 1; s <= ROUNDED; s++) begin
+        shift_q[s][t] <= shift_q[s-1][t];
+      end
     end
 
     // Round to nearest, then shift
     always_ff @(posedge clk_i) begin
-      rounded_q[t] <= (PRODUCT_W + 1)'(product[t]) + half_of(shift_q[26][t]);
+      rounded_q[t] <= (PRODUCT_W + 1)'(product[t]) + half_of(shift_q[ROUNDED-1][t]);
     end
 
     always_ff @(posedge clk_i) begin
-      term_q[t] <= STATE_W'(rounded_q[t] >>> shift_q[27][t]);
+      term_q[t] <= STATE_W'(rounded_q[t] >>> shift_q[ROUNDED][t]);
     end
   end
 
   // Keep the code coefficient and the aiding ratio for later
   always_ff @(posedge clk_i) begin
-    code_word_q[24] <= settings_i.d1;
-    aiding_q[24]    <= settings_i.aiding_ratio;
+    code_word_q[COEFFICIENTS] <= settings_i.d1;
+    aiding_q[COEFFICIENTS]    <= settings_i.aiding_ratio;
   end
 
-  for (genvar s = 25; s <= 47; s++) begin : gen_code_word
+  for (genvar s = COEFFICIENTS + 1; s <= CODE_ROUNDED; s++) begin : gen_code_word
     always_ff @(posedge clk_i) begin
       code_word_q[s] <= code_word_q[s-1];
     end
   end
 
-  for (genvar s = 25; s <= 34; s++) begin : gen_aiding
+  for (genvar s = COEFFICIENTS + 1; s <= AID_INPUT; s++) begin : gen_aiding
     always_ff @(posedge clk_i) begin
       aiding_q[s] <= aiding_q[s-1];
     end
@@ -218,53 +232,53 @@ module az_loop_filter
 
   // Update the third-order state, then the second-order state
   always_ff @(posedge clk_i) begin
-    a_step_q <= third_order_q[28] ? term_q[TERM_K3] + term_q[TERM_F2] : '0;
-    v_step_q[29] <= term_q[TERM_K2] + term_q[TERM_F1];
-    carrier_term_q[29] <= term_q[TERM_K1] + STATE_W'(1 << 15);
+    a_step_q <= third_order_q[TERMS_READY] ? term_q[TERM_K3] + term_q[TERM_F2] : '0;
+    v_step_q[STEPS] <= term_q[TERM_K2] + term_q[TERM_F1];
+    carrier_term_q[STEPS] <= term_q[TERM_K1] + STATE_W'(1 << 15);
   end
 
   always_ff @(posedge clk_i) begin
-    a_new_q[30] <= state_q[29].a + a_step_q;
-    v_step_q[30] <= v_step_q[29];
-    carrier_term_q[30] <= carrier_term_q[29];
+    a_new_q[STEPS+1] <= state_q[STEPS].a + a_step_q;
+    v_step_q[STEPS+1] <= v_step_q[STEPS];
+    carrier_term_q[STEPS+1] <= carrier_term_q[STEPS];
   end
 
   always_ff @(posedge clk_i) begin
-    v_partial_q <= state_q[30].v + a_new_q[30];
-    a_new_q[31] <= a_new_q[30];
-    v_step_q[31] <= v_step_q[30];
-    carrier_term_q[31] <= carrier_term_q[30];
+    v_partial_q <= state_q[STEPS+1].v + a_new_q[STEPS+1];
+    a_new_q[STEPS+2] <= a_new_q[STEPS+1];
+    v_step_q[STEPS+2] <= v_step_q[STEPS+1];
+    carrier_term_q[STEPS+2] <= carrier_term_q[STEPS+1];
   end
 
   always_ff @(posedge clk_i) begin
-    v_new_q <= v_partial_q + v_step_q[31];
-    a_new_q[32] <= a_new_q[31];
-    carrier_term_q[32] <= carrier_term_q[31];
+    v_new_q <= v_partial_q + v_step_q[STEPS+2];
+    a_new_q[STATE_OUT-1] <= a_new_q[STATE_OUT-2];
+    carrier_term_q[STATE_OUT-1] <= carrier_term_q[STATE_OUT-2];
   end
 
-  assign carrier_full = v_new_q + carrier_term_q[32];
+  assign carrier_full = v_new_q + carrier_term_q[STATE_OUT-1];
 
   // Hand back the new state and carrier rate
   always_ff @(posedge clk_i) begin
-    state_out_q <= state_q[32];
-    if (process_q[32]) begin
+    state_out_q <= state_q[STATE_OUT-1];
+    if (process_q[STATE_OUT-1]) begin
       state_out_q.v <= v_new_q;
-      state_out_q.a <= a_new_q[32];
-      state_out_q.theta <= theta_carry_q[32];
+      state_out_q.a <= a_new_q[STATE_OUT-1];
+      state_out_q.theta <= theta_carry_q[STATE_OUT-1];
       state_out_q.theta_valid <= 1'b1;
     end else begin
       state_out_q.theta_valid <= 1'b0;
     end
     carrier_q[STATE_OUT] <= carrier_full[STATE_W-1:16];
-    code_start_q[STATE_OUT] <= state_q[32].code_start;
-    carrier_start_q <= state_q[32].carrier_start;
+    code_start_q[STATE_OUT] <= state_q[STATE_OUT-1].code_start;
+    carrier_start_q <= state_q[STATE_OUT-1].carrier_start;
   end
 
   assign state_o = state_out_q;
 
   always_ff @(posedge clk_i) begin
-    theta_carry_q[23] <= theta_q;
-    for (int unsigned s = 24; s <= 32; s++) begin
+    theta_carry_q[ERRORS] <= theta_q;
+    for (int unsigned s = ERRORS + 1; s <= STATE_OUT - 1; s++) begin
       theta_carry_q[s] <= theta_carry_q[s-1];
     end
   end
@@ -289,13 +303,14 @@ module az_loop_filter
 
   az_loop_mul #(
       .A_W  (PHASE_W + 1),
-      .B_W  (17),
+      .B_W  (AIDING_W + 1),
       .LOW_W(8)
   ) u_aid (
       .clk_i(clk_i),
-      .a_i  (carrier_change_q),
-      .b_i  ($signed({1'b0, aiding_q[34]})),
-      .p_o  (aid_product)
+      .rst_ni(rst_ni),
+      .a_i(carrier_change_q),
+      .b_i($signed({1'b0, aiding_q[AID_INPUT]})),
+      .p_o(aid_product)
   );
 
   always_ff @(posedge clk_i) begin
@@ -323,16 +338,17 @@ module az_loop_filter
       .LOW_W(9)
   ) u_code (
       .clk_i(clk_i),
-      .a_i  (mantissa(code_word_q[CODE_ERROR+1])),
-      .b_i  (code_error_q),
-      .p_o  (code_product)
+      .rst_ni(rst_ni),
+      .a_i(mantissa(code_word_q[CODE_ERROR+1])),
+      .b_i(code_error_q),
+      .p_o(code_product)
   );
 
   always_ff @(posedge clk_i) begin
     code_rounded_q <= (CODE_PRODUCT_W + 1)'(code_product) + (CODE_PRODUCT_W + 1)'(half_of(
-        shift_of(code_word_q[47])
+        shift_of(code_word_q[CODE_ROUNDED])
     ));
-    code_shift_q <= shift_of(code_word_q[47]);
+    code_shift_q <= shift_of(code_word_q[CODE_ROUNDED]);
   end
 
   always_ff @(posedge clk_i) begin
@@ -340,8 +356,8 @@ module az_loop_filter
   end
 
   always_ff @(posedge clk_i) begin
-    code_step_q[50] <= PHASE_W'((code_shifted_q + (CODE_PRODUCT_W + 1)'(1 << 15)) >>> 16);
-    code_step_q[51] <= code_step_q[50];
+    code_step_q[CODE_STEP]   <= PHASE_W'((code_shifted_q + (CODE_PRODUCT_W + 1)'(1 << 15)) >>> 16);
+    code_step_q[CODE_STEP+1] <= code_step_q[CODE_STEP];
   end
 
   always_ff @(posedge clk_i) begin
@@ -350,5 +366,31 @@ module az_loop_filter
 
   assign carrier_rate_o = carrier_q[RATE_OUT];
   assign code_rate_o    = code_rate_q;
+
+  // Checks skip the cycles whose pipeline registers never held a job
+  `AZ_ASSERT(theta_valid_marks_process, clk_i, rst_ni,
+             !$isunknown(process_q[STATE_OUT]) |-> state_o.theta_valid == process_q[STATE_OUT])
+
+`ifndef SYNTHESIS
+  // Keep the state that entered the output stage
+  loop_filter_t state_in_q;
+
+  always_ff @(posedge clk_i) begin
+    state_in_q <= state_q[STATE_OUT-1];
+  end
+
+  `AZ_ASSERT(
+      state_kept_without_loop, clk_i, rst_ni,
+      process_q[STATE_OUT] == 1'b0 && !$isunknown(state_in_q)
+      |-> state_o.v == state_in_q.v && state_o.a == state_in_q.a && state_o.code_start == state_in_q.code_start)
+`endif
+
+  `AZ_ASSERT(no_frequency_error_without_fll, clk_i, rst_ni, $past(fll_q)
+                                                            == 1'b0 |-> frequency_error_q == '0)
+
+  `AZ_ASSERT(no_code_error_without_divide, clk_i, rst_ni, $past(divide_zero_i)
+                                                          == 1'b1 |-> code_error_q == '0)
+
+  `AZ_COVER(third_order_step, clk_i, rst_ni, process_q[STATE_OUT] && third_order_q[TERMS_READY])
 
 endmodule

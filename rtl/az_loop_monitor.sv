@@ -9,17 +9,17 @@ module az_loop_monitor
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                      in_valid_i,
-    input logic                      in_process_i,
-    input loop_control_t             in_control_i,
-    input logic                      in_pilot_i,
-    input logic          [      7:0] in_window_i,
-    input logic          [      7:0] in_phase_threshold_i,
-    input logic          [      7:0] in_code_threshold_i,
-    input logic signed   [ACC_W-1:0] in_i_i,
-    input logic signed   [ACC_W-1:0] in_q_i,
-    input logic          [     31:0] in_length_i,
-    input logic                      in_length_valid_i,
+    input logic                            in_valid_i,
+    input logic                            in_process_i,
+    input loop_control_t                   in_control_i,
+    input logic                            in_pilot_i,
+    input logic          [   WINDOW_W-1:0] in_window_i,
+    input logic          [THRESHOLD_W-1:0] in_phase_threshold_i,
+    input logic          [THRESHOLD_W-1:0] in_code_threshold_i,
+    input logic signed   [      ACC_W-1:0] in_i_i,
+    input logic signed   [      ACC_W-1:0] in_q_i,
+    input logic          [   LENGTH_W-1:0] in_length_i,
+    input logic                            in_length_valid_i,
 
     output logic          out_valid_o,
     output logic          out_last_o,
@@ -27,10 +27,21 @@ module az_loop_monitor
     output loop_lock_t    out_lock_o
 );
 
-  localparam int unsigned FIRST = 3;
-  localparam int unsigned LAST = 16;
+  // Stages, in cycles after issue
+  localparam int unsigned FIRST = AT_MONITOR + 1;
+  localparam int unsigned SCALE = FIRST + 1;
+  localparam int unsigned SQUARE = SCALE + 1;
+  localparam int unsigned NARROW = SQUARE + 1;
+  localparam int unsigned WIDE = NARROW + 1;
+  localparam int unsigned PRODUCTS = WIDE + 2;
+  localparam int unsigned POWERS = PRODUCTS + 1;
+  localparam int unsigned COMPARE = POWERS + 1;
+  localparam int unsigned POSITIONS = COMPARE + 1;
+  localparam int unsigned LOGS = POSITIONS + 1;
+  localparam int unsigned DECIBELS = LOGS + 1;
+  localparam int unsigned SCALED = DECIBELS + 1;
+  localparam int unsigned LAST = SCALED + 1;
   localparam int unsigned PRODUCT_W = POWER_W + 1;
-  localparam int unsigned DB_W = 18;
 
   // Bit length of a magnitude
   function automatic logic [BITS_W-1:0] bit_length(logic [ACC_W-1:0] magnitude);
@@ -61,20 +72,20 @@ module az_loop_monitor
   endfunction
 
   // Position of the leading one, 0 for zero
-  function automatic logic [5:0] leading_one(logic [POWER_W-1:0] value);
-    logic [5:0] position;
+  function automatic logic [POSITION_W-1:0] leading_one(logic [POWER_W-1:0] value);
+    logic [POSITION_W-1:0] position;
     position = '0;
     for (int unsigned b = 0; b < POWER_W; b++) begin
       if (value[b]) begin
-        position = 6'(b);
+        position = POSITION_W'(b);
       end
     end
     return position;
   endfunction
 
   // log2(1 + j / 64) x 1024
-  function automatic logic [9:0] log_table(logic [5:0] index);
-    logic [9:0] value;
+  function automatic logic [LOG_FRACTION_W-1:0] log_table(logic [LOG_INDEX_W-1:0] index);
+    logic [LOG_FRACTION_W-1:0] value;
     case (index)
       6'd0: value = 0;
       6'd1: value = 23;
@@ -146,72 +157,73 @@ module az_loop_monitor
 
   // Only the six bits below the aligned leading one are looked up
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [LOG_W-1:0] log_value(logic [POWER_W-1:0] value, logic [5:0] position);
+  function automatic logic [LOG_W-1:0] log_value(logic [POWER_W-1:0] value,
+                                                 logic [POSITION_W-1:0] position);
     logic [POWER_W-1:0] aligned;
-    aligned = value << (6'(POWER_W - 1) - position);
-    return {position, 10'd0} + LOG_W'(log_table(aligned[POWER_W-2-:6]));
+    aligned = value << (POSITION_W'(POWER_W - 1) - position);
+    return {position, LOG_FRACTION_W'(0)} + LOG_W'(log_table(aligned[POWER_W-2-:LOG_INDEX_W]));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Control travelling with each stage
-  logic                           valid_q                [FIRST:LAST];
-  logic                           process_q              [FIRST:LAST];
-  logic                           last_q                 [FIRST:LAST];
-  loop_control_t                  control_q              [FIRST:LAST];
-  logic                           estimate_q             [FIRST:LAST];
-  logic                           pilot_q                [   FIRST:4];
-  logic          [           8:0] window_length_q;
-  logic signed   [    DIFF_W-1:0] difference_q           [      8:10];
-  logic          [           7:0] window_q               [   FIRST:6];
-  logic          [           7:0] phase_threshold_q      [   FIRST:7];
-  logic          [           7:0] code_threshold_q       [   FIRST:7];
-  logic          [          31:0] length_q               [  FIRST:11];
+  logic                            valid_q                [    FIRST:LAST];
+  logic                            process_q              [    FIRST:LAST];
+  logic                            last_q                 [    FIRST:LAST];
+  loop_control_t                   control_q              [    FIRST:LAST];
+  logic                            estimate_q             [    FIRST:LAST];
+  logic                            pilot_q                [   FIRST:SCALE];
+  logic          [     WINDOW_W:0] window_length_q;
+  logic signed   [     DIFF_W-1:0] difference_q           [ WIDE+1:POWERS];
+  logic          [   WINDOW_W-1:0] window_q               [  FIRST:NARROW];
+  logic          [THRESHOLD_W-1:0] phase_threshold_q      [    FIRST:WIDE];
+  logic          [THRESHOLD_W-1:0] code_threshold_q       [    FIRST:WIDE];
+  logic          [   LENGTH_W-1:0] length_q               [ FIRST:COMPARE];
 
   // Datapath registers named by the cycle that uses them
-  logic signed   [     ACC_W-1:0] prompt_i_q;
-  logic signed   [     ACC_W-1:0] prompt_q_q;
-  logic          [    BITS_W-1:0] shift_q;
-  logic signed   [  SCALED_W-1:0] scaled_i_q;
-  logic signed   [  SCALED_W-1:0] scaled_q_q;
-  logic          [2*SCALED_W-1:0] square_i_q;
-  logic          [2*SCALED_W-1:0] square_q_q;
-  logic signed   [  NARROW_W-1:0] add_i_q;
-  logic signed   [  NARROW_W-1:0] add_q_q;
-  logic          [  2*SCALED_W:0] power_q;
-  logic signed   [  2*SCALED_W:0] skew_q;
-  logic signed   [ PRODUCT_W-1:0] narrow_i_square;
-  logic signed   [ PRODUCT_W-1:0] narrow_q_square;
-  logic signed   [ PRODUCT_W-1:0] window_wide;
-  logic signed   [ PRODUCT_W-1:0] phase_limit;
-  logic signed   [ PRODUCT_W-1:0] code_limit;
-  logic          [   POWER_W-1:0] narrow_q;
-  logic signed   [ PRODUCT_W-1:0] window_wide_q;
-  logic signed   [ PRODUCT_W-1:0] phase_limit_q;
-  logic signed   [ PRODUCT_W-1:0] code_limit_q;
-  logic signed   [ PRODUCT_W-1:0] numerator_q;
-  logic signed   [ PRODUCT_W-1:0] denominator_q;
-  logic                           phase_lock_q           [   11:LAST];
-  logic                           code_lock_q            [   11:LAST];
-  logic          [           5:0] numerator_position_q;
-  logic          [           5:0] denominator_position_q;
-  logic          [           5:0] length_position_q;
-  logic          [   POWER_W-1:0] numerator_value_q;
-  logic          [   POWER_W-1:0] denominator_value_q;
-  logic          [   POWER_W-1:0] length_value_q;
-  logic          [           1:0] special_q              [   11:LAST];
-  logic          [     LOG_W-1:0] numerator_log_q;
-  logic          [     LOG_W-1:0] denominator_log_q;
-  logic          [     LOG_W-1:0] length_log_q;
-  logic signed   [      DB_W-1:0] db_q;
-  logic signed   [     DB_W+16:0] db_product_q;
-  logic          [     CN0_W-1:0] cn0_q;
+  logic signed   [      ACC_W-1:0] prompt_i_q;
+  logic signed   [      ACC_W-1:0] prompt_q_q;
+  logic          [     BITS_W-1:0] shift_q;
+  logic signed   [   SCALED_W-1:0] scaled_i_q;
+  logic signed   [   SCALED_W-1:0] scaled_q_q;
+  logic          [ 2*SCALED_W-1:0] square_i_q;
+  logic          [ 2*SCALED_W-1:0] square_q_q;
+  logic signed   [   NARROW_W-1:0] add_i_q;
+  logic signed   [   NARROW_W-1:0] add_q_q;
+  logic          [   2*SCALED_W:0] power_q;
+  logic signed   [   2*SCALED_W:0] skew_q;
+  logic signed   [  PRODUCT_W-1:0] narrow_i_square;
+  logic signed   [  PRODUCT_W-1:0] narrow_q_square;
+  logic signed   [  PRODUCT_W-1:0] window_wide;
+  logic signed   [  PRODUCT_W-1:0] phase_limit;
+  logic signed   [  PRODUCT_W-1:0] code_limit;
+  logic          [    POWER_W-1:0] narrow_q;
+  logic signed   [  PRODUCT_W-1:0] window_wide_q;
+  logic signed   [  PRODUCT_W-1:0] phase_limit_q;
+  logic signed   [  PRODUCT_W-1:0] code_limit_q;
+  logic signed   [  PRODUCT_W-1:0] numerator_q;
+  logic signed   [  PRODUCT_W-1:0] denominator_q;
+  logic                            phase_lock_q           [  COMPARE:LAST];
+  logic                            code_lock_q            [  COMPARE:LAST];
+  logic          [ POSITION_W-1:0] numerator_position_q;
+  logic          [ POSITION_W-1:0] denominator_position_q;
+  logic          [ POSITION_W-1:0] length_position_q;
+  logic          [    POWER_W-1:0] numerator_value_q;
+  logic          [    POWER_W-1:0] denominator_value_q;
+  logic          [    POWER_W-1:0] length_value_q;
+  logic          [            1:0] special_q              [POSITIONS:LAST];
+  logic          [      LOG_W-1:0] numerator_log_q;
+  logic          [      LOG_W-1:0] denominator_log_q;
+  logic          [      LOG_W-1:0] length_log_q;
+  logic signed   [       DB_W-1:0] db_q;
+  logic signed   [      DB_W+16:0] db_product_q;
+  logic          [      CN0_W-1:0] cn0_q;
 
-  logic          [    BITS_W-1:0] prompt_bits;
-  logic          [    BITS_W-1:0] reference_bits;
-  logic                           window_first;
-  logic          [           8:0] window_length;
-  logic signed   [     DB_W+16:0] db_rounded;
-  logic signed   [     DB_W+16:0] db_offset;
+  logic          [     BITS_W-1:0] prompt_bits;
+  logic          [     BITS_W-1:0] reference_bits;
+  logic                            window_first;
+  logic          [     WINDOW_W:0] window_length;
+  logic signed   [      DB_W+16:0] db_rounded;
+  logic signed   [      DB_W+16:0] db_offset;
 
   // Choose the window's scale at its first dump
   assign prompt_bits = (bit_length(
@@ -277,29 +289,29 @@ module az_loop_monitor
     always_ff @(posedge clk_i) begin
       process_q[s]  <= process_q[s-1];
       estimate_q[s] <= estimate_q[s-1];
-      if (s != 7) begin
+      if (s != WIDE) begin
         last_q[s] <= last_q[s-1];
       end
-      if (s != 6 && s != 7 && s != LAST) begin
+      if (s != NARROW && s != WIDE && s != LAST) begin
         control_q[s] <= control_q[s-1];
       end
     end
   end
 
-  for (genvar s = FIRST + 1; s <= 6; s++) begin : gen_window
+  for (genvar s = FIRST + 1; s <= NARROW; s++) begin : gen_window
     always_ff @(posedge clk_i) begin
       window_q[s] <= window_q[s-1];
     end
   end
 
-  for (genvar s = FIRST + 1; s <= 7; s++) begin : gen_threshold
+  for (genvar s = FIRST + 1; s <= WIDE; s++) begin : gen_threshold
     always_ff @(posedge clk_i) begin
       phase_threshold_q[s] <= phase_threshold_q[s-1];
       code_threshold_q[s]  <= code_threshold_q[s-1];
     end
   end
 
-  for (genvar s = FIRST + 1; s <= 11; s++) begin : gen_length
+  for (genvar s = FIRST + 1; s <= COMPARE; s++) begin : gen_length
     always_ff @(posedge clk_i) begin
       length_q[s] <= length_q[s-1];
     end
@@ -307,7 +319,7 @@ module az_loop_monitor
 
   // Scale to 16 bits
   always_ff @(posedge clk_i) begin
-    pilot_q[4] <= pilot_q[FIRST];
+    pilot_q[SCALE] <= pilot_q[FIRST];
     scaled_i_q <= saturate(prompt_i_q >>> shift_q);
     scaled_q_q <= saturate(prompt_q_q >>> shift_q);
   end
@@ -316,7 +328,7 @@ module az_loop_monitor
   always_ff @(posedge clk_i) begin
     square_i_q <= $unsigned(32'(scaled_i_q) * 32'(scaled_i_q));
     square_q_q <= $unsigned(32'(scaled_q_q) * 32'(scaled_q_q));
-    if (pilot_q[4] || scaled_i_q >= 0) begin
+    if (pilot_q[SCALE] || scaled_i_q >= 0) begin
       add_i_q <= NARROW_W'(scaled_i_q);
       add_q_q <= NARROW_W'(scaled_q_q);
     end else begin
@@ -329,28 +341,28 @@ module az_loop_monitor
   always_ff @(posedge clk_i) begin
     power_q <= {1'b0, square_i_q} + {1'b0, square_q_q};
     skew_q <= $signed({1'b0, square_i_q}) - $signed({1'b0, square_q_q});
-    control_q[6] <= control_q[5];
-    if (process_q[5]) begin
-      control_q[6].sum_i <= control_q[5].sum_i + add_i_q;
-      control_q[6].sum_q <= control_q[5].sum_q + add_q_q;
+    control_q[NARROW] <= control_q[SQUARE];
+    if (process_q[SQUARE]) begin
+      control_q[NARROW].sum_i <= control_q[SQUARE].sum_i + add_i_q;
+      control_q[NARROW].sum_q <= control_q[SQUARE].sum_q + add_q_q;
     end
   end
 
   // Accumulate the wide-band sums and count the window
-  assign window_length = (window_q[6] == '0) ? 9'd1 : {1'b0, window_q[6]};
+  assign window_length = (window_q[NARROW] == '0) ? (WINDOW_W + 1)'(1) : {1'b0, window_q[NARROW]};
 
   always_ff @(posedge clk_i) begin
     window_length_q <= window_length;
   end
 
   always_ff @(posedge clk_i) begin
-    control_q[7] <= control_q[6];
-    last_q[7] <= 1'b0;
-    if (process_q[6]) begin
-      control_q[7].wide <= control_q[6].wide + WIDE_W'(power_q);
-      control_q[7].difference <= control_q[6].difference + DIFF_W'(skew_q);
-      control_q[7].window_count <= control_q[6].window_count + 8'd1;
-      last_q[7] <= {1'b0, control_q[6].window_count} + 9'd1 >= window_length;
+    control_q[WIDE] <= control_q[NARROW];
+    last_q[WIDE] <= 1'b0;
+    if (process_q[NARROW]) begin
+      control_q[WIDE].wide <= control_q[NARROW].wide + WIDE_W'(power_q);
+      control_q[WIDE].difference <= control_q[NARROW].difference + DIFF_W'(skew_q);
+      control_q[WIDE].window_count <= control_q[NARROW].window_count + 1'b1;
+      last_q[WIDE] <= {1'b0, control_q[NARROW].window_count} + 1'b1 >= window_length;
     end
   end
 
@@ -361,9 +373,10 @@ module az_loop_monitor
       .LOW_W(12)
   ) u_square_i (
       .clk_i(clk_i),
-      .a_i  (control_q[7].sum_i),
-      .b_i  (control_q[7].sum_i),
-      .p_o  (narrow_i_square[2*NARROW_W-1:0])
+      .rst_ni(rst_ni),
+      .a_i(control_q[WIDE].sum_i),
+      .b_i(control_q[WIDE].sum_i),
+      .p_o(narrow_i_square[2*NARROW_W-1:0])
   );
 
   az_loop_mul #(
@@ -372,9 +385,10 @@ module az_loop_monitor
       .LOW_W(12)
   ) u_square_q (
       .clk_i(clk_i),
-      .a_i  (control_q[7].sum_q),
-      .b_i  (control_q[7].sum_q),
-      .p_o  (narrow_q_square[2*NARROW_W-1:0])
+      .rst_ni(rst_ni),
+      .a_i(control_q[WIDE].sum_q),
+      .b_i(control_q[WIDE].sum_q),
+      .p_o(narrow_q_square[2*NARROW_W-1:0])
   );
 
   assign narrow_i_square[PRODUCT_W-1] = narrow_i_square[2*NARROW_W-1];
@@ -386,9 +400,10 @@ module az_loop_monitor
       .LOW_W(4)
   ) u_window_wide (
       .clk_i(clk_i),
-      .a_i  ($signed({1'b0, control_q[7].wide})),
-      .b_i  ($signed(window_length_q)),
-      .p_o  (window_wide)
+      .rst_ni(rst_ni),
+      .a_i($signed({1'b0, control_q[WIDE].wide})),
+      .b_i($signed(window_length_q)),
+      .p_o(window_wide)
   );
 
   az_loop_mul #(
@@ -397,9 +412,10 @@ module az_loop_monitor
       .LOW_W(4)
   ) u_phase_limit (
       .clk_i(clk_i),
-      .a_i  ($signed({1'b0, control_q[7].wide})),
-      .b_i  ($signed({1'b0, phase_threshold_q[7]})),
-      .p_o  (phase_limit)
+      .rst_ni(rst_ni),
+      .a_i($signed({1'b0, control_q[WIDE].wide})),
+      .b_i($signed({1'b0, phase_threshold_q[WIDE]})),
+      .p_o(phase_limit)
   );
 
   az_loop_mul #(
@@ -408,49 +424,50 @@ module az_loop_monitor
       .LOW_W(4)
   ) u_code_limit (
       .clk_i(clk_i),
-      .a_i  ($signed({1'b0, control_q[7].wide})),
-      .b_i  ($signed({1'b0, code_threshold_q[7]})),
-      .p_o  (code_limit)
+      .rst_ni(rst_ni),
+      .a_i($signed({1'b0, control_q[WIDE].wide})),
+      .b_i($signed({1'b0, code_threshold_q[WIDE]})),
+      .p_o(code_limit)
   );
 
   always_ff @(posedge clk_i) begin
-    difference_q[8] <= control_q[7].difference;
-    difference_q[9] <= difference_q[8];
+    difference_q[WIDE+1]   <= control_q[WIDE].difference;
+    difference_q[PRODUCTS] <= difference_q[WIDE+1];
   end
 
   // Add the narrow-band powers
   always_ff @(posedge clk_i) begin
-    narrow_q         <= POWER_W'(narrow_i_square + narrow_q_square);
-    window_wide_q    <= window_wide;
-    phase_limit_q    <= phase_limit;
-    code_limit_q     <= code_limit;
-    difference_q[10] <= difference_q[9];
+    narrow_q             <= POWER_W'(narrow_i_square + narrow_q_square);
+    window_wide_q        <= window_wide;
+    phase_limit_q        <= phase_limit;
+    code_limit_q         <= code_limit;
+    difference_q[POWERS] <= difference_q[PRODUCTS];
   end
 
   // Compare against the thresholds and form the ratio terms
   always_ff @(posedge clk_i) begin
-    numerator_q <= $signed({1'b0, narrow_q}) - $signed(PRODUCT_W'(control_q[10].wide));
+    numerator_q <= $signed({1'b0, narrow_q}) - $signed(PRODUCT_W'(control_q[POWERS].wide));
     denominator_q <= window_wide_q - $signed({1'b0, narrow_q});
-    phase_lock_q[11] <= $signed(
-        {difference_q[10][DIFF_W-1], difference_q[10], 8'd0}
+    phase_lock_q[COMPARE] <= $signed(
+        {difference_q[POWERS][DIFF_W-1], difference_q[POWERS], 8'd0}
     ) > phase_limit_q;
-    code_lock_q[11] <= $signed({1'b0, narrow_q, 4'd0}) > (PRODUCT_W + 4)'(code_limit_q);
+    code_lock_q[COMPARE] <= $signed({1'b0, narrow_q, 4'd0}) > (PRODUCT_W + 4)'(code_limit_q);
   end
 
   // Find the leading ones
   always_ff @(posedge clk_i) begin
     numerator_value_q <= POWER_W'(numerator_q);
     denominator_value_q <= POWER_W'(denominator_q);
-    length_value_q <= POWER_W'(length_q[11]);
+    length_value_q <= POWER_W'(length_q[COMPARE]);
     numerator_position_q <= leading_one(POWER_W'(numerator_q));
     denominator_position_q <= leading_one(POWER_W'(denominator_q));
-    length_position_q <= leading_one(POWER_W'(length_q[11]));
-    if (numerator_q <= 0 || !estimate_q[11]) begin
-      special_q[12] <= 2'd1;
+    length_position_q <= leading_one(POWER_W'(length_q[COMPARE]));
+    if (numerator_q <= 0 || !estimate_q[COMPARE]) begin
+      special_q[POSITIONS] <= 2'd1;
     end else if (denominator_q <= 0) begin
-      special_q[12] <= 2'd2;
+      special_q[POSITIONS] <= 2'd2;
     end else begin
-      special_q[12] <= 2'd0;
+      special_q[POSITIONS] <= 2'd0;
     end
   end
 
@@ -475,20 +492,20 @@ module az_loop_monitor
   assign db_offset  = db_rounded + (DB_W + 17)'(DB_OFFSET);
 
   always_ff @(posedge clk_i) begin
-    if (special_q[15] == 2'd1 || db_offset < 0) begin
+    if (special_q[SCALED] == 2'd1 || db_offset < 0) begin
       cn0_q <= '0;
-    end else if (special_q[15] == 2'd2 || db_offset > (DB_W + 17)'(65535)) begin
+    end else if (special_q[SCALED] == 2'd2 || db_offset > (DB_W + 17)'(65535)) begin
       cn0_q <= '1;
     end else begin
       cn0_q <= CN0_W'(db_offset);
     end
   end
 
-  for (genvar s = 12; s <= LAST; s++) begin : gen_lock_carry
+  for (genvar s = COMPARE + 1; s <= LAST; s++) begin : gen_lock_carry
     always_ff @(posedge clk_i) begin
       phase_lock_q[s] <= phase_lock_q[s-1];
       code_lock_q[s]  <= code_lock_q[s-1];
-      if (s > 12) begin
+      if (s > POSITIONS) begin
         special_q[s] <= special_q[s-1];
       end
     end

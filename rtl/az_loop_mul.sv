@@ -1,5 +1,7 @@
 // Two-stage signed multiplier
 
+`include "az_assert.svh"
+
 module az_loop_mul #(
     parameter  int unsigned A_W   = 24,
     parameter  int unsigned B_W   = 16,
@@ -7,6 +9,7 @@ module az_loop_mul #(
     localparam int unsigned P_W   = A_W + B_W
 ) (
     input  logic                  clk_i,
+    input  logic                  rst_ni,
     input  logic signed [A_W-1:0] a_i,
     input  logic signed [B_W-1:0] b_i,
     output logic signed [P_W-1:0] p_o
@@ -30,5 +33,8 @@ module az_loop_mul #(
   end
 
   assign p_o = product_q;
+
+  `AZ_ASSERT(product_exact, clk_i, rst_ni, !$isunknown({$past(a_i, 2), $past(b_i, 2)})
+                                           |-> p_o == P_W'($past(a_i, 2)) * P_W'($past(b_i, 2)))
 
 endmodule

@@ -8,8 +8,30 @@ package az_loop_pkg;
   localparam int unsigned SLOT = 4;
   localparam int unsigned QUEUE_DEPTH = 128;
   localparam int unsigned RATE_DEPTH = 16;
+  localparam int unsigned CREDIT_W = $clog2(RATE_DEPTH + 1);
   localparam int unsigned CORDIC_LATENCY = 20;
+  localparam int unsigned MONITOR_LATENCY = 14;
   localparam int unsigned SETTINGS_BANKS = 3;
+
+  // Cycles after issue at which each step of a job happens
+  //   The filter takes its settings word with the errors, 2 cycles after the angle, so the
+  //   second settings read is issued a cycle before that. Its state leaves 12 cycles after the
+  //   angle and its rates 8 cycles after the quotient.
+  localparam int unsigned AT_SETTINGS = 1;
+  localparam int unsigned AT_PROMPT = 1;
+  localparam int unsigned AT_MONITOR = 2;
+  localparam int unsigned AT_LOCK = AT_MONITOR + MONITOR_LATENCY;
+  localparam int unsigned AT_CONTROL_WRITE = AT_LOCK + 2;
+  localparam int unsigned AT_FILTER = AT_PROMPT + CORDIC_LATENCY;
+  localparam int unsigned AT_FILTER_READ = AT_FILTER - 3;
+  localparam int unsigned AT_SEED = AT_FILTER_READ + 1;
+  localparam int unsigned AT_SEED_WRITE = AT_FILTER_READ + 3;
+  localparam int unsigned AT_FILTER_SETTINGS = AT_FILTER + 2;
+  localparam int unsigned AT_SETTINGS_AGAIN = AT_FILTER_SETTINGS - 1;
+  localparam int unsigned AT_DIVIDE = AT_FILTER + 3;
+  localparam int unsigned AT_FILTER_WRITE = AT_FILTER + 12;
+  localparam int unsigned AT_CODE_ERROR = AT_DIVIDE + CORDIC_LATENCY;
+  localparam int unsigned AT_RATE = AT_CODE_ERROR + 8;
 
   // Arithmetic widths
   localparam int unsigned CORDIC_W = 34;
@@ -27,7 +49,16 @@ package az_loop_pkg;
   localparam int unsigned POWER_W = 48;
   localparam int unsigned BITS_W = 5;
   localparam int unsigned LOG_W = 16;
+  localparam int unsigned LOG_FRACTION_W = 10;
+  localparam int unsigned LOG_INDEX_W = 6;
+  localparam int unsigned POSITION_W = $clog2(POWER_W);
+  localparam int unsigned DB_W = 18;
   localparam int unsigned CN0_W = 16;
+  localparam int unsigned LENGTH_W = 32;
+  localparam int unsigned WINDOW_W = 8;
+  localparam int unsigned THRESHOLD_W = 8;
+  localparam int unsigned COEFF_WORD_W = 32;
+  localparam int unsigned AIDING_W = 16;
   localparam int unsigned SCALE_BITS = 12;
   localparam int unsigned DB_FACTOR = 49321;
   localparam int unsigned DB_OFFSET = 19487;
@@ -68,8 +99,8 @@ package az_loop_pkg;
     logic                       reseed_code;
     logic [TAG_W-1:0]           reseed_tag;
     logic                       previous_valid;
-    logic [31:0]                previous_count;
-    logic [7:0]                 window_count;
+    logic [LENGTH_W-1:0]        previous_count;
+    logic [WINDOW_W-1:0]        window_count;
     logic [BITS_W-1:0]          shift;
     logic [BITS_W-1:0]          window_bits;
     logic [BITS_W-1:0]          previous_bits;
