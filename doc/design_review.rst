@@ -8,7 +8,7 @@ DR-01 to DR-13 come from the first review. Rows SR-1 to SR-6 come from a second 
 plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-10 come from a code
 review of the feature-complete block, and each of them held against the RTL as it then stood,
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
-transforms, and both held. Rows CR-13 to CR-15 come from a code review of the loop engine and
+transforms, and both held. Rows CR-13 to CR-17 come from a code review of the loop engine and
 the bit synchronizer before layout, and each held against the RTL as it then stood. Rows KI-1 to KI-3 come from the known issues of the finished block, and
 each held against the RTL as it then stood.
 
@@ -322,6 +322,30 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - ``bsync_directed`` gap_after_formed_sums (gap on the deciding step, after the maximum and
        after the minimum, against the model), sequence_gap_aborts; ``bsync_model``
        sequence_gap_aborts
+   * - CR-16
+     - The loop engine's pipeline stages were typed as numbers in az_loop and again in the filter
+       (21, 33, 44 and 52) and the monitor (3 and 16). A change of the CORDIC latency or of one
+       file's stages would have left the others reading the wrong cycle, and nothing tied the
+       filter's sampling of its settings word to the second settings read.
+     - low
+     - The stages are in az_loop_pkg, derived from the CORDIC and monitor latencies, and the
+       filter and monitor name their own stages from them. Assertions check that the monitor's
+       output meets its job at ``AT_LOCK`` and that every job that runs the loop had its settings
+       read at ``AT_SETTINGS_AGAIN``, the cycle before the filter takes them.
+     - ``loop_directed``, ``loop_model`` (bit-exact as before, with the new assertions on)
+   * - CR-17
+     - Widths and stage indices were written as numbers where names existed or were needed
+       (``cn0_o``, the dump length, window and threshold widths, the monitor's and filter's
+       stages, the bit synchronizer's margin and ``sec_wr_word_i``). The filter and the multiplier
+       carried no assertions, and az_loop held about 630 lines of logic, past the split at about
+       600.
+     - low
+     - Every such width and stage is named in az_loop_pkg or az_bsync_pkg. The multiplier checks
+       its product and the filter checks that a dump without the loop leaves the state unchanged.
+       Job issue with its hazard window and rate credits moved to az_loop_issue, and lock and
+       C/N0 publishing to az_loop_lock. No result changes.
+     - ``loop_directed``, ``loop_model``, ``bsync_directed``, ``bsync_model``, ``full_verilator``
+       test_top_full and test_top_loop_updates; ``make lint``; ``make elab``
    * - KI-1
      - A capture that met a sample discontinuity (the front-end FIFO empty at a slot or full at a
        push) joined the samples from both sides of the gap into one snapshot, and the job searched

@@ -235,12 +235,12 @@ none.
      - proved, 33 s
      - 240 s
    * - ``make pnr UNIT=az_bsync``
-     - 143,118
-     - 170,295 (126)
-     - +237.0, +842.3
-     - +24.0, +16.2
-     - proved, 311 s
-     - 1,511 s
+     - 144,093
+     - 172,425 (126)
+     - +159.4, +784.0
+     - +45.1, +15.8
+     - proved, 408 s
+     - 2,460 s
    * - ``make pnr UNIT=az_weil``
      - 26,931
      - 33,738 (64)
@@ -305,7 +305,7 @@ Large units
 ===========
 
 Every unit past 40,000 cells but ``az_acq`` was laid out whole, because the flow took each of
-them in 1,511 s at most (``az_bsync``). A slice can also go at a reduced size. With 5 contexts it
+them in 2,460 s at most (``az_bsync``). A slice can also go at a reduced size. With 5 contexts it
 synthesized to 37,948 cells and passed under the former constraints and an earlier RTL (``make pnr
 UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=5 NUM_BANDS=2"``, setup +170.7 ps and +768.7 ps,
 hold +37.2 ps and +12.0 ps).

@@ -116,8 +116,9 @@ Unit tests
    * - ``bsync_directed``, ``bsync_model``
      - The worked sequence, constant streams undecided, the trellis against exhaustive search for up
        to 10 bits, seeded 27 dB-Hz trials bit-exact against the model (all 500 under ``make
-       bsync-trials``), stops, sequence gaps, the 32 slots, the first-dump rule, the secondary search
-       and its apply, a dump every cycle, and reset in traffic
+       bsync-trials``), stops (also in each cycle around a decision and while a phase write waits),
+       sequence gaps (also after the sums that decide or end the run), the 32 slots, the first-dump
+       rule, the secondary search and its apply, a dump every cycle, and reset in traffic
    * - ``host_units``, ``host_units_nb1``
      - The dispatcher's loop, code RAM, acquisition and bit-sync commands against testbench models
        of the units: checks in order, waits, slot in use, the remainder check of ACQ, and a reset in

@@ -100,9 +100,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - 70,678 (22,042)
    * - ``az_bsync``
      - ``make synth-unit UNIT=az_bsync``
-     - -924 ps
-     - +25 ps
-     - 143,118 (35,411)
+     - -943 ps
+     - +15 ps
+     - 144,093 (35,443)
 
 The ``az_acq`` row is from the current RTL, with the product's 18-bit parts. Its worst path before
 repair runs from the bin's rate register into the sample feed's phase accumulator.
