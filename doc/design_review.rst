@@ -345,7 +345,9 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        Job issue with its hazard window and rate credits moved to az_loop_issue, and lock and
        C/N0 publishing to az_loop_lock. No result changes.
      - ``loop_directed``, ``loop_model``, ``bsync_directed``, ``bsync_model``, ``full_verilator``
-       test_top_full and test_top_loop_updates; ``make lint``; ``make elab``
+       test_top_full and test_top_loop_updates; ``make lint``; ``make elab``; ``make synth-unit
+       UNIT=az_loop`` (the same cells and slacks as before); ``make pnr UNIT=az_loop`` now fails
+       with 3 router DRC violations at one register file (see the layout document)
    * - KI-1
      - A capture that met a sample discontinuity (the front-end FIFO empty at a slot or full at a
        push) joined the samples from both sides of the gap into one snapshot, and the job searched

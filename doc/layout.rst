@@ -116,7 +116,7 @@ of ``az_acq`` with its parts ran with ``PNR_CORES=4`` added, ``az_fe`` and ``az_
 (``PNR_CORES=2``), and the others on the default 3. Every unit but ``az_acq`` was laid
 out whole, with the parameters that it has inside the full design. One correlator slice stands for
 all eight, and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of
-every unit is routed, with no router DRC violation. Slacks are the worst over all paths of the
+every unit is routed, with no router DRC violation except 3 in ``az_loop`` (see below). Slacks are the worst over all paths of the
 corner, including the reset's recovery and removal checks. The wall time is that of the whole
 target on a machine shared with other jobs, so it can differ by a factor of two between runs of the
 same size.
@@ -255,13 +255,13 @@ none.
      - +48.2, +15.4
      - proved, 77 s
      - 559 s
-   * - ``make pnr UNIT=az_loop``
+   * - ``make pnr UNIT=az_loop OR_SEED=2`` (fails, 3 router DRC violations)
      - 70,678
-     - 95,045 (25)
-     - +161.4, +467.4
-     - +39.0, +15.8
-     - proved, 45 s
-     - 587 s
+     - 93,542 (25)
+     - +114.3, +456.7
+     - +37.5, +14.9
+     - proved, 122 s
+     - 604 s
 
 Every routed netlist was proved equal to its RTL. The RTL of ``az_dma``, ``az_regs``,
 ``az_dispatch``, ``az_bsync``, ``az_weil``, ``az_corr_slice``, ``az_loop`` and ``az_acq`` leaves
@@ -275,7 +275,17 @@ the word of the sample FIFO, as in ``syn/constraints.sdc``. Both reset ports (``
 exceptions cut these paths too. The timer finds no constraint gap, and the unit passes ``make
 pnr``.
 
-Every row passes ``make pnr``. The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373
+Every row but that of ``az_loop`` passes ``make pnr``. The loop engine's current RTL, with job
+issue and lock publishing in modules of their own, synthesizes to the same 70,678 cells as before,
+but the macro placer now sets the third register file of the dump queue where the router cannot
+reach two of its pins on M4 without touching the register file's own supply wires. ``make pnr
+UNIT=az_loop`` ends with 3 violations there, one of them a short to VDD, so the extraction of the
+final report stops and gives no slacks. With ``OR_SEED=2`` the router leaves 3 spacing violations
+at the same pins and the other checks pass (the row above). A halo of 5 um
+(``MACRO_PLACE_HALO="5 5"``) moved the register files and left 314 violations at one of them. The
+former RTL of the unit passed at 4 um with no violation.
+
+The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373
 um and a clock tree of about 300 ps at the slow corner and 180 ps at the fast corner, while the
 minimum input delay (94 ps) is taken from the clock at the port. The repair therefore buffers the
 input paths for hold at the fast corner, and those buffers also lie on the paths at the slow corner.
