@@ -287,7 +287,7 @@ async def sequence_gap_aborts(dut):
 
 @cocotb.test()
 async def gap_after_formed_sums(dut):
-    """A sequence gap lets the sums formed before it decide, and aborts the slot only when none does."""
+    """The sums formed before a sequence gap can still decide, and the slot aborts if none does."""
     bench = Bench(dut, 12)
     await bench.start()
 
@@ -327,7 +327,7 @@ async def gap_after_formed_sums(dut):
 
 @cocotb.test()
 async def stop_meets_phase_write(dut):
-    """A stop while the phase write waits reports aborted with applied 0, and the write completes."""
+    """A stop while the phase write waits gives an aborted event, and the write still completes."""
     bench = Bench(dut, 13)
     await bench.start()
     length, phase, periods = 25, 9, 40
