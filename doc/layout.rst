@@ -282,8 +282,10 @@ reach two of its pins on M4 without touching the register file's own supply wire
 UNIT=az_loop`` ends with 3 violations there, one of them a short to VDD, so the extraction of the
 final report stops and gives no slacks. With ``OR_SEED=2`` the router leaves 3 spacing violations
 at the same pins and the other checks pass (the row above). A halo of 5 um
-(``MACRO_PLACE_HALO="5 5"``) moved the register files and left 314 violations at one of them. The
-former RTL of the unit passed at 4 um with no violation.
+(``MACRO_PLACE_HALO="5 5"``) moved the register files and left 314 violations at one of them, and a
+core utilization of 35% (``CORE_UTILIZATION=35``) left 639, all at pins of the dump queue's register
+files. The former RTL of the unit passed at 4 um with no violation, so the pin access of these
+register files depends on where the placer happens to set them.
 
 The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373
 um and a clock tree of about 300 ps at the slow corner and 180 ps at the fast corner, while the
