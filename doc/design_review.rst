@@ -8,11 +8,13 @@ DR-01 to DR-13 come from the first review. Rows SR-1 to SR-6 come from a second 
 plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-10 come from a code
 review of the feature-complete block, and each of them held against the RTL as it then stood,
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
-transforms, and both held. Rows KI-1 to KI-3 come from the known issues of the finished block, and
-each held against the RTL as it then stood. Rows TR-1 to TR-12 and HR-1 to HR-3 come from a
-review of the block before tape-out. Each of them held against the RTL as it then stood, except
-TR-9, which did not, and TR-11, which held at the code RAM's ports but cannot be reached in the
-block, because the code engine leaves reset in the same cycle.
+transforms, and both held. Rows CR-13 to CR-17 come from a code review of the loop engine and
+the bit synchronizer before layout, and each held against the RTL as it then stood. Rows KI-1 to
+KI-3 come from the known issues of the finished block, and each held against the RTL as it then
+stood. Rows TR-1 to TR-12 and HR-1 to HR-3 come from a review of the block before tape-out. Each
+of them held against the RTL as it then stood, except TR-9, which did not, and TR-11, which held
+at the code RAM's ports but cannot be reached in the block, because the code engine leaves reset
+in the same cycle.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -295,6 +297,61 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        ``acqfft_forward``, ``acqfft_inverse``, ``acq_model``, ``acq_directed`` (bit-exact as
        before); the equivalence checker proved the synthesized transform equal to the RTL from
        before and after the change, in both directions
+   * - CR-13
+     - A ``STOP``, or a ``BITSYNC`` or ``SECONDARY_SEARCH`` of a new generation, landed in the
+       cycle in which a slot's deciding trellis step finished. The step wrote status, edge and
+       signs, the abort then overwrote only the status, and the ``BITSYNC`` event read aborted
+       with edge 7 and signs 0b010.
+     - high
+     - The abort also clears the edge and the sign word, so an aborted event carries edge 0 and
+       sign word 0 as specified. An assertion checks every slot event that is not decided.
+     - ``bsync_directed`` stop_meets_decision (stops in each cycle around the decision)
+   * - CR-14
+     - A ``STOP`` that arrived while the search's phase write waited for the correlator was
+       ignored, so a stopped channel got a ``SECONDARY`` event reading found and applied. The
+       specification did not cover the case.
+     - medium
+     - The write cannot be withdrawn and still completes, but the event reports aborted with
+       applied 0. The specification states the outcome and that the correlator discards the write
+       of a stopped or restarted channel. The block model lists a stop inside a search's pass and
+       write as uncertain.
+     - ``bsync_directed`` stop_meets_phase_write (ready held low, stop, then released)
+   * - CR-15
+     - A sequence gap aborted a slot at once, even after all of its maximum sums were formed or
+       while a step that would have decided was in flight, so a finished result was thrown away.
+       The block model, which decides at each sum, reported it.
+     - medium
+     - A gap is checked only while the slot still needs sums. The slot then takes no more dumps,
+       the sums formed before the gap still run, and it ends aborted only if none of them decides.
+     - ``bsync_directed`` gap_after_formed_sums (gap on the deciding step, after the maximum and
+       after the minimum, against the model), sequence_gap_aborts; ``bsync_model``
+       sequence_gap_aborts
+   * - CR-16
+     - The loop engine's pipeline stages were typed as numbers in az_loop and again in the filter
+       (21, 33, 44 and 52) and the monitor (3 and 16). A change of the CORDIC latency or of one
+       file's stages would have left the others reading the wrong cycle, and nothing tied the
+       filter's sampling of its settings word to the second settings read.
+     - low
+     - The stages are in az_loop_pkg, derived from the CORDIC and monitor latencies, and the
+       filter and monitor name their own stages from them. Assertions check that the monitor's
+       output meets its job at ``AT_LOCK`` and that every job that runs the loop had its settings
+       read at ``AT_SETTINGS_AGAIN``, the cycle before the filter takes them.
+     - ``loop_directed``, ``loop_model`` (bit-exact as before, with the new assertions on)
+   * - CR-17
+     - Widths and stage indices were written as numbers where names existed or were needed
+       (``cn0_o``, the dump length, window and threshold widths, the monitor's and filter's
+       stages, the bit synchronizer's margin and ``sec_wr_word_i``). The filter and the multiplier
+       carried no assertions, and az_loop held about 630 lines of logic, past the split at about
+       600.
+     - low
+     - Every such width and stage is named in az_loop_pkg or az_bsync_pkg. The multiplier checks
+       its product and the filter checks that a dump without the loop leaves the state unchanged.
+       Job issue with its hazard window and rate credits moved to az_loop_issue, and lock and
+       C/N0 publishing to az_loop_lock. No result changes.
+     - ``loop_directed``, ``loop_model``, ``bsync_directed``, ``bsync_model``, ``full_verilator``
+       test_top_full and test_top_loop_updates; ``make lint``; ``make elab``; ``make synth-unit
+       UNIT=az_loop`` (the same cells and slacks as before); ``make pnr UNIT=az_loop`` now fails
+       with 3 router DRC violations at one register file (see the layout document)
    * - KI-1
      - A capture that met a sample discontinuity (the front-end FIFO empty at a slot or full at a
        push) joined the samples from both sides of the gap into one snapshot, and the job searched
