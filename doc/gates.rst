@@ -209,7 +209,8 @@ Results of the routed units
 The figures come from one run of each command on an 8-core machine shared with other jobs, with
 the layouts of ``make pnr UNIT=az_fe PNR_CORES=2`` (5,739 cells, 111 s) and ``make pnr
 UNIT=az_dispatch PNR_CORES=2`` (20,555 cells and 3 macros, 241 s), both passing ``make pnr`` on the
-current RTL. Each command ran on one job (``JOBS=1``).
+RTL as it then stood. The dispatcher has changed since, and its layout row in ``doc/layout.rst`` is
+of the full build's parameters, so the dispatcher's run below has not been repeated on either. Each command ran on one job (``JOBS=1``).
 
 .. list-table::
    :header-rows: 1

@@ -117,8 +117,8 @@ The folder of each unit holds these results, below ``build/pnr/<unit>/``:
      - the proof
 
 You can reproduce each row with the command in it. The rows of ``az_codeng`` and of ``az_acq``
-with its parts ran with ``PNR_CORES=4`` added, ``az_fe``, ``az_time``, ``az_dispatch`` and
-``az_regs`` on 2 cores (``PNR_CORES=2``), and the others on the default 3. Every unit but ``az_acq`` was laid
+with its parts ran with ``PNR_CORES=4`` added, ``az_fe`` and ``az_time`` on 2 cores
+(``PNR_CORES=2``), and the others on the default 3. Every unit but ``az_acq`` was laid
 out whole, with the parameters that it has inside the full design. One correlator slice stands for
 all eight, and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of
 every unit is routed, with no router DRC violation except 3 in ``az_loop`` (see below). Slacks are the worst over all paths of the
@@ -173,20 +173,20 @@ none.
      - +49.9, +18.5
      - proved, 110 s
      - 649 s
-   * - ``make pnr UNIT=az_regs``
-     - 26,081
-     - 35,277 (7)
-     - +268.9, +540.0
-     - +65.8, +18.9
-     - proved, 37 s
-     - 364 s
-   * - ``make pnr UNIT=az_dispatch``
-     - 15,145
-     - 20,634 (3)
-     - +250.1, +577.4
-     - +40.3, +20.8
-     - proved, 9 s
-     - 183 s
+   * - ``make pnr UNIT=az_regs PARAMS="HAS_WEIL=1 HAS_LOOP=1"``
+     - 26,314
+     - 35,475 (7)
+     - +243.9, +546.9
+     - +55.0, +18.0
+     - proved, 28 s
+     - 218 s
+   * - ``make pnr UNIT=az_dispatch PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1"``
+     - 22,579
+     - 28,777 (3)
+     - +254.0, +505.6
+     - +36.6, +15.6
+     - proved, 12 s
+     - 239 s
    * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=0"``
      - 62,778
      - 69,784 (29)
