@@ -1,7 +1,7 @@
 Layout
 ######
 
-The design is laid out unit by unit on ASAP7, because the full build synthesizes to 960,136
+The design is laid out unit by unit on ASAP7, because the full build synthesizes to 960,222
 cells (``make synth``). ``make pnr`` takes one unit at a time from its RTL to a routed layout with
 GDS, checks its timing at the slow and the fast corner, and proves the routed netlist equal to the
 RTL. Every unit uses the same layout configuration (``syn/config.mk``) and the same constraints
@@ -289,7 +289,8 @@ but the macro placer now sets the third register file of the dump queue where th
 reach two of its pins on M4 without touching the register file's own supply wires. ``make pnr
 UNIT=az_loop`` ends with 3 violations there, one of them a short to VDD, so the extraction of the
 final report stops and gives no slacks. With ``OR_SEED=2`` the router leaves 3 spacing violations
-at the same pins and the other checks pass (the row above). A halo of 5 um
+at the same pins and the other checks pass (the row above). ``OR_SEED=3`` and ``OR_SEED=4`` left
+the same 3 violations at the same place, with a short that stopped the extraction. A halo of 5 um
 (``MACRO_PLACE_HALO="5 5"``) moved the register files and left 314 violations at one of them, and a
 core utilization of 35% (``CORE_UTILIZATION=35``) left 639, all at pins of the dump queue's register
 files. The former RTL of the unit passed at 4 um with no violation, so the pin access of these

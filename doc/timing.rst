@@ -151,29 +151,29 @@ timed at 1,880 ps. ``tools/README.rst`` gives the settings. The figures come fro
    * - Figure (``make synth``)
      - Value
    * - Cells (registers)
-     - 960,136 (281,157)
+     - 960,222 (281,369)
    * - Period reached by the layout estimate
      - 1,880 ps
    * - Worst setup slack, netlist before repair
-     - -1,004 ps, total negative slack -3,132,029 ps
+     - -763 ps, total negative slack -3,285,709 ps
    * - Worst setup slack, layout estimate after repair
-     - +40 ps
+     - +31 ps
    * - Wall time
-     - 7 minutes 51 seconds (465 processor-seconds)
+     - 7 minutes 22 seconds (658 processor-seconds)
    * - Peak memory
      - 3.5 GB
 
 The full build therefore meets the core clock by the layout estimate of synthesis. Its worst path
-after the estimated repair is the upper half of the non-coherent sum's add in ``az_acq_accum``. It
-runs from the first-group flag of ``u_acq.u_accum.s13_q``, which selects zero or the old sum,
-through the add, built as a ripple chain of full adders, into ``u_acq.u_accum.s14_high_q[14]``.
-The next paths are a twiddle rotation of the inverse transform (+44 ps), the level count of the bit
-synchronizer's input queue (+47 ps) and the accumulate of a correlator slice (+50 ps).
+after the estimated repair runs in the register unit from the read address register
+(``u_regs.ar_addr_q``) through the read decode into ``u_regs.rdata_q`` (+31 ps). The next paths
+are a stage of the code engine's LFSR jump (+33 ps) and the carrier cycle step of a correlator
+slice (+34 ps).
 
-Before repair the netlist is 1,004 ps short, where the register ``u_bsync.u_search.fold_q`` drives
-``u_bsync.u_search.u_folded.gen_macros.row_q`` and the enables of the secondary search's
-accumulator macros without buffers (``build/synth/endpoints.txt``). Synthesis leaves such trees to
-the repair, and the estimate counts them as built.
+Before repair the netlist is 763 ps short, where the read pointer of the code RAM's write queue
+(``gen_weil.u_weil.u_writes.read_pointer_q``) selects the write data of the 64 macros of a bank
+without buffers (``build/synth/endpoints.txt``). Synthesis leaves such trees to the repair, and the
+estimate counts them as built. An RTL before the last review fixes gave 960,136 cells, 1,004 ps
+short before repair at the bit synchronizer's secondary search and +40 ps after it.
 
 At the given clock, an RTL that differed only in the reset wiring of the sample FIFO gave 1,079,513
 cells, 280,972 of them registers, and missed the core clock by 952 ps before repair and 851 ps after
