@@ -175,10 +175,9 @@ shape the ring queues of ``az_dma.sv``.
 Results
 =======
 
-These figures come from ``make coverage-report`` on the data of one ``make test-times JOBS=4`` run,
-which ran the tests as ``make test`` does, without the proofs, and passed every test (677 passed,
-1 skipped). It merged the data of 161 jobs in 43 Verilator rows. Each unit is the file list in
-``rtl/`` that names its files.
+These figures come from the coverage stage of one ``make ci`` run of ``.ci/run`` on a clean clone
+with 8 jobs, which passed every test (684 passed, 1 skipped). Each unit is the file list in ``rtl/``
+that names its files.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -188,51 +187,51 @@ which ran the tests as ``make test`` does, without the proofs, and passed every 
      - Lines
      - Branches
    * - ``az_acq``
-     - 828 of 858 (96.5%)
-     - 293 of 323 (90.7%)
+     - 830 of 859 (96.6%)
+     - 294 of 323 (91.0%)
    * - ``az_acqfft``
      - 1,223 of 1,223 (100%)
      - 1,154 of 1,154 (100%)
    * - ``az_bsync``
-     - 627 of 634 (98.9%)
-     - 267 of 274 (97.4%)
+     - 642 of 646 (99.4%)
+     - 276 of 280 (98.6%)
    * - ``az_codeng``
      - 350 of 350 (100%)
      - 133 of 133 (100%)
    * - ``az_corr``
-     - 790 of 796 (99.2%)
-     - 329 of 336 (97.9%)
+     - 805 of 805 (100%)
+     - 336 of 337 (99.7%)
    * - ``az_dispatch``
-     - 597 of 597 (100%)
-     - 287 of 291 (98.6%)
+     - 616 of 616 (100%)
+     - 294 of 298 (98.7%)
    * - ``az_dma``
-     - 342 of 347 (98.6%)
-     - 99 of 105 (94.3%)
+     - 344 of 349 (98.6%)
+     - 103 of 109 (94.5%)
    * - ``az_fe`` (with az_time)
-     - 428 of 435 (98.4%)
-     - 138 of 143 (96.5%)
+     - 452 of 459 (98.5%)
+     - 153 of 158 (96.8%)
    * - ``az_loop``
      - 773 of 776 (99.6%)
-     - 275 of 280 (98.2%)
+     - 276 of 280 (98.6%)
    * - ``az_macros_sim`` (RAM models)
      - 43 of 43 (100%)
      - 32 of 32 (100%)
    * - ``az_regs``
-     - 306 of 314 (97.5%)
-     - 148 of 157 (94.3%)
+     - 309 of 317 (97.5%)
+     - 150 of 159 (94.3%)
    * - ``az_weil``
-     - 362 of 364 (99.5%)
-     - 154 of 156 (98.7%)
+     - 368 of 370 (99.5%)
+     - 155 of 157 (98.7%)
    * - ``az_wrappers``
-     - 152 of 152 (100%)
-     - 75 of 75 (100%)
+     - 154 of 154 (100%)
+     - 72 of 72 (100%)
    * - Total
-     - 6,821 of 6,889 (99.0%)
-     - 3,384 of 3,459 (97.8%)
+     - 6,909 of 6,967 (99.2%)
+     - 3,428 of 3,492 (98.2%)
 
 The transform's twiddle table (``az_acqfft_twiddle.sv``, generated) holds 1,028 of the lines and
-1,026 of the branches, all covered. Without it the totals are 5,793 of 5,861 lines (98.8%) and
-2,358 of 2,433 branches (96.9%).
+1,026 of the branches, all covered. Without it the totals are 5,881 of 5,939 lines (99.0%) and
+2,402 of 2,466 branches (97.4%).
 
 The package functions ``carrier_cos`` and ``carrier_sin`` of ``az_pkg.sv``, ``lowest_slot`` of
 ``az_bsync_pkg.sv`` and ``context_entries`` of ``az_corr_pkg.sv`` carry no points in these models
@@ -498,19 +497,29 @@ What was run
    * - Run
      - Result
      - Wall and CPU time
+   * - ``.ci/run`` on a clean clone, 8 jobs, test stage
+     - 684 passed, 0 failed, 1 skipped
+     - 1,316 s, 10,255 CPU seconds, of which the jobs took 7,950
+   * - the coverage stage of that run, the figures above
+     - passed: 99.2% of lines, 98.2% of branches, all 100 cover points hit
+     - 11 s, 11 CPU seconds
+   * - the same report on that run's data without ``full_verilator`` and ``full:rand``
+     - passed: 99.1% of lines, 98.0% of branches, all 100 cover points hit
+     - run by hand, not a make target
    * - ``make test-times JOBS=4``, which wrote ``dv/test_times.txt``
      - 677 passed, 0 failed, 1 skipped, in 323 jobs
      - 57 minutes, 9,920 CPU seconds, of which the jobs took 7,968
-   * - ``make coverage-report`` on that run, the figures above
-     - passed: 99.0% of lines, 97.8% of branches, all 100 cover points hit
-     - 11 s, 9 CPU seconds
    * - ``make coverage`` on the unit rows, with every model but the full top level's written as
        one C++ file
      - stopped after 4 jobs, while the builds of ``az_acq`` and ``az_acq_directed_tb`` were each
        past 14 CPU minutes in one compiler process
      - 19 minutes
 
-The jobs of the ``make test-times`` run took these CPU seconds, as the timing table records them: 1,781 for
+In the CI run the jobs of ``full_verilator`` took 1,985 CPU seconds, the ``:rand`` rows 2,728, and
+the simulator's rows with the proofs 3,237, and the builds, mostly Verilator's, took most of the
+other 2,305.
+The full top level's rows add almost no coverage, so counting none there would save about 1,000
+CPU seconds (the README's known issues give the CI budget). The jobs of the ``make test-times`` run took these CPU seconds, as the timing table records them: 1,781 for
 ``full_verilator`` (953 without coverage in the table before), 1,993 for the ``:rand`` unit rows in
 Verilator, 524 for ``full:rand``, 433 for the parts of the three partial rows (2,100 for the whole
 rows before), and 3,243 for the other rows in the simulator (2,252 before). ``test_top_track``
