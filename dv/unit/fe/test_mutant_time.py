@@ -3,11 +3,10 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
-CLOCK_PERIOD_PS = 1880
+from time_bench import reset_time_base
+
 SLOT_CYCLES = 13
 COUNT_W = 64
 EV_EPOCH = 0x40
@@ -44,30 +43,7 @@ class TimeBench:
         self.sent = 0
 
     async def start(self):
-        dut = self.dut
-        dut.core_clk_i.value = Immediate(0)
-        dut.core_rst_ni.value = Immediate(1)
-        dut.slot_start_i.value = 0
-        dut.slot_phase_i.value = 0
-        dut.slot_i.value = 0
-        dut.fe_in_reset_i.value = 0
-        dut.epoch_cfg_valid_i.value = 0
-        dut.epoch_cfg_i.value = 0
-        dut.pps_cfg_valid_i.value = 0
-        dut.pps_cfg_i.value = 0
-        dut.time_mark_i.value = 0
-        dut.ev_ready_i.value = 1
-
-        # Give the reset a falling edge before the first clock, whatever the start state. The
-        # clock and reset above are written before the first evaluation, so that no copy of a port
-        # sees an edge at time zero.
-        await Timer(1, unit="ns")
-        dut.core_rst_ni.value = 0
-        await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.core_clk_i, CLOCK_PERIOD_PS, unit="ps").start())
-        await ClockCycles(dut.core_clk_i, 5)
-        await FallingEdge(dut.core_clk_i)
-        dut.core_rst_ni.value = 1
+        await reset_time_base(self.dut)
         cocotb.start_soon(self.drive_slots())
         cocotb.start_soon(self.watch())
 
