@@ -72,7 +72,8 @@ gates-routed: dv/tests.txt dv/gates/routed_table.py
 	  || { echo "gates-routed $(UNIT): FAIL, the routed netlist is not one module $(UNIT)"; exit 1; }
 	@{ printf '%s\n' $(ROUTED_SIM_OPTIONS) $(addprefix +define+AZ_NETLIST_,$(ROUTED_PARAMS)); \
 	  printf -- '-v %s\n' $(ASAP7_CELL_MODELS); \
-	  echo $(ROUTED_OUT)/$(UNIT)_netlist.v; echo dv/gates/$(UNIT).sv; } > $(ROUTED_OUT)/netlist.f
+	  echo $(ROUTED_OUT)/$(UNIT)_netlist.v; echo dv/gates/az_known_count.sv; \
+	  echo dv/gates/$(UNIT).sv; } > $(ROUTED_OUT)/netlist.f
 
 	$(PYTHON) dv/gates/routed_table.py --unit $(UNIT) --netlist-list $(ROUTED_OUT)/netlist.f \
 	  --out $(ROUTED_OUT) $(ROUTED_ROWS)

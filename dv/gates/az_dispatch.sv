@@ -239,33 +239,12 @@ module az_dispatch
                                                            (bsync_cmd_o))
   `AZ_ASSERT_INIT(az_ev_known, core_clk_i, checked, ev_valid_o |-> !$isunknown(ev_o))
 
-  // Count the checked cycles
-  longint unsigned checked_cycles;
-  logic in_reset_q;
-
-  initial begin
-    checked_cycles = 0;
-    in_reset_q = 1'b1;
-  end
-
-  always @(posedge core_clk_i) begin
-    if (checked === 1'b1) begin
-      if (in_reset_q) begin
-        $display("known check: core reset released, dispatcher outputs checked from time %0t",
-                 $time);
-      end
-      checked_cycles <= checked_cycles + 1;
-    end
-    in_reset_q <= checked !== 1'b1;
-  end
-
-  // Fail a run that ended before the check saw enough cycles
-  final begin
-    $display("known check: %0d core cycles checked out of reset", checked_cycles);
-    if (checked_cycles < MIN_CYCLES) begin
-      $error("known check saw only %0d core cycles out of reset, fewer than %0d", checked_cycles,
-             MIN_CYCLES);
-    end
-  end
+  az_known_count #(
+      .UNIT      ("dispatcher"),
+      .MIN_CYCLES(MIN_CYCLES)
+  ) u_known_count (
+      .clk_i    (core_clk_i),
+      .checked_i(checked)
+  );
 
 endmodule
