@@ -351,6 +351,46 @@ def test_bitsync_first_dump_and_gap():
           f"a lost dump aborts")
 
 
+
+def test_loss_events_once_per_error_bit():
+    rng = np.random.default_rng(26)
+    block = Block()
+    for ch, start in ((0, 600), (1, 650)):
+        block.command(0, commands.chan_code(ch, GOLD31))
+        block.command(0, commands.chan_start(ch, 0, 0, QUARTER, 0, 0, start))
+
+    # Dumps close every 124 samples: channel 0 from 724 and channel 1 from 774
+    for seq in (2, 3, 9):
+        block.lose_dump(0, 1, seq)
+    block.lose_dump(1, 1, 3)
+    for seq in (5, 12):
+        block.lose_copy(1, 1, seq)
+    block.lose_copy(0, 1, 13)
+    i, q = frontend.noise(rng, 1800)
+    block.run(i, q)
+    kinds = {records.EV_DUMP_LOST, records.EV_DUMP_COPY_LOST}
+    events = [(e.event_type, e.channel, e.word1, e.sample_count)
+              for e in block.event_records(kinds)]
+    assert events == [(records.EV_DUMP_LOST, 0, 1, 972), (records.EV_DUMP_COPY_LOST, 1, 1, 1394)]
+    assert block.register(0x018) == 0x30 and block.irq_error
+
+    # Clearing a bit rearms its event for the next loss alone
+    block.write_err_status(1 << 4)
+    assert block.register(0x018) == 0x20 and block.irq_error
+    i, q = frontend.noise(rng, 1000)
+    block.run(i, q)
+    events = [(e.event_type, e.channel, e.sample_count) for e in block.event_records(kinds)]
+    assert events[2:] == [(records.EV_DUMP_LOST, 0, 1840)]
+    block.write_err_status(0x30)
+    assert block.register(0x018) == 0 and not block.irq_error
+
+    # CHAN_LOSS counts both kinds and clears when read, and the ring lacks every lost dump
+    assert block.read_chan_loss(0) == 3 | 1 << 16 and block.read_chan_loss(1) == 1 | 2 << 16
+    assert block.read_chan_loss(0) == 0
+    assert [d.seq for d in block.dumps[1][:6]] == [0, 1, 2, 4, 6, 7]
+    assert block.dumps[1][3].lost_before and not block.dumps[1][4].lost_before
+    print(f"{len(block.event_records(kinds))} loss events for 7 losses over two clears")
+
 def test_bitsync_rejections():
     rng = np.random.default_rng(25)
     plan = [(0, commands.chan_code(9, GOLD31)),

@@ -22,7 +22,10 @@ BITSYNC_SLOTS = 32
 SECONDARY_MAX_CHIPS = 2048
 ERR_CMD_REJECTED = 1
 ERR_SAMPLE_GAP = 3
+ERR_DUMP_LOST = 4
+ERR_DUMP_COPY_LOST = 5
 ERR_LATE_START = 12
+LOSS_COUNT_MAX = 0xFFFF
 LOOP_WRITE_DELAY = 1
 CYCLES_PER_SAMPLE = 13
 DUMP_BURST_CYCLES = 6660
@@ -103,6 +106,8 @@ class Block:
         self.loops = {}
         self.lost = set()
         self.lost_pending = set()
+        self.copies_lost = set()
+        self.loss_counts = [[0, 0] for _ in range(NUM_CHANNELS)]
         self.secondary = {}
         self.sec_applying = set()
         self.code_ram = codes.CodeRam()
@@ -189,6 +194,40 @@ class Block:
     def lose_dump(self, ch, gen, seq):
         self.lost.add((ch, gen & 0xF, seq & 0xFFFF))
 
+    # Declare a dump whose ring copy is lost, so the units still receive it but the ring does not
+    def lose_copy(self, ch, gen, seq):
+        self.copies_lost.add((ch, gen & 0xF, seq & 0xFFFF))
+
+    # Report losses as the interface specification gives them (Global registers, Channel
+    # registers, Event record). Each loss counts in its half of CHAN_LOSS and sets its ERR_STATUS
+    # bit, and only the loss that finds the bit clear raises DUMP_LOST or DUMP_COPY_LOST
+
+    def report_dump_lost(self, ch, gen, count):
+        self._report_loss(ch, gen, count, 0, ERR_DUMP_LOST, records.EV_DUMP_LOST)
+
+    def report_copy_lost(self, ch, gen, count):
+        self._report_loss(ch, gen, count, 1, ERR_DUMP_COPY_LOST, records.EV_DUMP_COPY_LOST)
+
+    def _report_loss(self, ch, gen, count, half, bit, event_type):
+        counts = self.loss_counts[ch]
+        counts[half] = min(counts[half] + 1, LOSS_COUNT_MAX)
+        if not self.err_status >> bit & 1:
+            self.events.append(records.EventRecord(0, event_type, ch, gen & 0xF, count))
+        self.err_status |= 1 << bit
+
+    def write_err_status(self, value):
+        self.err_status &= ~value & 0xFFFF_FFFF
+
+    # IRQ_STATUS[4] follows ERR_STATUS and is cleared only there
+    @property
+    def irq_error(self):
+        return self.err_status != 0
+
+    def read_chan_loss(self, ch):
+        lost, copies = self.loss_counts[ch]
+        self.loss_counts[ch] = [0, 0]
+        return lost | copies << 16
+
     # Sample side
 
     def run(self, i0, q0, i1=None, q1=None, valid=None):
@@ -255,12 +294,17 @@ class Block:
     def _deliver(self, ch, dumps):
         delivered = []
         for dump in dumps:
-            if (ch, dump.gen, dump.seq) in self.lost:
+            key = (ch, dump.gen, dump.seq)
+            if key in self.lost:
                 self.lost_pending.add(ch)
+                self.report_dump_lost(ch, dump.gen, dump.boundary_count)
                 continue
             if ch in self.lost_pending:
                 dump.lost_before = True
                 self.lost_pending.discard(ch)
+            if key in self.copies_lost:
+                self.report_copy_lost(ch, dump.gen, dump.boundary_count)
+                continue
             delivered.append(dump)
         return delivered
 
