@@ -509,7 +509,7 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - The registers show ``ERR_STATUS[5]`` to the ring writer, which raises the event only on a
        loss that finds the bit clear, the loss that sets it.
      - ``dma`` test_dump_copy_lost_once_per_error_bit, test_dump_copy_dropped; ``host``
-       test_counters_and_sticky_bits
+       test_counters_and_sticky_bits; ``test_top_dump_loss`` DumpLossEvents
    * - TR-11
      - A window request is offered to the code RAM in the first cycle after reset. The request is
        dropped because the unit is not yet running, but ``window_req_ready_o`` comes from the

@@ -89,8 +89,9 @@ Unit tests
    * - ``model``
      - The model against galois, Golomb's properties, Gold correlation, Legendre symbols, Weil
        windows at the insertion and the Legendre wrap, the bit-sync worked sequence, the all-ones
-       stream, trellis against exhaustive search for up to 10 bits, the 27 dB-Hz bit-sync target,
-       the thermal-noise PLL jitter, and acquisition detection against the noncentral chi-square law
+       stream, trellis against exhaustive search for up to 10 bits, loss events once per setting
+       of their error bit, the 27 dB-Hz bit-sync target, the thermal-noise PLL jitter, and
+       acquisition detection against the noncentral chi-square law
    * - ``acqfft_forward``, ``acqfft_inverse``
      - The transform in both directions against NumPy's FFT and bit-exact against a model of the
        transform arithmetic: random, tone, impulse, constant full-scale and small inputs with their
@@ -321,6 +322,22 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        Every dump is written bit-exact or counted as dropped. The restart is also checked with the
        read index left as it was. The events ring disabled behind rejected commands drops and
        counts them without holding the dispatcher and raises no ``RING_DISABLED`` event
+   * - ``test_top_dump_loss``
+     - ``DumpLossEvents`` runs 13 channels in slice 0 that close a dump every 124 samples.
+       Holding AXI write-ready low makes the dump ring hold the collector, so that the slice dump
+       FIFO overflows, and leaving a dump ring of 64 records unread makes it drop copies. Exactly
+       one ``DUMP_LOST`` event must follow each setting of ``ERR_STATUS[4]`` and one
+       ``DUMP_COPY_LOST`` each setting of ``ERR_STATUS[5]``. No event may follow a loss while its
+       bit stays set: a second fill of the ring, and a second stall more than 5,300 samples
+       (68,900 core cycles) after the first loss. The third fill follows a clear of
+       ``ERR_STATUS[5]`` alone, and a third stall follows a clear of both bits, and each must
+       raise its event again. The losses found in the ring and the clears are replayed into the
+       block model, and each event must carry the channel and generation of the model's event,
+       with a sample count at most 8 samples after the boundary of the dump that raised it.
+       ``CHAN_LOSS`` must count every missing dump in its own half and read 0 after a read,
+       ``IRQ_STATUS[4]`` and ``irq_o`` must follow ``ERR_STATUS`` and stay set after a W1C of
+       ``IRQ_STATUS[4]``, each fill must raise one ``RING_FULL`` event, and every dump that
+       arrives must equal the model's, with the lost flag on each dump behind a slice loss
    * - ``test_top_refill``
      - ``CODE_REFILL_MAX`` equals the longest refill that the testbench times at the slice ports
        over the same interval, with 104 channels on Weil codes at 10.23 Mcps and a code load
