@@ -29,6 +29,9 @@ export ADDITIONAL_LIBS = $(foreach m,$(AZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).
 export MACRO_PLACE_HALO = 4 4
 export GDS_ALLOW_EMPTY = fake.*
 
+# Read a unit's own layout settings, where pnr/ holds a file named after the unit
+-include $(AZ_HOME)/pnr/$(AZ_UNIT).mk
+
 # Time the slow and fast corners
 export CORNER = WC
 export CORNERS = WC BC
