@@ -5,7 +5,8 @@ The design is laid out unit by unit on ASAP7, because the full build synthesizes
 cells (``make synth``). ``make pnr`` takes one unit at a time from its RTL to a routed layout with
 GDS, checks its timing at the slow and the fast corner, and proves the routed netlist equal to the
 RTL. Every unit uses the same layout configuration (``syn/config.mk``) and the same constraints
-(``syn/unit.sdc``). The tools that run each step and their versions are listed in
+(``syn/unit.sdc``). A unit can add settings of its own in ``pnr/<unit>.mk``, which the configuration
+reads where it exists. Only ``az_loop`` has one (see Register files of the loop engine). The tools that run each step and their versions are listed in
 ``tools/README.rst``. The target runs outside CI.
 
 Running a layout
@@ -121,18 +122,17 @@ with its parts ran with ``PNR_CORES=4`` added, ``az_fe`` and ``az_time`` on 2 co
 (``PNR_CORES=2``), and the others on the default 3. Every unit but ``az_acq`` was laid
 out whole, with the parameters that it has inside the full design. One correlator slice stands for
 all eight, and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of
-every unit is routed, with no router DRC violation except 3 in ``az_loop`` (see below). Slacks are the worst over all paths of the
+every unit is routed, with no router DRC violation. Slacks are the worst over all paths of the
 corner, including the reset's recovery and removal checks. The wall time is that of the whole
 target on a machine shared with other jobs, so it can differ by a factor of two between runs of the
 same size.
 
 Every row is from the current RTL, ``syn/unit.sdc`` and ``syn/config.mk``, which keeps a halo
-of 4 um round each macro. The crossing exceptions of ``syn/unit.sdc`` apply only to a unit with a
-front-end clock, so of these rows only that of ``az_fe`` depends on them. At 2 um the macro placer
-set two of the four
-register files of the loop engine's dump queue 2.3 um apart with their pin edges facing, and the
-router ended ``az_loop`` with 367 violations, all at those pins. The same RTL at 4 um routes with
-none.
+of 4 um round each macro, and the row of ``az_loop`` also from ``pnr/az_loop.mk``. The crossing
+exceptions of ``syn/unit.sdc`` apply only to a unit with a front-end clock, so of these rows only
+that of ``az_fe`` depends on them. At 2 um the macro placer set two of the four register files of
+the loop engine's dump queue 2.3 um apart with their pin edges facing, and the router ended the
+former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that RTL routed with none.
 
 .. list-table::
    :header-rows: 1
@@ -258,13 +258,13 @@ none.
      - +50.3, +13.6
      - proved, 143 s
      - 838 s
-   * - ``make pnr UNIT=az_loop OR_SEED=2`` (fails, 3 router DRC violations)
+   * - ``make pnr UNIT=az_loop``
      - 70,678
-     - 93,542 (25)
-     - +114.3, +456.7
-     - +37.5, +14.9
-     - proved, 122 s
-     - 604 s
+     - 94,733 (25)
+     - +89.5, +535.3
+     - +39.0, +14.2
+     - proved, 143 s
+     - 725 s
 
 Every routed netlist was proved equal to its RTL. The RTL of ``az_dma``, ``az_regs``,
 ``az_dispatch``, ``az_bsync``, ``az_weil``, ``az_corr_slice``, ``az_loop`` and ``az_acq`` leaves
@@ -283,19 +283,6 @@ removal accumulator, with 567.7 ps to spare at the slow corner and 1,237.6 ps at
 and the worst into the front-end clock is a read pointer bit, with 24,311.1 ps and 24,381.5 ps
 (``make pnr UNIT=az_fe PNR_CORES=2``).
 
-Every row but that of ``az_loop`` passes ``make pnr``. The loop engine's current RTL, with job
-issue and lock publishing in modules of their own, synthesizes to the same 70,678 cells as before,
-but the macro placer now sets the third register file of the dump queue where the router cannot
-reach two of its pins on M4 without touching the register file's own supply wires. ``make pnr
-UNIT=az_loop`` ends with 3 violations there, one of them a short to VDD, so the extraction of the
-final report stops and gives no slacks. With ``OR_SEED=2`` the router leaves 3 spacing violations
-at the same pins and the other checks pass (the row above). ``OR_SEED=3`` and ``OR_SEED=4`` left
-the same 3 violations at the same place, with a short that stopped the extraction. A halo of 5 um
-(``MACRO_PLACE_HALO="5 5"``) moved the register files and left 314 violations at one of them, and a
-core utilization of 35% (``CORE_UTILIZATION=35``) left 639, all at pins of the dump queue's register
-files. The former RTL of the unit passed at 4 um with no violation, so the pin access of these
-register files depends on where the placer happens to set them.
-
 The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373
 um and a clock tree of about 300 ps at the slow corner and 180 ps at the fast corner, while the
 minimum input delay (94 ps) is taken from the clock at the port. The repair therefore buffers the
@@ -305,6 +292,78 @@ missed setup at the slow corner by 62.4 ps. The feed now registers the abort at 
 the capture a cycle later, which is safe because the front end sends no sample after its abort. The
 worst setup path at the slow corner now runs between registers, from the Doppler bin
 (``bin_hz_q``) through a carry chain into ``multiply_bits_q``, with 76.5 ps to spare.
+
+Register files of the loop engine
+=================================
+
+``az_loop`` takes the placement of its dump queue's four register files from
+``pnr/az_loop_macros.tcl``, which ``pnr/az_loop.mk`` names as the flow's ``MACRO_PLACEMENT_TCL``.
+The script places them in one row below the top edge of the core, turned R0 so that their pins face
+left, at x = 97.191, 114.615, 131.991 and 149.415 um and y = 187.92 um. The macro placer then sets
+the other 21 macros round them and gives all 25 their halos.
+
+Each of these register files (``fakeregfile_128x64``) has its pins on M4 along its left edge, 24 nm
+squares every 0.144 um, and its own M4 supply strips begin 48 nm inside that edge, level with some
+of the pins. Where the pins are reached depends on where the M5 tracks (0.012 um plus multiples of
+0.048 um) cross the edge. With a track through the middle of the pins, the router took the pins of
+the edge up on that one track and left hundreds of violations there. With the nearest track 34 nm
+or 36 nm inside the edge, it ran a few pin wires into the supply strips. Each left edge therefore
+lies 0.021 um short of a track, so the track crosses the pins off their middle. If you move one of
+these register files, keep that offset.
+
+The macro placer alone had left 3 violations at two pins of the third register file, where its
+nearest track lay 34 nm inside the edge. These runs of the current RTL led to the placement file.
+The first four were run without it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 16 16 14
+
+   * - Layout
+     - Router DRC violations
+     - Setup, slow and fast (ps)
+     - Hold, slow and fast (ps)
+     - Proof
+   * - Macro placer, default router seed, ``OR_SEED=3`` or ``OR_SEED=4``
+     - 3, with a short to VDD
+     - not extracted
+     - not extracted
+     - not run
+   * - Macro placer, ``OR_SEED=2`` (93,542 cells)
+     - 3
+     - +114.3, +456.7
+     - +37.5, +14.9
+     - proved
+   * - Macro placer, ``MACRO_PLACE_HALO="5 5"``
+     - 314
+     - not recorded
+     - not recorded
+     - not recorded
+   * - Macro placer, ``CORE_UTILIZATION=35``
+     - 639
+     - not recorded
+     - not recorded
+     - not recorded
+   * - Placement file with the row at x = 97.2, 114.6, 132.0 and 149.4 um (93,335 cells), where
+       a track crosses the middle of the pins of the first and third register file and lies 36 nm
+       inside the edge of the second and fourth
+     - 696 (377, 0, 313 and 6)
+     - not extracted
+     - not extracted
+     - not run
+   * - Placement file as it stands (the row of the table above)
+     - 0
+     - +89.5, +535.3
+     - +39.0, +14.2
+     - proved
+   * - Placement file as it stands, ``OR_SEED=3`` (94,733 cells)
+     - 0
+     - +88.9, +535.3
+     - +39.0, +14.2
+     - proved
+
+A run whose route leaves a short gives no slacks, because the extraction of the final report
+refuses the layout, and the target stops before the proof.
 
 Hold at the fast corner
 =======================
