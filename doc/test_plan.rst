@@ -338,6 +338,15 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        ``IRQ_STATUS[4]`` and ``irq_o`` must follow ``ERR_STATUS`` and stay set after a W1C of
        ``IRQ_STATUS[4]``, each fill must raise one ``RING_FULL`` event, and every dump that
        arrives must equal the model's, with the lost flag on each dump behind a slice loss
+   * - ``test_top_late_start``
+     - Channels 0 to 12 each get a ``CHAN_START`` whose sample ``S`` already lies behind the
+       count, so that every start reaches the correlator at another slot phase and ends with
+       ``LATE_START``. ``BitsyncBehindLateStart`` pushes a ``BITSYNC`` right behind each start,
+       ``SearchBehindLateStart`` a ``SECONDARY_SEARCH`` and then a search on a channel started in
+       time. The model rejects each command behind a late start with ``CHANNEL_IDLE``. A command
+       that is taken instead must end with an aborted event, no late channel may show its bit sync
+       running in ``CHAN_STATUS``, and the search on the running channel must be taken. Both
+       tests fail (``dv/known_issues.txt``)
    * - ``test_top_refill``
      - ``CODE_REFILL_MAX`` equals the longest refill that the testbench times at the slice ports
        over the same interval, with 104 channels on Weil codes at 10.23 Mcps and a code load

@@ -1,0 +1,136 @@
+# Top-level test of commands behind a late start
+
+import pyuvm
+from cocotb.triggers import ClockCycles
+
+from env import regs
+from azmodel import codes, commands, records
+from env.env import AzTest
+
+SHORT_CODE = codes.lfsr(5, codes.taps_from_exponents(5, [3]), 0x1F)
+FAST_RATE = int(0.4 * 2**32)
+
+# Every context of slice 0, so that the starts reach the correlator at every slot phase
+CHANNELS = tuple(range(13))
+PAST_START = 1
+
+# Core cycles that an aborted bit sync may take to report after the dispatcher is idle
+ABORT_WAIT = 20_000
+BITSYNC_ABORTED = 3
+STATUS_ACTIVE = 1 << 0
+STATUS_BITSYNC = 1 << 7
+
+
+@pyuvm.test(timeout_time=3000, timeout_unit="us")
+class BitsyncBehindLateStart(AzTest):
+    """Each of channels 0 to 12 gets a CHAN_START whose sample S already lies behind the count,
+    so it ends with LATE_START, and a BITSYNC right behind it. The model starts no channel whose
+    S is not ahead of the count, so it rejects that BITSYNC with CHANNEL_IDLE. Whenever the
+    BITSYNC is taken instead, the late start must still end it with an aborted BITSYNC event, as
+    a stop does. No channel may be left inactive with its bit sync running."""
+
+    async def body(self):
+        await self.bring_up()
+        await self.wait_count(PAST_START + 256)
+        first = (await self.axil.read(regs.CMD_STATUS)) >> 16
+        numbers = {}
+        for channel in CHANNELS:
+            await self.command(commands.chan_code(channel, SHORT_CODE))
+            await self.command(commands.chan_start(channel, 0, 0, FAST_RATE, 0, 0, PAST_START))
+            await self.command(commands.bitsync(channel))
+            base = first + 3 * CHANNELS.index(channel)
+            numbers[channel] = (base + 1, base + 2)
+        await self.axil.wait_dispatcher_idle()
+        self.progress("channels %s started at sample %d with a BITSYNC behind each",
+                      CHANNELS, PAST_START)
+
+        # Give a taken bit sync time to report its abort
+        await ClockCycles(self.dut.core_clk, ABORT_WAIT)
+        await self.events.drain()
+        events = self.events.records
+
+        # Check every start, its bit sync and the channel's status
+        wrong = []
+        taken = 0
+        for channel, (start, bitsync) in numbers.items():
+            late = [r for r in events if r.event_type == records.EV_LATE_START
+                    and r.channel == channel and r.fields()["number"] == start]
+            if len(late) != 1:
+                wrong.append(f"channel {channel}: {len(late)} LATE_START events for #{start}")
+            rejects = [r.fields() for r in events if r.event_type == records.EV_CMD_REJECTED
+                       and r.fields()["number"] == bitsync]
+            ends = [r.fields() for r in events if r.event_type == records.EV_BITSYNC
+                    and r.channel == channel]
+            if rejects:
+                if rejects[0]["cause"] != regs.CHANNEL_IDLE:
+                    wrong.append(f"channel {channel}: BITSYNC #{bitsync} rejected with cause "
+                                 f"{rejects[0]['cause']}")
+            else:
+                taken += 1
+                if len(ends) != 1 or ends[0]["status"] != BITSYNC_ABORTED:
+                    wrong.append(f"channel {channel}: BITSYNC #{bitsync} taken behind the late "
+                                 f"start and never ended ({len(ends)} BITSYNC events "
+                                 f"{[e['status'] for e in ends]})")
+            status = await self.axil.read(regs.chan_status(channel))
+            if status & (STATUS_ACTIVE | STATUS_BITSYNC):
+                wrong.append(f"channel {channel}: CHAN_STATUS 0x{status:08x} after its late start")
+        self.progress("%d of %d BITSYNC commands taken behind a late start", taken, len(CHANNELS))
+        assert not wrong, "; ".join(wrong)
+
+
+# A code that names secondary slot 1 without applying it, so that a search may run on it
+SEARCH_SLOT = 1
+SECONDARY = [0, 0, 1, 1, 0]
+SEARCH_PERIODS = 4
+NAMED = codes.CodeDef(codes.CODE_LFSR, 15, a_stages=4,
+                      a_taps=codes.taps_from_exponents(4, [1]), a_init=0x9, sec_enable=False,
+                      sec_slot=SEARCH_SLOT)
+RUNNING_CHANNEL = 13
+START_LEAD = 512
+
+
+@pyuvm.test(timeout_time=3000, timeout_unit="us")
+class SearchBehindLateStart(AzTest):
+    """Channels 0 to 12 each get a CHAN_START whose S already lies behind the count and a
+    SECONDARY_SEARCH right behind it. The model rejects every such search with CHANNEL_IDLE, so
+    no search runs, and a later search on channel 13, which runs, is taken. A search taken
+    behind a late start must end with an aborted SECONDARY event, so that it never holds the
+    single search engine."""
+
+    async def body(self):
+        await self.bring_up()
+        await self.load_secondary(SEARCH_SLOT, SECONDARY)
+        await self.wait_count(PAST_START + 256)
+        first = (await self.axil.read(regs.CMD_STATUS)) >> 16
+        for channel in CHANNELS:
+            await self.command(commands.chan_code(channel, NAMED))
+            await self.command(commands.chan_start(channel, 0, 0, FAST_RATE, 0, 0, PAST_START))
+            await self.command(commands.secondary_search(channel, SEARCH_PERIODS))
+        await self.axil.wait_dispatcher_idle()
+        searches = {first + 3 * k + 2: channel for k, channel in enumerate(CHANNELS)}
+
+        # Start a channel in time and search it
+        now = await self.sample_count()
+        await self.command(commands.chan_code(RUNNING_CHANNEL, NAMED))
+        await self.command(commands.chan_start(RUNNING_CHANNEL, 0, 0, FAST_RATE, 0, 0,
+                                               now + START_LEAD))
+        status = await self.command(commands.secondary_search(RUNNING_CHANNEL, SEARCH_PERIODS))
+        number = status >> 16
+        await self.axil.wait_dispatcher_idle()
+        await ClockCycles(self.dut.core_clk, ABORT_WAIT)
+        await self.events.drain()
+        events = self.events.records
+
+        # Count the searches taken behind a late start and check that each one ended
+        rejected = {r.fields()["number"]: r.fields()["cause"] for r in events
+                    if r.event_type == records.EV_CMD_REJECTED}
+        taken = [channel for n, channel in searches.items() if n not in rejected]
+        ended = {r.channel for r in events if r.event_type == records.EV_SECONDARY}
+        self.progress("searches taken behind a late start on channels %s, ended on %s", taken,
+                      sorted(ended))
+        wrong = [f"search on channel {c} taken behind its late start and never ended"
+                 for c in taken if c not in ended]
+        if number in rejected:
+            wrong.append(f"SECONDARY_SEARCH #{number} of running channel {RUNNING_CHANNEL} "
+                         f"rejected with cause {rejected[number]}")
+        assert not wrong, "; ".join(wrong)
