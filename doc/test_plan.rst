@@ -347,6 +347,11 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        that is taken instead must end with an aborted event, no late channel may show its bit sync
        running in ``CHAN_STATUS``, and the search on the running channel must be taken. Both
        tests fail (``dv/known_issues.txt``)
+   * - ``test_top_reset_edges``
+     - ``TimeMarkAcrossCoreReset`` raises ``time_mark_i`` six cycles before a core reset ends
+       and holds it for 40 cycles after the release. ``IRQ_STATUS`` and the ``TIME_MARK``
+       registers must keep their reset values, and a mark that rises later must be captured. The
+       test fails (``dv/known_issues.txt``)
    * - ``test_top_refill``
      - ``CODE_REFILL_MAX`` equals the longest refill that the testbench times at the slice ports
        over the same interval, with 104 channels on Weil codes at 10.23 Mcps and a code load
