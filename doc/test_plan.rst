@@ -148,8 +148,10 @@ Unit tests
    * - ``fe_capture``
      - The snapshot capture bit-exact against the model from the next sample, a future start, a past
        start, two requests back to back, a reset in mid-capture, front-end resets and sample
-       discontinuities (FIFO empty and FIFO full) in mid-capture and while a request waits, and
-       discontinuities outside a capture
+       discontinuities (FIFO empty and FIFO full) in mid-capture and while a request waits,
+       discontinuities outside a capture, and a request taken in the last core cycle that sees a
+       front-end reset, which must end with a reset abort (test_request_in_last_reset_cycle, which
+       fails, ``dv/known_issues.txt``)
 
 The two assertions that guard the trellis state of az_bsync_trellis were each seen to fire in row
 ``bsync_directed`` on a copy of the RTL with a planted fault, while the unchanged RTL passes.

@@ -38,7 +38,7 @@ FORCEABLE = {
 # and run several times faster
 PUBLIC = {
     "az_acq": (("az_acq_feed", "busy_o"), ("az_acq_peak", "candidate_q")),
-    "az_fe_capture_tb": (("az_fe", "discontinuity_cause_q"),),
+    "az_fe_capture_tb": (("az_fe", "discontinuity_cause_q"), ("az_fe", "fe_in_reset_o")),
     "tb_host": (("az_regs", "ring_drop_count_q"),),
     "az_corr_tb": (
         ("az_corr_slice", "refill_req_valid_o"), ("az_corr_slice", "refill_req_ready_i"),

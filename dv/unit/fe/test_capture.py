@@ -353,6 +353,39 @@ async def test_front_end_held_in_reset(dut):
     bench.check(bench.snaps, 0, 0x4000_0000, 1, (taken, taken + 2))
 
 
+
+@cocotb.test()
+async def test_request_in_last_reset_cycle(dut):
+    """A request taken in the last core cycle in which the front-end reset is seen is made while
+    the front end is held in reset, so it ends with one abort pulse marked as a reset and no
+    snapshot sample, like a request taken earlier in the reset."""
+    bench = CaptureBench(dut)
+    await bench.start()
+    await FallingEdge(dut.core_clk)
+    dut.fe_rst_n.value = 0
+    await ClockCycles(dut.core_clk, 20)
+    await FallingEdge(dut.core_clk)
+    dut.fe_rst_n.value = 1
+
+    # Request in the cycle after the release, the last that sees the reset through two stages
+    await FallingEdge(dut.core_clk)
+    dut.capture_valid.value = 1
+    dut.capture_band.value = 0
+    dut.capture_lo_rate.value = 0x0123_4567
+    dut.capture_start.value = 0
+    dut.capture_ms.value = 1
+    await ReadOnly()
+    in_reset = int(dut.u_fe.fe_in_reset_o.value)
+    ready = int(dut.capture_ready.value)
+    assert in_reset == 1 and ready == 1, f"front end in reset {in_reset}, capture ready {ready}"
+    await RisingEdge(dut.core_clk)
+    await FallingEdge(dut.core_clk)
+    dut.capture_valid.value = 0
+    assert int(dut.u_fe.fe_in_reset_o.value) == 0, "the reset is still seen after the request"
+    dut._log.info("request taken in the last cycle of the front-end reset")
+    await expect_one_abort(bench, 0)
+
+
 async def disturb_front_end(bench, stop_periods=0, fast_periods=0):
     """Skip front-end periods, which empties the sample FIFO at a slot, or run the front end at
     twice its rate, which fills it, then wait until samples flow again."""
