@@ -347,8 +347,10 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        ``SearchBehindLateStart`` a ``SECONDARY_SEARCH`` and then a search on a channel started in
        time. The model rejects each command behind a late start with ``CHANNEL_IDLE``. A command
        that is taken instead must end with an aborted event, no late channel may show its bit sync
-       running in ``CHAN_STATUS``, and the search on the running channel must be taken. Both
-       tests fail (``dv/known_issues.txt``)
+       running in ``CHAN_STATUS``, and the search on the running channel must be taken.
+       ``LateStartsWithEventsHeld`` holds a two-record events ring full while epochs fill the
+       events queue and its buffers, then starts channels 0 to 4 late, and every ``LATE_START``
+       must arrive once the ring drains. All three tests fail (``dv/known_issues.txt``)
    * - ``test_top_reset_edges``
      - ``TimeMarkAcrossCoreReset`` raises ``time_mark_i`` six cycles before a core reset ends
        and holds it for 40 cycles after the release. ``IRQ_STATUS`` and the ``TIME_MARK``

@@ -134,3 +134,60 @@ class SearchBehindLateStart(AzTest):
             wrong.append(f"SECONDARY_SEARCH #{number} of running channel {RUNNING_CHANNEL} "
                          f"rejected with cause {rejected[number]}")
         assert not wrong, "; ".join(wrong)
+
+
+# Epochs every 4 samples fill a two-record events ring, its queue and the buffers in front of it
+EPOCH_PERIOD = 4
+EPOCH_LEAD = 64
+FILL_CYCLES = 3000
+HELD_CYCLES = 2000
+LATE_CHANNELS = tuple(range(5))
+
+
+@pyuvm.test(timeout_time=3000, timeout_unit="us")
+class LateStartsWithEventsHeld(AzTest):
+    """The events ring is left full while epochs keep raising events, so that the events queue
+    and every buffer in front of it fill. Channels 0 to 4 then get a CHAN_START whose S already
+    lies behind the count. A LATE_START names a command and is not among the events that cannot
+    wait (sample discontinuities, dump losses, lock changes, epochs and time marks), so once
+    firmware drains the ring every one of the five must arrive."""
+
+    rings_log2 = (10, 8, 4, 1)
+
+    async def body(self):
+        await self.bring_up()
+        await self.events.drain()
+        self.events.consume = False
+
+        # Hold the events path full with epochs
+        now = await self.sample_count()
+        await self.command(commands.epoch(EPOCH_PERIOD, now + EPOCH_LEAD))
+        await ClockCycles(self.dut.core_clk, FILL_CYCLES)
+        written = await self.events.read_write_index()
+        assert written == self.events.read_index + 2, \
+            f"events ring holds {written - self.events.read_index} records, expected it full"
+
+        # Start each channel late, then stop the epochs
+        first = (await self.axil.read(regs.CMD_STATUS)) >> 16
+        for channel in LATE_CHANNELS:
+            await self.command(commands.chan_code(channel, SHORT_CODE))
+            await self.command(commands.chan_start(channel, 0, 0, FAST_RATE, 0, 0, PAST_START))
+        await self.command(commands.epoch(0, 0))
+        await self.axil.wait_dispatcher_idle()
+        await ClockCycles(self.dut.core_clk, HELD_CYCLES)
+        starts = [first + 2 * k + 1 for k in range(len(LATE_CHANNELS))]
+        err = await self.axil.read(regs.ERR_STATUS)
+        lost = await self.axil.read(regs.EVENTS_LOST_COUNT)
+        self.progress("late starts %s pushed with the events path held: ERR_STATUS 0x%x, "
+                      "EVENTS_LOST_COUNT %d", starts, err, lost)
+
+        # Drain the ring and look for every late start
+        self.events.consume = True
+        await self.events.drain()
+        late = {r.fields()["number"]: r.channel for r in self.events.records
+                if r.event_type == records.EV_LATE_START}
+        missing = [n for n in starts if n not in late]
+        self.progress("LATE_START events delivered for commands %s", sorted(late))
+        assert err >> regs.ERR_LATE_START & 1, f"ERR_STATUS 0x{err:x} misses the late start"
+        assert not missing, f"no LATE_START event for commands {missing} (EVENTS_LOST_COUNT " \
+            f"{lost} with the events path held)"
