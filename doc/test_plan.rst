@@ -148,8 +148,10 @@ Unit tests
    * - ``fe_capture``
      - The snapshot capture bit-exact against the model from the next sample, a future start, a past
        start, two requests back to back, a reset in mid-capture, front-end resets and sample
-       discontinuities (FIFO empty and FIFO full) in mid-capture and while a request waits, and
-       discontinuities outside a capture
+       discontinuities (FIFO empty and FIFO full) in mid-capture and while a request waits,
+       discontinuities outside a capture, and a request taken in the last core cycle that sees a
+       front-end reset, which must end with a reset abort (test_request_in_last_reset_cycle, which
+       fails, ``dv/known_issues.txt``)
 
 The two assertions that guard the trellis state of az_bsync_trellis were each seen to fire in row
 ``bsync_directed`` on a copy of the RTL with a planted fault, while the unchanged RTL passes.
@@ -338,6 +340,22 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        ``IRQ_STATUS[4]`` and ``irq_o`` must follow ``ERR_STATUS`` and stay set after a W1C of
        ``IRQ_STATUS[4]``, each fill must raise one ``RING_FULL`` event, and every dump that
        arrives must equal the model's, with the lost flag on each dump behind a slice loss
+   * - ``test_top_late_start``
+     - Channels 0 to 12 each get a ``CHAN_START`` whose sample ``S`` already lies behind the
+       count, so that every start reaches the correlator at another slot phase and ends with
+       ``LATE_START``. ``BitsyncBehindLateStart`` pushes a ``BITSYNC`` right behind each start,
+       ``SearchBehindLateStart`` a ``SECONDARY_SEARCH`` and then a search on a channel started in
+       time. The model rejects each command behind a late start with ``CHANNEL_IDLE``. A command
+       that is taken instead must end with an aborted event, no late channel may show its bit sync
+       running in ``CHAN_STATUS``, and the search on the running channel must be taken.
+       ``LateStartsWithEventsHeld`` holds a two-record events ring full while epochs fill the
+       events queue and its buffers, then starts channels 0 to 4 late, and every ``LATE_START``
+       must arrive once the ring drains. All three tests fail (``dv/known_issues.txt``)
+   * - ``test_top_reset_edges``
+     - ``TimeMarkAcrossCoreReset`` raises ``time_mark_i`` six cycles before a core reset ends
+       and holds it for 40 cycles after the release. ``IRQ_STATUS`` and the ``TIME_MARK``
+       registers must keep their reset values, and a mark that rises later must be captured. The
+       test fails (``dv/known_issues.txt``)
    * - ``test_top_refill``
      - ``CODE_REFILL_MAX`` equals the longest refill that the testbench times at the slice ports
        over the same interval, with 104 channels on Weil codes at 10.23 Mcps and a code load
