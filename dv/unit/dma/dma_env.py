@@ -162,12 +162,20 @@ def random_event(rng, event_type=EV_LOCK):
 
 
 class Bits:
-    """Read a signal as an integer, or 0 when it is not yet known."""
+    """Read a signal as an integer. An unknown value reads as 0, but an unknown output port fails
+    the test once the first reset has been released and while the reset stays released."""
+
+    reset = None
 
     @staticmethod
     def get(signal):
         value = signal.value
-        return int(value) if value.is_resolvable else 0
+        if value.is_resolvable:
+            return int(value)
+        released = Bits.reset is not None and Bits.reset.value.is_resolvable and int(Bits.reset.value)
+        assert not (released and signal._name.endswith("_o")), \
+            f"{signal._name} reads {value} after reset"
+        return 0
 
 
 def port_bus(bus_class, dut):
@@ -452,6 +460,7 @@ class DmaEnv:
         self.events = EventDriver(dut)
         await ClockCycles(dut.core_clk_i, 4)
         dut.core_rst_ni.value = 1
+        Bits.reset = dut.core_rst_ni
         cocotb.start_soon(self._monitor())
         await ClockCycles(dut.core_clk_i, 3)
 
