@@ -8,6 +8,9 @@ from azmodel import records
 
 from . import regs
 
+# Header word that no record carries, written over every consumed record in poison mode
+POISON = 0xFFFF_FFFF
+
 
 class RingMonitor(uvm_component):
     """Reads one ring's records from memory, checks them and publishes them."""
@@ -32,6 +35,9 @@ class RingMonitor(uvm_component):
         self.read_index = 0
         self.write_index = 0
         self.copy_values = []
+        self.poison = False
+        self.unwritten = []
+        self.copied_unwritten = set()
 
     def bind(self, axil, mem):
         self.axil = axil
@@ -55,6 +61,10 @@ class RingMonitor(uvm_component):
         self.read_index = 0
         self.write_index = 0
         self.copy_values = []
+        self.copied_unwritten = set()
+        if self.poison:
+            for slot in range(1 << size_log2):
+                self.mem.write(base + slot * self.record_bytes, POISON.to_bytes(4, "little"))
         if copy_offset and self._copy_hook not in self.mem.ram.write_hooks:
             self.mem.ram.write_hooks.append(self._copy_hook)
         await self.axil.write_ok(self.reg(regs.RING_BASE_LO), base & 0xFFFF_FFFF)
@@ -84,6 +94,10 @@ class RingMonitor(uvm_component):
             if index in self.failed:
                 continue
             header = int.from_bytes(self.mem.read(self.slot_address(index), 4), "little")
+            # A record whose write failed stays poisoned, so judge it once it is read
+            if self.poison and header == POISON:
+                self.copied_unwritten.add(index)
+                continue
             if header & 0xFFFF != index & 0xFFFF:
                 self.errors.append(f"copy {value} published before record {index} was in memory")
                 break
@@ -116,6 +130,16 @@ class RingMonitor(uvm_component):
     def _check(self, index, raw):
         if index in self.failed:
             return
+
+        # A poisoned header marks a slot that the published record never reached
+        if self.poison:
+            if int.from_bytes(raw[:4], "little") == POISON:
+                self.failed.add(index)
+                self.unwritten.append(index)
+                return
+            if index in self.copied_unwritten:
+                self.errors.append(f"a copy was published before record {index} was in memory")
+            self.mem.write(self.slot_address(index), POISON.to_bytes(4, "little"))
         record = records.decode(self.ring, bytes(raw))
         record.index = index
         if record.ring_seq != index & 0xFFFF:
