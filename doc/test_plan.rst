@@ -194,26 +194,46 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        coalescing by count and by timeout, and a start right behind the stop of its channel
    * - ``test_top_random``
      - ``RandomHostTraffic`` runs three phases of constrained-random host traffic on the runner's
-       seed, with a core reset and a front-end reset between them in random order. Each phase
-       draws random busy shares for every AXI4 memory channel and for the host port's responses
-       and requests, then pushes a burst of every opcode with valid and invalid arguments
-       (channel starts ahead of and behind the count, stops, refused updates, loop settings, code
-       and secondary loads with read errors, Legendre builds, acquisition searches and one
-       capture that waits, bit syncs, secondary searches, epochs, PPS and unknown opcodes), with
-       random register writes and read-backs, W1C writes and coalescing settings between pushes.
-       The events ring or the dump ring is held and drained late, and the dump or acquisition ring
-       is disabled in mid-burst. With the events ring held the FIFO must refuse pushes with
-       SLVERR, and after the release it must drain within the sum of the specified preparation
-       and build times plus 64 cycles a command. Every accepted command's outcome (taken, done,
-       rejected with its cause, or a late start) must be one that the block model allows for
-       the dispatch window that the test saw, the counters, ``ERR_STATUS`` bits, ``CMD_STATUS``
-       and the interrupt must agree, every acquisition record and ``ACQ_DONE`` event must equal
-       the model's, every bit sync and search must raise one event, every dump must equal the
-       channel model's, and every missing dump must be counted in ``CHAN_LOSS`` or
-       ``RING_DROP_COUNT``. Stops and updates of running channels are sent with the dispatcher
-       idle. The core reset comes with commands queued and dumps in flight, and no AXI4-Lite
-       handshake or AXI4 request may occur in it or in the four cycles after it. The front-end
-       reset ends the waiting capture with status 2, and a time mark inside it raises no event
+       seed, with a core reset and a front-end reset between them in random order. Each phase draws
+       random busy shares for every AXI4 memory channel and for the host port's responses and
+       requests, then pushes a burst of every opcode with valid and invalid arguments (channel
+       starts ahead of and behind the count, stops, refused updates, loop settings, code and
+       secondary loads with read errors, Legendre builds, acquisition searches and one capture that
+       waits, bit syncs, secondary searches, epochs and PPS schedules from 40 to 400 samples ahead,
+       PPS stops and unknown opcodes), with random register writes and read-backs, W1C writes and
+       coalescing settings between pushes. The events ring or the dump ring is held and drained late
+       (the dump ring until it fills, for at most 4,096 cycles more), the dump or acquisition ring
+       is disabled in mid-burst, and the header beat of one slot of the dump or measurement ring
+       answers SLVERR or DECERR for the whole phase. With the events ring held the FIFO must refuse
+       pushes with SLVERR, and after the release it must drain within the sum of the specified
+       preparation and build times plus 64 cycles a command. Every accepted command's outcome
+       (taken, done, rejected with its cause, or a late start) must be one that the block model
+       allows for the dispatch window that the test saw, narrowed by the sample counts of the
+       neighbouring commands' events. The counters, ``ERR_STATUS`` bits, ``CMD_STATUS`` and the
+       interrupt must agree, every acquisition record and ``ACQ_DONE`` event must equal the model's,
+       every bit sync and search must raise one event whose words equal the model's result on the
+       channel model's dumps for a first dump that the dispatch window allows, every dump must equal
+       the channel model's, and every missing dump must be counted in ``CHAN_LOSS``,
+       ``RING_DROP_COUNT`` or ``RING_FAIL_COUNT``. Stops and updates of running channels are sent
+       with the dispatcher idle, together with a short bit sync, a secondary search, and an epoch
+       and a PPS schedule that start 24 samples ahead. Both schedules are stopped after the run.
+       Every ``EPOCH`` event must fall on a sample and carry a number that an accepted schedule
+       gives, none may be missing unless counted in ``EVENTS_LOST_COUNT``, and ``EPOCH_COUNT`` must
+       hold the last one. Every measurement record must equal the channel model's at those epochs,
+       and only one in a stop's window or a failed ring write may be missing. Every PPS rise must
+       come at the core cycle that its schedule gives from the slot start of its sample, with its
+       width unless a later command cuts it, and ``IRQ_STATUS[5]`` must be set. A held ring that was
+       seen full must raise exactly one ``RING_FULL`` event while held. Every record that a failed
+       write left unwritten must be counted in ``RING_FAIL_COUNT``, named by ``RING_LAST_FAIL`` and
+       ``ERR_STATUS[8+r]``, and reported by a ``RING_ERROR`` event with its index and response, or
+       counted as a lost event. At the end of each phase the events ring's bit must be set by a
+       coalescing timeout of 256 to 1,024 cycles alone (within 60 cycles early and 100 late, for the
+       polls), and the events ring is disabled while rejected commands run. Their events must be
+       dropped and counted in ``RING_DROP_COUNT``, the write index must be kept, ``STATUS[11]`` and
+       ``IRQ_STATUS[3]`` must stay clear, and once enabled again the next event must be record 0.
+       The core reset comes with commands queued and dumps in flight, and no AXI4-Lite handshake or
+       AXI4 request may occur in it or in the four cycles after it. The front-end reset ends the
+       waiting capture with status 2, and a time mark inside it raises no event
    * - ``test_top_timing``
      - ``PpsFeToSlot`` checks the PPS edge against the front-end edge of its sample at six clock
        phases. The slot must start at the first core clock edge later than the front-end edge

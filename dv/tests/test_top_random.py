@@ -9,8 +9,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiResp
 
 from env import regs
-from azmodel import acq, codes, commands, records
-from azmodel.block import ACQ_CHANNEL, Block
+from azmodel import acq, bsync, codes, commands, frontend, records
+from azmodel.block import ACQ_CHANNEL, DEFAULT_PPS_PERIOD, Block
 from env.env import AzTest
 
 PHASES = 3
@@ -48,6 +48,20 @@ STOP_SLACK = 3
 # Margin in samples before the count at a check, within which a dump may still be in flight
 FLIGHT_SAMPLES = 60
 
+# Polls of 256 cycles for which a held dump ring is kept until it fills
+DUMP_FILL_POLLS = 16
+
+# Leads of epoch and PPS schedules in samples, short enough that their edges fall in the phase
+TIME_LEADS = (40, 120, 400)
+QUIET_TIME_LEAD = 24
+
+# Header beat of one ring slot answers an error, so the failed record leaves its slot unwritten
+ERROR_RINGS = (regs.RING_DUMP, regs.RING_MEAS)
+
+# Window of a coalescing timeout in core cycles around its setting, for the polls' own delay
+TIMEOUT_EARLY = 60
+TIMEOUT_LATE = 100
+
 
 def outcome_of(new_events, number):
     """The dispatcher's outcome of command number from the events it raised."""
@@ -82,6 +96,9 @@ class RandomHostTraffic(AzTest):
         self.read_error_hits = 0
         self.watch_reads()
         self.memory_image = {}
+        self.pps_edges = []
+        for ring in self.rings:
+            ring.poison = True
 
     # Memory reads with errors and backpressure
 
@@ -153,8 +170,10 @@ class RandomHostTraffic(AzTest):
         self.lost_counted = 0
         self.bitsync_pending = []
         self.search_pending = []
+        self.finished_jobs = []
         self.job_id = 0
         self.retired_runs = False
+        self.dump_failures_counted = len(self.dumps.unwritten)
 
     async def body(self):
         self.mem.seed(self.seed)
@@ -162,6 +181,8 @@ class RandomHostTraffic(AzTest):
         await self.bring_up()
         for ring in self.rings:
             ring.allow_seq_gaps = True
+        cocotb.start_soon(self.watch_pps("pps_rise_cycle", "rise"))
+        cocotb.start_soon(self.watch_pps("pps_fall_cycle", "fall"))
         self.seed_memory()
         resets = self.rng.sample(("core", "front end"), 2)
         for phase in range(PHASES):
@@ -279,12 +300,15 @@ class RandomHostTraffic(AzTest):
         if kind == "search":
             return commands.secondary_search(channel, rng.choice((2, 3, 0))), info
         if kind == "epoch":
-            first = rng.choice((0, max(now - 10, 0), now + 1_000_000))
-            return commands.epoch(rng.choice((0, 1000, 4092)), first), info
+            first = rng.choice((0, max(now - 10, 0), now + rng.choice(TIME_LEADS)))
+            return commands.epoch(rng.choice((0, 37, 97, 1000)), first), info
         if kind == "pps":
-            return commands.pps(now + 1_000_000, phase=rng.choice((0, 12, 13)),
-                                period=rng.choice((0, 100, 50_000)),
-                                width=rng.choice((1, 4092, 0))), info
+            if rng.random() < 0.15:
+                return commands.pps_stop(), info
+            return commands.pps(max(now + rng.choice((-5,) + TIME_LEADS), 1),
+                                phase=rng.choice((0, 5, 12, 13)),
+                                period=rng.choice((0, 61, 50_000)),
+                                width=rng.choice((1, 20, 4092, 0))), info
         return commands.Command(rng.choice((0x00, 0x0E, 0x7F, 0xFF))), info
 
     def command_cycles(self, cmd, info):
@@ -351,6 +375,14 @@ class RandomHostTraffic(AzTest):
         self.progress("events ring %s, dump ring %s, ring disabled in the burst: %s",
                       "held" if hold_events else "consumed", "held" if hold_dumps else "consumed",
                       disable)
+        await self.start_ring_errors(disable)
+        await self.axil.read(regs.EVENTS_LOST_COUNT)
+        self.epoch_plans = []
+        self.pps_plans = []
+        self.time_horizon = await self.sample_count() + 100_000
+        self.scoreboard.epochs = []
+        self.pps_base = len(self.pps_edges)
+        self.meas_base = len(self.rings[regs.RING_MEAS].records)
 
         # Push a burst without waiting for room, with register traffic between pushes
         self.event_base = len(self.events.records)
@@ -360,6 +392,7 @@ class RandomHostTraffic(AzTest):
         refused = 0
         bound = 0
         unstaged = [c for c in CHANNELS + (104,) if c not in self.block.staged]
+        hold_start = await self.sample_count()
         for k in range(COMMANDS_PER_PHASE):
             now = await self.sample_count()
             if unstaged:
@@ -383,6 +416,7 @@ class RandomHostTraffic(AzTest):
             if disable is not None and k == COMMANDS_PER_PHASE // 2:
                 await self.disable_ring(disable)
         # With the events ring held the dispatcher stalls, so fill the command FIFO
+        held_full = {}
         if hold_events:
             for _ in range(2 * regs.CMD_FIFO_DEPTH + 16):
                 now = await self.sample_count()
@@ -401,16 +435,34 @@ class RandomHostTraffic(AzTest):
                     self.fault(f"push answered {resp}")
             held = [await self.axil.read(self.events.reg(offset))
                     for offset in (regs.RING_WRITE_INDEX, regs.RING_READ_INDEX)]
+            status = await self.axil.read(regs.STATUS)
             self.progress("events ring held at write index %d, read index %d, STATUS 0x%x, "
-                          "CMD_STATUS 0x%x", held[0], held[1], await self.axil.read(regs.STATUS),
+                          "CMD_STATUS 0x%x", held[0], held[1], status,
                           await self.axil.read(regs.CMD_STATUS))
             if not refused:
                 self.fault("the command FIFO never refused a push behind a held events ring")
+            held_full[regs.RING_EVENT] = held[0] - held[1] >= 1 << self.events.size_log2
+            if held_full[regs.RING_EVENT] and not status >> (8 + regs.RING_EVENT) & 1:
+                self.fault(f"STATUS 0x{status:x} without the full bit of the held events ring")
         self.progress("%d commands pushed, %d refused with SLVERR", len(pushes), refused)
         self.overflow_total += refused
+        self.traffic_end = int(self.dut.core_cycles.value)
 
         # Release the held rings late, then the FIFO must drain within the bound
         await ClockCycles(self.dut.core_clk, rng.randrange(200, 2000))
+        if hold_dumps and disable != regs.RING_DUMP:
+            for _ in range(DUMP_FILL_POLLS):
+                written = await self.dumps.read_write_index()
+                if written - self.dumps.read_index >= 1 << self.dumps.size_log2:
+                    break
+                await ClockCycles(self.dut.core_clk, 256)
+            status = await self.axil.read(regs.STATUS)
+            held_full[regs.RING_DUMP] = written - self.dumps.read_index >= 1 << self.dumps.size_log2
+            self.progress("dump ring held at write index %d, read index %d", written,
+                          self.dumps.read_index)
+            if held_full[regs.RING_DUMP] and not status >> (8 + regs.RING_DUMP) & 1:
+                self.fault(f"STATUS 0x{status:x} without the full bit of the held dump ring")
+        hold_end = await self.sample_count()
         self.events.consume = True
         self.dumps.consume = True
         released = int(self.dut.core_cycles.value)
@@ -424,19 +476,28 @@ class RandomHostTraffic(AzTest):
         await self.events.drain()
         self.check_outcomes(pushes)
 
-        # Quiet commands whose effect on dumps depends on their dispatch time
-        quiet = await self.quiet_commands()
-        await self.events.drain()
-        self.check_outcomes(quiet)
+        # Quiet commands whose effect on dumps depends on their dispatch time, and time-base
+        # schedules placed so that their edges fall in the run
+        for step in (self.quiet_time_commands, self.quiet_jobs, self.quiet_commands):
+            quiet = await step()
+            await self.events.drain()
+            self.check_outcomes(quiet)
 
-        # Let the channels and jobs run, then read everything back
+        # Let the channels and jobs run, stop the time base, then read everything back
         await self.wait_samples(RUN_SAMPLES)
+        self.mem.clear_errors()
+        stops = await self.stop_time_base()
         await self.settle_jobs()
         for ring in self.rings:
             await ring.drain()
+        self.check_outcomes(stops)
         self.check_jobs(disable == regs.RING_ACQ)
         await self.check_registers(refused, disable)
         await self.check_dumps_accounted()
+        self.check_job_events()
+        await self.check_time_base()
+        await self.check_measurements()
+        await self.check_ring_events(held_full, hold_start, hold_end)
         foreign = {e.fields()["number"] for e in self.phase_events()
                    if e.event_type in (records.EV_CMD_REJECTED, records.EV_LATE_START,
                                        records.EV_CMD_DONE)} - self.phase_numbers
@@ -446,6 +507,10 @@ class RandomHostTraffic(AzTest):
             if ring.errors:
                 self.fault(f"ring {ring.ring}: " + "; ".join(ring.errors[:3]))
                 ring.errors.clear()
+
+        # The events ring's own coalescing timeout and disable, with the rest of the block quiet
+        await self.check_coalescing_timeout()
+        await self.disable_events_ring()
 
     async def wait_drained(self, released, bound):
         """Watchdog on the command FIFO: empty and the dispatcher idle within bound cycles."""
@@ -589,6 +654,7 @@ class RandomHostTraffic(AzTest):
         order = [e.fields()["number"] for e in events if e.event_type == records.EV_CMD_REJECTED]
         if order != sorted(order):
             self.fault(f"CMD_REJECTED events out of command order: {order}")
+        self.dispatch_windows(pushes, by_number)
         counts = {}
         summary = []
         for push in pushes:
@@ -625,10 +691,37 @@ class RandomHostTraffic(AzTest):
         self.progress("outcomes as the model: %s", counts)
         self.progress("%s", " ".join(summary))
 
+    def dispatch_windows(self, pushes, by_number):
+        """Narrow each command's dispatch to the samples between the events of its neighbours:
+        the dispatcher raises an earlier command's rejection or completion before it takes the
+        next one, and every event of a later command after it."""
+        earlier = []
+        latest = 0
+        for push in pushes:
+            earlier.append(latest)
+            for event in by_number.get(push["number"], []):
+                if event.event_type in (records.EV_CMD_REJECTED, records.EV_CMD_DONE):
+                    latest = max(latest, event.sample_count)
+        soonest = 1 << 64
+        for push, low in reversed(list(zip(pushes, earlier))):
+            push["window"] = (max(push["t_push"], low), min(push["t_idle"], soonest))
+            for event in by_number.get(push["number"], []):
+                soonest = min(soonest, event.sample_count)
+
     def commit(self, push, observed, before, t, seen):
         cmd = push["cmd"]
         f = commands.fields(cmd)
         op = cmd.opcode
+        if op == commands.OP_EPOCH and observed[0] == "accepted":
+            low, high = push["window"]
+            self.epoch_plans.append(dict(first=f["first"], period=f["period"], low=low, high=high))
+            self.scoreboard.epochs = sorted(self.epoch_options())
+            return
+        if op == commands.OP_PPS and observed[0] == "accepted":
+            low, high = push["window"]
+            self.pps_plans.append(dict(f, period=f["period"] or DEFAULT_PPS_PERIOD, low=low,
+                                       high=high))
+            return
         if observed[0] == "late":
             gen = seen[0].fields()["gen"]
             if gen != self.block.gen[f["ch"]]:
@@ -645,15 +738,20 @@ class RandomHostTraffic(AzTest):
                                   carrier_phase=f["carrier_phase"], spacing=f["spacing"],
                                   dump_periods=f["dump_periods"], gen=self.block.gen[ch])
         elif op == commands.OP_CHAN_STOP and before.channels[f["ch"]].active:
+            # Keep the earlier stop of a run retired by an update
             ch = f["ch"]
-            end = push["t_idle"] + STOP_SLACK
-            self.scoreboard.stop(ch, end)
-            self.stop_windows.append((ch, self.block.gen[ch], push["t_push"], end))
+            low, high = push["window"]
+            end = high + STOP_SLACK
+            model = self.scoreboard.models[ch]
+            if model.stop_count is None or model.stop_count > end:
+                self.scoreboard.stop(ch, end)
+            self.stop_windows.append((ch, self.block.gen[ch], low, end))
         elif op == commands.OP_CHAN_UPDATE:
             ch = f["ch"]
-            boundary = self.next_boundary(ch, push["t_push"])
-            if boundary > push["t_idle"] + STOP_SLACK:
-                self.scoreboard.update(ch, push["t_push"], carrier_rate=f["carrier_rate"],
+            low, high = push["window"]
+            boundary = self.next_boundary(ch, low)
+            if boundary > high + STOP_SLACK:
+                self.scoreboard.update(ch, low, carrier_rate=f["carrier_rate"],
                                        code_rate=f["code_rate"],
                                        spacing=f["spacing"], dump_periods=f["dump_periods"])
             else:
@@ -667,9 +765,13 @@ class RandomHostTraffic(AzTest):
                                          capture=info["capture"], blocked=False))
             self.mark_blocked()
         elif op == commands.OP_BITSYNC:
-            self.bitsync_pending.append(dict(channel=f["ch"]))
+            self.bitsync_pending.append(dict(channel=f["ch"], gen=self.block.gen[f["ch"]],
+                                             window=push["window"], fields=f))
         elif op == commands.OP_SECONDARY_SEARCH:
-            self.search_pending.append(dict(channel=f["ch"]))
+            job = self.block.secondary_job
+            self.search_pending.append(dict(channel=f["ch"], gen=self.block.gen[f["ch"]],
+                                            window=push["window"], fields=f,
+                                            chips=None if job is None else job.chips))
 
     def mark_blocked(self):
         """Jobs from the first capture on wait behind it, so they never end on their own."""
@@ -727,9 +829,77 @@ class RandomHostTraffic(AzTest):
             - len(self.bitsync_pending) - len(self.search_pending)
         if surplus > 0:
             self.fault(f"{surplus} BITSYNC or SECONDARY events more than accepted jobs")
+        self.finished_jobs = self.bitsync_pending + self.search_pending
         self.bitsync_pending = []
         self.search_pending = []
         self.block.secondary_job = None
+
+    def job_candidates(self, job):
+        """A run's dumps that can be a job's first, for every dispatch sample in the job's
+        window. The block model skips the first dump that closes after the dispatch and takes
+        the next, so a job dispatched before the run's start sample skips the run's first dump."""
+        sb = self.scoreboard
+        model = next((m for m in sb.retired + list(sb.models.values())
+                      if m.number == job["channel"] and m.gen == job["gen"]), None)
+        if model is None:
+            return None, []
+        low, high = job["window"]
+        dumps = model.dumps
+        firsts = [k + 1 for k, d in enumerate(dumps) if d.boundary_count > low
+                  and (k == 0 or dumps[k - 1].boundary_count <= high) and k + 1 < len(dumps)]
+        return dumps, firsts
+
+    def job_event_error(self, event, job):
+        """Why a BITSYNC or SECONDARY event matches no first dump that its window allows."""
+        seen = event.fields()
+        f = job["fields"]
+        dumps, firsts = self.job_candidates(job)
+        if dumps is None:
+            return None
+        if event.event_type == records.EV_BITSYNC and seen["status"] == bsync.ABORTED:
+            return None if seen["edge"] == 0 and event.words23 == 0 else "aborted with an edge"
+        if event.event_type == records.EV_SECONDARY and seen["status"] == bsync.ABORTED:
+            return None if not seen["applied"] else "aborted and applied"
+        wants = []
+        for first in firsts:
+            prompts = [int(d.sums[2][0]) for d in dumps[first:]]
+            if event.event_type == records.EV_BITSYNC:
+                result = bsync.bitsync(prompts, f["tint_ms"], f["periods_per_bit"], f["margin"],
+                                       f["min_sums"], f["max_sums"])
+                want = records.bitsync_event(job["channel"], result.status, result.edge,
+                                             dumps[first].seq, result.bits)
+            else:
+                if len(prompts) < f["periods"]:
+                    continue
+                phase, magnitude = bsync.secondary_search(prompts[:f["periods"]], job["chips"])
+                want = records.secondary_event(job["channel"], phase, bool(f["apply"]), magnitude,
+                                               dumps[first + f["periods"] - 1].boundary_count)
+            if want.key() == event.key():
+                return None
+            want = want.fields()
+            keys = [key for key in want if key != "signs"]
+            wants.append({key: want[key] for key in keys})
+        return (f"seen {dict((k, v) for k, v in seen.items() if k != 'signs')}, model {wants}, "
+                f"window {job['window']}, dumps (seq, start, short) "
+                f"{[(d.seq, d.start_count, d.short) for d in dumps[:4]]}")
+
+    def check_job_events(self):
+        """Contents of every BITSYNC and SECONDARY event against the model's result on the
+        channel model's dumps. Run the channel models past the events first."""
+        events = [e for e in self.phase_events()
+                  if e.event_type in (records.EV_BITSYNC, records.EV_SECONDARY)]
+        checked = 0
+        for event_type in (records.EV_BITSYNC, records.EV_SECONDARY):
+            jobs = [j for j in self.finished_jobs if ("chips" in j) == (event_type ==
+                                                                      records.EV_SECONDARY)]
+            for channel in sorted({j["channel"] for j in jobs}):
+                got = [e for e in events if e.event_type == event_type and e.channel == channel]
+                for event, job in zip(got, [j for j in jobs if j["channel"] == channel]):
+                    error = self.job_event_error(event, job)
+                    if error:
+                        self.fault(f"channel {channel} {event.name}: {error}")
+                    checked += 1
+        self.progress("%d BITSYNC and SECONDARY events against the model", checked)
 
     # Registers and interrupts
 
@@ -824,6 +994,8 @@ class RandomHostTraffic(AzTest):
             loss = await self.axil.read(regs.chan_loss(channel))
             counted += (loss & 0xFFFF) + (loss >> 16)
         counted += await self.axil.read(regs.ring_drop_count(regs.RING_DUMP))
+        counted += len(self.dumps.unwritten) - self.dump_failures_counted
+        self.dump_failures_counted = len(self.dumps.unwritten)
         self.lost_counted += counted
         missing = len(self.accounted)
         self.progress("%d dumps bit-exact, %d missing, %d counted lost or dropped, %d in flight, "
@@ -834,6 +1006,344 @@ class RandomHostTraffic(AzTest):
         if missing > self.lost_counted or ceiling is not None and self.lost_counted > ceiling:
             self.fault(f"{missing} dumps missing (and {flight} in flight) but {self.lost_counted} "
                        "counted as lost or dropped")
+
+    # Time base: epochs, measurements and PPS against the schedules that were accepted
+
+    def epoch_options(self, until=None):
+        """Epoch samples of the phase's schedules, each with its (number, certain) options. A
+        schedule that a later one replaces marks its epochs up to the replacement's dispatch, so
+        those in the replacement's window may or may not come (interface specification, EPOCH)."""
+        until = self.time_horizon if until is None else until
+        options = {}
+        for index, plan in enumerate(self.epoch_plans):
+            if not plan["period"]:
+                continue
+            after = self.epoch_plans[index + 1] if index + 1 < len(self.epoch_plans) else None
+            sample, number = plan["first"], 0
+            while sample < until:
+                if after is not None and sample > after["high"] + 1:
+                    break
+                certain = after is None or sample < after["low"]
+                options.setdefault(sample, []).append((number & 0xFFFF, certain))
+                sample += plan["period"]
+                number += 1
+        return options
+
+    def pps_options(self, until):
+        """PPS pulses of the phase's schedules as (sample, phase, width, certain, full width)."""
+        pulses = []
+        for index, plan in enumerate(self.pps_plans):
+            if plan["stop"]:
+                continue
+            after = self.pps_plans[index + 1] if index + 1 < len(self.pps_plans) else None
+            for sample in range(plan["first"], until, plan["period"]):
+                if after is not None and sample > after["high"] + 1:
+                    break
+                certain = after is None or sample < after["low"]
+                whole = after is None or sample + plan["width"] < after["low"]
+                pulses.append((sample, plan["phase"], plan["width"], certain, whole))
+        return pulses
+
+    async def watch_pps(self, name, kind):
+        signal = getattr(self.dut, name)
+        while True:
+            await signal.value_change
+            self.pps_edges.append((int(signal.value), kind))
+
+    async def quiet_push(self, cmd):
+        """Push one command with the dispatcher idle and wait until it has run."""
+        before = await self.sample_count()
+        await self.axil.push_ok(cmd)
+        number = self.next_number
+        self.next_number = (self.next_number + 1) & 0xFFFF
+        self.phase_numbers.add(number)
+        await self.axil.wait_dispatcher_idle(timeout_cycles=20_000, poll=8)
+        after = await self.sample_count()
+        return dict(number=number, cmd=cmd, info=dict(kind="quiet"), t_push=before, t_idle=after)
+
+    async def quiet_time_commands(self):
+        """An epoch and a PPS schedule a few samples ahead, so that their edges meet the quiet
+        stops and updates and fall all through the run."""
+        rng = self.rng
+        first = await self.sample_count() + QUIET_TIME_LEAD
+        pushes = [await self.quiet_push(commands.epoch(rng.choice((29, 53, 97)), first))]
+        first = await self.sample_count() + QUIET_TIME_LEAD + rng.randrange(40)
+        pushes.append(await self.quiet_push(commands.pps(
+            first, phase=rng.randrange(13), period=rng.choice((0, 47, 113)),
+            width=rng.randrange(1, 40))))
+        return pushes
+
+    async def quiet_jobs(self):
+        """A short bit sync and a secondary search on running channels, whose first dumps the
+        narrow dispatch window fixes."""
+        rng = self.rng
+        running = [c for c in CHANNELS if self.block.channels[c].active]
+        if not running:
+            return []
+        sums = rng.choice((1, 2))
+        pushes = [await self.quiet_push(commands.bitsync(
+            rng.choice(running), tint_ms=1, periods_per_bit=rng.choice((2, 5, 20)), margin=0.0,
+            min_sums=sums, max_sums=sums))]
+        if rng.random() < 0.5:
+            pushes.append(await self.quiet_push(commands.secondary_search(rng.choice(running),
+                                                                          rng.choice((1, 2)))))
+        return pushes
+
+    async def stop_time_base(self):
+        return [await self.quiet_push(commands.epoch(0, 0)),
+                await self.quiet_push(commands.pps_stop())]
+
+    async def check_time_base(self):
+        now = await self.sample_count()
+        options = self.epoch_options()
+        seen = [(e.sample_count, e.word1 & 0xFFFF) for e in self.phase_events()
+                if e.event_type == records.EV_EPOCH]
+        counts = [count for count, _ in seen]
+        if len(set(counts)) != len(counts):
+            self.fault(f"EPOCH events repeat a sample: {counts}")
+        for count, number in seen:
+            if number not in [n for n, _ in options.get(count, [])]:
+                self.fault(f"EPOCH event {number} at sample {count}, schedules give "
+                           f"{options.get(count)}")
+        marked = {c for c, choices in options.items() if any(sure for _, sure in choices)}
+        self.missing_epochs = len(marked - set(counts))
+        if counts:
+            latched = await self.axil.read64(regs.EPOCH_COUNT_LO)
+            if latched != max(counts):
+                self.fault(f"EPOCH_COUNT {latched} after the last epoch at {max(counts)}")
+
+        # PPS edges to the core cycle from the slot start of their sample
+        delay = frontend.slot_start_edges(self.harness.phase_ps)
+        expected = {}
+        for sample, phase, width, certain, whole in self.pps_options(now):
+            cycle = self.harness.fe_edge_cycle(self.harness.sample_edge(sample)) + delay + phase + 1
+            expected[cycle] = (sample, width, certain, whole)
+        edges = sorted(self.pps_edges[self.pps_base:])
+        rises = [c for c, kind in edges if kind == "rise"]
+        falls = [c for c, kind in edges if kind == "fall"]
+        for rise in rises:
+            pulse = expected.get(rise)
+            if pulse is None:
+                self.fault(f"PPS rose at core cycle {rise}, which no schedule places")
+                continue
+            sample, width, _, whole = pulse
+            fall = next((c for c in falls if c > rise), None)
+            high = None if fall is None else fall - rise
+            full = width * regs.FE_RATIO
+            if high is None or high > full or whole and high != full:
+                self.fault(f"PPS pulse of sample {sample} high for {high} cycles, width {width}")
+        missed = [p[0] for c, p in expected.items() if p[2] and c not in rises]
+        if missed:
+            self.fault(f"PPS pulses of samples {missed[:4]} never rose")
+        if int(self.dut.pps.value):
+            self.fault("pps_o high after the stop")
+        if any(rise > self.traffic_end for rise in rises):
+            status = await self.axil.read(regs.IRQ_STATUS)
+            if not status >> regs.IRQ_PPS & 1:
+                self.fault(f"IRQ_STATUS 0x{status:x} without the PPS bit after an edge")
+        self.progress("%d epochs and %d PPS pulses as the schedules give (%d and %d certain), "
+                      "%d epoch events missing", len(seen), len(rises), len(marked),
+                      sum(1 for p in expected.values() if p[2]), self.missing_epochs)
+
+    # The model can have run past a stop's last sample before the stop was known, so the
+    # window's end is included
+    def stopped_between(self, channel, gen, sample):
+        return [high for c, g, low, high in self.stop_windows
+                if c == channel and g == gen and low <= sample <= high]
+
+    async def check_measurements(self):
+        """Every measurement record against the channel models at the schedules' epochs. One
+        in a stop's window may be missing, and a retired run's are not compared."""
+        meas = self.rings[regs.RING_MEAS]
+        seen = meas.records[self.meas_base:]
+        options = self.epoch_options()
+        pool = []
+        required = 0
+        sb = self.scoreboard
+        for model in sb.retired + list(sb.models.values()):
+            for m in model.measurements:
+                choices = options.get(m.count)
+                if not choices:
+                    continue
+                stopping = self.stopped_between(model.number, model.gen, m.count)
+                for number, certain in choices:
+                    m.epoch_number = number
+                    key = records.MeasRecord.from_measurement(m).key()
+                    need = certain and len(choices) == 1 and not stopping
+                    pool.append([key, need, m.count])
+                    required += need
+        unmatched = []
+        for record in seen:
+            match = next((entry for entry in pool if entry[0] == record.key()), None)
+            if match is not None:
+                pool.remove(match)
+            elif not any(high >= 1 << 62 for c, g, _, high in self.stop_windows
+                         if c == record.channel and g == record.gen):
+                unmatched.append(record.key())
+        if unmatched:
+            self.fault(f"{len(unmatched)} measurement records unlike the model, first "
+                       f"{unmatched[0]}")
+        missing = [(key[:3], count) for key, need, count in pool if need]
+        lost = await self.axil.read(regs.MEAS_LOST_COUNT)
+        failed = len(meas.unwritten) - self.unwritten_base[regs.RING_MEAS]
+        if len(missing) > lost + failed:
+            self.fault(f"{len(missing)} measurements missing with {lost} lost and {failed} failed "
+                       f"ring writes: (channel, generation, number) and sample {missing[:4]}")
+            for (channel, gen, number), count in missing[:4]:
+                model = next(m for m in sb.retired + list(sb.models.values())
+                             if m.number == channel and m.gen == gen)
+                self.progress("channel %d generation %d started at %d, stop windows %s, "
+                              "numbers seen %s", channel, gen, model.start_count,
+                              [w for w in self.stop_windows if w[0] == channel],
+                              [r.epoch_number for r in seen if r.channel == channel])
+        self.progress("%d measurement records as the model, %d required, %d missing", len(seen),
+                      required, len(missing))
+
+    # Ring full, ring write errors, coalescing timeout and the events ring disabled
+
+    async def start_ring_errors(self, disable):
+        """Fail the header beat of one slot of the dump or measurement ring for the phase."""
+        rng = self.rng
+        self.fail_base = [await self.axil.read(ring.reg(regs.RING_FAIL_COUNT))
+                          for ring in self.rings]
+        self.unwritten_base = [len(ring.unwritten) for ring in self.rings]
+        ring_number = rng.choice(ERROR_RINGS)
+        if ring_number == disable:
+            ring_number = regs.RING_MEAS
+        self.error_resp = rng.choice((AxiResp.SLVERR, AxiResp.DECERR))
+        ring = self.rings[ring_number]
+        slot = (await ring.read_write_index() + rng.randrange(1, 4)) % (1 << ring.size_log2)
+        self.mem.error_region(ring.slot_address(slot), ring.slot_address(slot) + 8,
+                              self.error_resp)
+        self.progress("ring %d slot %d answers %s", ring_number, slot, self.error_resp.name)
+
+    async def check_ring_events(self, held_full, hold_start, hold_end):
+        events = self.phase_events()
+        for ring_number, full in held_full.items():
+            raised = [e.sample_count for e in events if e.event_type == records.EV_RING_FULL
+                      and e.fields()["ring"] == ring_number
+                      and hold_start <= e.sample_count <= hold_end]
+            if len(raised) > 1 or full and not raised:
+                self.fault(f"RING_FULL events of held ring {ring_number} at {raised}, seen full "
+                           f"{full}")
+            self.progress("held ring %d seen full %s, RING_FULL raised at samples %s",
+                          ring_number, full, raised)
+
+        # Every unwritten record is a counted failure, and each one's RING_ERROR is delivered
+        # or counted as a lost event
+        lost_events = await self.axil.read(regs.EVENTS_LOST_COUNT)
+        err = await self.axil.read(regs.ERR_STATUS)
+        unreported = 0
+        for ring in self.rings:
+            r = ring.ring
+            failed = ring.unwritten[self.unwritten_base[r]:]
+            fails = await self.axil.read(ring.reg(regs.RING_FAIL_COUNT)) - self.fail_base[r]
+            if fails != len(failed):
+                self.fault(f"ring {r}: RING_FAIL_COUNT grew by {fails}, {len(failed)} records "
+                           "unwritten")
+            if failed:
+                last = await self.axil.read(ring.reg(regs.RING_LAST_FAIL))
+                if last != failed[-1]:
+                    self.fault(f"ring {r}: RING_LAST_FAIL {last}, last unwritten {failed[-1]}")
+            if bool(err >> (regs.ERR_RING_WRITE + r) & 1) != bool(failed):
+                self.fault(f"ERR_STATUS 0x{err:x} with {len(failed)} failures of ring {r}")
+            reported = [e.fields() for e in events if e.event_type == records.EV_RING_ERROR
+                        and e.fields()["ring"] == r]
+            indexes = [f["index"] for f in reported]
+            if r == regs.RING_EVENT:
+                if reported:
+                    self.fault(f"RING_ERROR events for the events ring: {indexes}")
+                continue
+            if len(set(indexes)) != len(indexes) or not set(indexes) <= set(failed):
+                self.fault(f"ring {r}: RING_ERROR for records {indexes}, unwritten {failed}")
+            want = self.error_resp == AxiResp.DECERR
+            if any(f["decerr"] != want for f in reported):
+                self.fault(f"ring {r}: RING_ERROR flags {reported} for {self.error_resp.name}")
+            unreported += len(failed) - len(set(indexes) & set(failed))
+            if failed:
+                self.progress("ring %d: records %s unwritten, counted and reported %s", r,
+                              failed, indexes)
+        if unreported + self.missing_epochs > lost_events:
+            self.fault(f"{unreported} RING_ERROR and {self.missing_epochs} EPOCH events missing, "
+                       f"EVENTS_LOST_COUNT {lost_events}")
+
+    async def check_coalescing_timeout(self):
+        """The events ring's bit set by its timeout alone, with a threshold it never reaches."""
+        units = self.rng.choice((1, 2, 4))
+        ring = self.events
+        await self.axil.write_ok(ring.reg(regs.RING_COALESCE), 1)
+        await self.quiet_push(commands.Command(0xEE))
+        await self.events.drain()
+        await self.axil.write_ok(ring.reg(regs.RING_COALESCE), units << 16 | 0xFFFF)
+        await self.axil.write_ok(regs.IRQ_STATUS, 1 << regs.RING_EVENT)
+        index = await ring.read_write_index()
+        await self.axil.push_ok(commands.Command(0xEE))
+        self.phase_numbers.add(self.next_number)
+        self.next_number = (self.next_number + 1) & 0xFFFF
+        pushed = int(self.dut.core_cycles.value)
+        while await ring.read_write_index() == index:
+            if int(self.dut.core_cycles.value) - pushed > 20_000:
+                self.fault("the rejection for the coalescing timeout was never published")
+                return
+            await ClockCycles(self.dut.core_clk, 8)
+        published = int(self.dut.core_cycles.value)
+        limit = units * 256 + TIMEOUT_LATE
+        while not await self.axil.read(regs.IRQ_STATUS) >> regs.RING_EVENT & 1:
+            if int(self.dut.core_cycles.value) - published > limit:
+                break
+            await ClockCycles(self.dut.core_clk, 8)
+        waited = int(self.dut.core_cycles.value) - published
+        if not units * 256 - TIMEOUT_EARLY <= waited <= limit:
+            self.fault(f"events ring bit set {waited} cycles after its record, timeout "
+                       f"{units * 256}")
+        self.progress("coalescing timeout of %d cycles set the bit after %d", units * 256, waited)
+        await self.axil.write_ok(ring.reg(regs.RING_COALESCE), 1)
+        self.coalesce[regs.RING_EVENT] = 1
+        await self.events.drain()
+
+    async def disable_events_ring(self):
+        """Disable the events ring while rejected commands raise events: they are dropped and
+        counted, the ring raises no event of its own, and it starts again from index 0."""
+        ring = self.events
+        await ring.drain()
+        dropped = await self.axil.read(regs.ring_drop_count(regs.RING_EVENT))
+        if dropped:
+            self.fault(f"events ring RING_DROP_COUNT {dropped} before its disable")
+        kept = await ring.read_write_index()
+        await self.axil.write_ok(ring.reg(regs.RING_CTRL), ring.size_log2 << 1)
+        ring.enabled = False
+        await self.axil.write_ok(regs.IRQ_STATUS, 1 << regs.RING_EVENT)
+        await self.axil.read(regs.CMD_REJECT_COUNT)
+        count = self.rng.randrange(1, 6)
+        for _ in range(count):
+            await self.quiet_push(commands.Command(0xEE))
+        checks = ((regs.ring_drop_count(regs.RING_EVENT), count), (regs.CMD_REJECT_COUNT, count),
+                  (ring.reg(regs.RING_WRITE_INDEX), kept))
+        for address, want in checks:
+            seen = await self.axil.read(address)
+            if seen != want:
+                self.fault(f"0x{address:03x} reads {seen} with the events ring disabled, "
+                           f"expected {want}")
+        status = await self.axil.read(regs.STATUS)
+        irq_status = await self.axil.read(regs.IRQ_STATUS)
+        if status >> (8 + regs.RING_EVENT) & 1 or irq_status >> regs.RING_EVENT & 1:
+            self.fault(f"STATUS 0x{status:x}, IRQ_STATUS 0x{irq_status:x} with the events ring "
+                       "disabled")
+
+        # Enable again: the next event is record 0 and names the next command
+        await ring.setup(ring.base, ring.size_log2)
+        self.event_base = 0
+        number = self.next_number
+        await self.quiet_push(commands.Command(0xEE))
+        await ring.drain()
+        got = [(r.ring_seq, r.event_type, r.fields().get("number")) for r in ring.records]
+        if got != [(0, records.EV_CMD_REJECTED, number)]:
+            self.fault(f"events after enabling the ring again: {got}, expected the rejection "
+                       f"of command {number} as record 0")
+        rejects = await self.axil.read(regs.CMD_REJECT_COUNT)
+        if rejects != 1:
+            self.fault(f"CMD_REJECT_COUNT {rejects} after one rejection with the ring enabled")
+        self.progress("events ring disabled for %d rejections, dropped and counted", count)
 
     # Resets between phases
 
