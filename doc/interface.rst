@@ -131,6 +131,9 @@ between them is unknown. Each reset is synchronized into its own clock domain an
        first release after a core reset (at bring-up) therefore raises none. An acquisition job
        that is capturing, or waiting for its capture start, ends with status 2 (`Acquisition`_).
 
+Every output port holds a known value from the moment the reset of its clock domain is asserted,
+whatever state the logic held before.
+
 The first AXI4-Lite handshake after ``core_rst_ni`` rises can complete at the fifth core clock edge
 after the release (two edges synchronize the release, two more open the register port).
 ``awready``, ``wready`` and ``arready`` are low before that.
@@ -979,7 +982,8 @@ Starts bit synchronization on channel c in one of 32 bit-sync slots. ARG0 [6:0] 
 (0 for 1 ms, 1 for 3 ms), ARG0 [15:10] periods per bit minus one (default 19), ARG1 [15:0] margin in
 normalized squared-error units x 256, ARG2 [15:0] minimum sums, ARG2 [31:16] maximum sums. The
 channel must run with 1 ms dumps of one 1 ms code period each. The sums start with the first dump
-that starts after the sample count at which the dispatcher executes the command. Rejections:
+that starts after the sample count at which the dispatcher executes the command, and never with the
+first dump of a run (`Sums`_). Rejections:
 ``BAD_CHANNEL``, ``UNIT_ABSENT``, ``BAD_ARGUMENT`` (fewer than 2 or more than 20 periods per bit,
 3 ms sums with fewer than 3 periods per bit, a minimum of 0 or more than 480 sums, or a maximum
 below the minimum),
@@ -1101,8 +1105,8 @@ change that applies on it. The period count is the number of boundaries since ``
 including one that falls on the epoch sample itself but not sample ``S``. The integer carrier cycles
 count the wraps of ``cp`` since ``CHAN_START``, one up for each wrap with a positive rate and one down
 for each wrap with a negative rate, so together with ``cp`` they give the signed phase advance. All 104
-channels
-therefore latch on the same sample.
+channels therefore latch on the same sample. A channel latches only on epoch samples from its start
+sample S on, so an epoch before S gives it no measurement.
 
 Update tags and generations
 ===========================
@@ -2166,6 +2170,12 @@ sets ahead of the write index holds the ring full until it is corrected. ``RING_
 cleared only by a core reset, not by disabling the ring. Firmware consumes records and then writes the new
 read index.
 
+The dump ring takes a copy of every dump on its way from the correlator to the loop engine and the
+bit synchronizer. While the dump ring is full, each copy is dropped, counted in ``CHAN_LOSS`` [31:16]
+and ``ERR_STATUS[5]``, and the dump goes on. While the ring has room but its AXI writes are held,
+its queue fills and then holds the dump stream, so dumps wait in the slice dump FIFOs, and a dump
+that finds its FIFO full is lost and sets ``ERR_STATUS[4]``.
+
 The write index advances only after every beat of a record has been answered OKAY, or after it has
 failed. Responses return in order (one AXI ID), so indexes advance in record order. When the ring
 has a write-index copy, the new index is written as a 4-byte write at base + copy offset after the
@@ -2245,8 +2255,8 @@ Dump record (ring 0, 64 bytes)
      - [15:0] ring sequence, [23:16] type 0x01, [30:24] channel
    * - 1
      - [3:0] generation, [4] short, [5] long, [6] the dump before this one in the same run was
-       lost (0 in the first dump after ``CHAN_START``), [15:8] update tag, [23:16] periods in the
-       dump
+       lost in the correlator (0 in the first dump after ``CHAN_START``, and 0 for a lost ring copy
+       or a record whose write failed), [15:8] update tag, [23:16] periods in the dump
    * - 2
      - [15:0] channel dump sequence number (0 for the first dump after ``CHAN_START``, counting lost
        dumps too)
@@ -2357,10 +2367,12 @@ hold the sample count of the slot in which the event was raised, unless the type
      - [0] front-end reset, [1] FIFO empty at a slot, [2] FIFO full at a push
    * - 0x21
      - ``DUMP_LOST``
-     - [3:0] generation (raised when ``ERR_STATUS[4]`` goes from 0 to 1)
+     - [3:0] generation of the lost dump, whose channel the event carries (raised when
+       ``ERR_STATUS[4]`` goes from 0 to 1)
    * - 0x22
      - ``DUMP_COPY_LOST``
-     - [3:0] generation (raised when ``ERR_STATUS[5]`` goes from 0 to 1)
+     - [3:0] generation of the dump whose copy was lost, whose channel the event carries (raised
+       when ``ERR_STATUS[5]`` goes from 0 to 1)
    * - 0x23
      - ``RING_FULL``
      - [1:0] ring
