@@ -309,7 +309,15 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        replayed into the block model, which closes the loops on its own dumps. Every dump,
        measurement and ``LOCK`` event, and ``CHAN_STATUS`` read after C/N0 windows have ended,
        must equal the model's, and each commanded rate must hold in the measurements until the
-       loop's first write of the update's tag
+       loop's first write of the update's tag. ``LoopDisabledWhileTracking`` binds a set with the
+       loop enable clear to the steered channel at a boundary where its four-dump C/N0 window is
+       part full (one dump on seed 1), and three periods later an enabled set with FLL assist and
+       a code-lock threshold that no window reaches. Between the two, the measurements must hold
+       the rates of the last loop write, no window may end and ``CHAN_STATUS`` must keep its C/N0
+       and lock bits. The enabled set must write rates from its first dump and end the open
+       window with a ``LOCK`` event that clears code lock. The grid channel's loop is disabled by
+       an update that also commands a carrier rate, which must then hold with no ``LOCK`` event.
+       Every dump, measurement, ``LOCK`` event and ``CHAN_STATUS`` read must equal the model's
    * - ``test_top_secondary``
      - A second ``SECONDARY_SEARCH``, a ``SECONDARY_LOAD`` of the slot and an index past its length
        are refused from the accepted search with apply, while it runs, after its event and after

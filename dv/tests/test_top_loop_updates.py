@@ -47,10 +47,10 @@ def code_lock(window):
 
 
 def settings(channel, pll_bw, dll_bw, dump_ms=DUMP_MS, spacing=7, order=2, fll_bw=0.0,
-             pilot=False, window=4, phase_lock=0x80, lock=None, aiding=0.0):
+             pilot=False, window=4, phase_lock=0x80, lock=None, aiding=0.0, enable=True):
     words = loop.loop_coefficients(pll_bw, dll_bw, dump_ms, spacing=spacing, order=order,
                                    fll_bw=fll_bw)
-    return commands.chan_loop(channel, words, enable=True, third_order=order == 3, pilot=pilot,
+    return commands.chan_loop(channel, words, enable=enable, third_order=order == 3, pilot=pilot,
                               fll=bool(fll_bw), cn0_window=window, phase_lock=phase_lock,
                               code_lock=code_lock(window) if lock is None else lock,
                               aiding=loop.aiding_ratio(aiding))
@@ -73,18 +73,7 @@ class UpdatesWhileTracking(FullTest):
     player_index = LoopTest.player_index
 
     async def body(self):
-        rng = np.random.default_rng(self.seed)
-        band0 = frontend.signal(rng, PLAY_LENGTH, codes.code_chips(GRID_CODE),
-                                chip_rate=0.25 * FS, doppler_hz=DOPPLER[0], cn0_dbhz=CN0_DBHZ,
-                                secondary=SECONDARY)
-        band1 = frontend.signal(rng, PLAY_LENGTH, codes.code_chips(SHARED_CODE),
-                                chip_rate=0.25 * FS, doppler_hz=DOPPLER[1], cn0_dbhz=CN0_DBHZ,
-                                code_phase_chips=BAND1_CHIP_OFFSET)
-        await self.bring_up(samples=frontend.sample_words(*band0, *band1))
-        config = await self.axil.read(regs.CONFIG)
-        assert self.num_bands == 2 and config >> 3 & 1, \
-            f"CONFIG 0x{config:08x}: the test needs both bands and az_loop"
-        await self.load_secondary(SECONDARY_SLOT, SECONDARY)
+        await self.bring_up_signals()
         start = await self.start_channels()
 
         # Read the steered channel's status after its first window, then bind the pilot loop
@@ -193,6 +182,21 @@ class UpdatesWhileTracking(FullTest):
         for channel in (STEERED, GRID, PILOT):
             loss = await self.axil.read(regs.chan_loss(channel))
             assert loss == 0, f"channel {channel}: CHAN_LOSS 0x{loss:08x}"
+
+    async def bring_up_signals(self):
+        """Replay both bands' signals and load the grid channel's secondary code."""
+        rng = np.random.default_rng(self.seed)
+        band0 = frontend.signal(rng, PLAY_LENGTH, codes.code_chips(GRID_CODE),
+                                chip_rate=0.25 * FS, doppler_hz=DOPPLER[0], cn0_dbhz=CN0_DBHZ,
+                                secondary=SECONDARY)
+        band1 = frontend.signal(rng, PLAY_LENGTH, codes.code_chips(SHARED_CODE),
+                                chip_rate=0.25 * FS, doppler_hz=DOPPLER[1], cn0_dbhz=CN0_DBHZ,
+                                code_phase_chips=BAND1_CHIP_OFFSET)
+        await self.bring_up(samples=frontend.sample_words(*band0, *band1))
+        config = await self.axil.read(regs.CONFIG)
+        assert self.num_bands == 2 and config >> 3 & 1, \
+            f"CONFIG 0x{config:08x}: the test needs both bands and az_loop"
+        await self.load_secondary(SECONDARY_SLOT, SECONDARY)
 
     async def start_channels(self):
         """Start the three channels on their signals, bind the first settings of two, and
@@ -380,3 +384,95 @@ class UpdatesWhileTracking(FullTest):
             f"{rates.get(number + 1)}, commanded 0x{grid_carrier:08x}"
         self.progress("grid channel: update, short-cycle restart, secondary wrap and epoch %d "
                       "on sample %d", number, wrap_at)
+
+
+@pyuvm.test(timeout_time=1_000, timeout_unit="us")
+class LoopDisabledWhileTracking(UpdatesWhileTracking):
+    """A bind whose set has the loop enable clear stops the steered channel's running loop
+    inside a C/N0 window, and a later bind enables it again with a code-lock threshold that no
+    window reaches. While the loop is off, the channel keeps the rates of the last write, raises
+    no LOCK event and keeps its C/N0 and lock bits. The enabled set resumes from the kept filter
+    and completes the open window, whose end clears code lock. The grid channel's loop is
+    disabled by an update that also commands a carrier rate, which the loop's last write must
+    not overwrite. Every dump, measurement, LOCK event and CHAN_STATUS word must equal the block
+    model's."""
+
+    async def body(self):
+        await self.bring_up_signals()
+        start = await self.start_channels()
+        await self.wait_count(start + 5 * PERIOD)
+        await self.compare_status(STEERED)
+
+        # Disable the loop at a boundary whose closing dump leaves the window part full
+        state = self.loop_model.loops[STEERED]["state"]
+        window = state.settings.cn0_window
+        off_at = await self.push_in_period(
+            STEERED, [settings(STEERED, 15.0, 1.0, aiding=0.01, enable=False),
+                      commands.chan_update(STEERED, loop=True)],
+            accept=lambda model, boundary: (state.count + 1) % window != 0)
+        open_count = (state.count + 1) % window
+
+        # Disable the grid channel's loop with a carrier rate, which must hold from then on
+        grid_carrier = hz(GRID_STEP_HZ, 0)
+        grid_off = await self.push_in_period(
+            GRID, [settings(GRID, 100.0, 0.0, enable=False),
+                   commands.chan_update(GRID, carrier_rate=grid_carrier, loop=True)],
+            after=off_at)
+
+        # Read the held status, then enable the steered loop again
+        await self.wait_count(off_at + PERIOD)
+        await self.compare_status(STEERED)
+        on_at = await self.push_in_period(
+            STEERED, [settings(STEERED, 30.0, 2.0, fll_bw=50.0, window=window, lock=0xFF,
+                               aiding=0.01),
+                      commands.chan_update(STEERED, loop=True)],
+            after=off_at + 2 * PERIOD)
+        self.progress("steered loop off at %d with %d of %d window dumps, on again at %d; "
+                      "grid loop off with a carrier rate at %d", off_at, open_count, window,
+                      on_at, grid_off)
+
+        # Run until the window that the enabled set completes has ended
+        await self.wait_count(on_at + (window - open_count + 2) * PERIOD)
+        for channel in (STEERED, GRID):
+            await self.compare_status(channel)
+        now = await self.sample_count()
+        for ring in (self.dumps, self.rings[regs.RING_MEAS], self.events):
+            await ring.drain()
+        drained = await self.sample_count()
+        self.compare_loop_channels(now, drained)
+        rejected = self.loop_model.event_records({records.EV_CMD_REJECTED})
+        assert not rejected, f"the model rejected {[r.fields() for r in rejected]}"
+        self.check_quiet()
+        self.check_disabled(off_at, on_at, open_count, window)
+
+        # The grid channel keeps the commanded carrier rate and its code rate, with no window end
+        self.check_held(GRID, grid_off, carrier_rate=grid_carrier, code_rate=CODE_RATE,
+                        periods=(now - grid_off) // PERIOD)
+        locks = [e.sample_count for e in self.events_of(records.EV_LOCK)
+                 if e.channel == GRID and e.sample_count > grid_off]
+        assert not locks, f"grid channel: LOCK events at {locks} after its loop was disabled"
+
+    def check_disabled(self, off_at, on_at, open_count, window):
+        """The last rate write applies at the boundary after the disable, and the next one at the
+        boundary after the first dump of the enabled set closes. No window ends in between, and
+        the first one after ends on the dump that fills the open window."""
+        model = self.loop_model.channels[STEERED]
+        writes = [n for n, applying in model.applied if any(p.source == "loop" for p in applying)]
+        first_off = self.model_dump(STEERED, off_at).boundary_count
+        first_on = self.model_dump(STEERED, on_at).boundary_count
+        last = max(n for n in writes if n <= first_off)
+        resumed = min(n for n in writes if n > first_off)
+        expected = (first_off, self.model_dump(STEERED, first_on).boundary_count)
+        assert (last, resumed) == expected, \
+            f"loop writes at {last} and {resumed}, expected at {expected}"
+        held = {(m.carrier_rate, m.code_rate)
+                for m in self.measurements_between(STEERED, last, resumed)}
+        assert len(held) == 1, f"rates while the loop is off: {held}"
+        ends = [d.boundary_count for d in self.loop_model.dumps[STEERED]
+                if d.start_count >= on_at][window - open_count - 1]
+        locks = [(e.sample_count, e.word1) for e in self.events_of(records.EV_LOCK)
+                 if e.channel == STEERED and e.sample_count > off_at]
+        assert locks and locks[0][0] == ends and not locks[0][1] >> 1 & 1, \
+            f"LOCK events after the disable {locks}, expected code lock to clear at {ends}"
+        self.progress("steered channel held rates 0x%08x and 0x%08x from %d to %d, and its "
+                      "window ended at %d", *held.pop(), last, resumed, ends)
