@@ -426,7 +426,8 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        numbered one higher than the specification gives.
      - medium
      - The slot sequencer discards the marked sample and only realigns on its slot start.
-     - ``fe_full`` test_marked_sample_discarded; ``test_top_timing`` CoreClockPaused
+     - ``fe_full`` test_marked_sample_discarded; ``test_top_timing`` CoreClockPaused,
+       FullFifoValidSamples
    * - TR-5
      - A ``PPS`` command during a pulse, or one whose ``P`` already lies behind the count. The
        specification did not say whether the pulse is cut or whether such a ``P`` ever fires (it

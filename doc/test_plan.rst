@@ -229,7 +229,16 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        ``ERR_STATUS[2]``, the capture must end with status 3 and the search queued behind it with
        status 1, as the model gives. The samples are then numbered from the gap counter, the
        count's lag behind the front end and the PPS delay must show the sequencer realigned, and
-       the channels' dumps on both sides of the loss must equal the model's
+       the channels' dumps on both sides of the loss must equal the model's.
+       ``FullFifoValidSamples`` stops the core clock in the middle of a slot while valid samples
+       keep arriving, so the test knows the last sample popped from the slot delay that
+       ``PpsFeToSlot`` measures. The FIFO then holds the 16 samples after it, and the single
+       ``SAMPLE_DISCONTINUITY`` event must carry word 1 0x4 and the count of the sixteenth.
+       ``DISCONTINUITY_COUNT`` must read 1, ``SAMPLE_GAP_COUNT`` 0 and ``ERR_STATUS`` only bit 2.
+       ``IRQ_STATUS[4]`` and ``irq_o`` must stay set after a write of ``IRQ_STATUS[4]`` and clear
+       with ``ERR_STATUS[2]``. A PPS edge after the realignment gives the front-end edge of the
+       next numbered sample, and two channels' dumps across the loss must equal the model's with
+       that numbering
    * - ``test_top_reset``
      - Each reset alone in mid-traffic, with one ``SAMPLE_DISCONTINUITY`` event (word 1 0x1) for
        the front-end reset, and the first AXI4-Lite access after each reset at the fifth core clock

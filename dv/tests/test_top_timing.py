@@ -3,7 +3,7 @@
 
 import numpy as np
 import pyuvm
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 from env import regs
 from azmodel import acq, codes, commands, frontend, records
@@ -330,4 +330,133 @@ class CoreClockPaused(TimingTest):
             closes = [d.boundary_count for d in self.scoreboard.models[channel].dumps]
             assert any(c < before for c in closes) and any(c > now for c in closes), \
                 f"channel {channel} has no compared dump on both sides of the loss: {closes}"
+        self.progress("%d dumps bit-exact across the full FIFO", compared)
+
+
+@pyuvm.test(timeout_time=6_000, timeout_unit="us")
+class FullFifoValidSamples(TimingTest):
+    """The core clock stops mid-slot while valid samples keep arriving. The FIFO holds the 16
+    samples after the last one popped and refuses the rest. After the restart the sequencer pops
+    those 16, discards the sample that the FIFO took first after refusing, and raises one
+    SAMPLE_DISCONTINUITY with word 1 0x4 and the count of the sixteenth. ERR_STATUS shows the
+    discontinuity alone, IRQ_STATUS[4] follows it until the ERR_STATUS bit is cleared, and the
+    channels' dumps across the loss match the model, with the samples after the realignment
+    numbered from the PPS edge that FE_TO_SLOT places."""
+
+    async def body(self):
+        await self.bring_up()
+        band1 = 1 if self.num_bands > 1 else 0
+        h = self.harness
+        fe_to_slot, _, _ = await self.pps_delay(2)
+
+        # Start a channel on each band, one with dumps of three short periods
+        now = await self.sample_count()
+        start = now + CHANNEL_LEAD
+        await self.start_channel(CHANNELS[0], SHORT_CODE, start, code_rate=FAST_RATE,
+                                 carrier_rate=0x0123_4567, dump_periods=3)
+        await self.start_channel(CHANNELS[1], GOLD_127, start + 17, band=band1,
+                                 code_rate=CHIP_RATE, chip=100, fraction=0x8000_0000,
+                                 carrier_rate=-0x0234_5678 & 0xFFFF_FFFF, spacing=7)
+        await self.wait_count(start + 600)
+
+        # Clear the counters and status bits that the check reads, and enable the error interrupt
+        await self.axil.read(regs.DISCONTINUITY_COUNT)
+        await self.axil.read(regs.SAMPLE_GAP_COUNT)
+        await self.axil.write_ok(regs.ERR_STATUS, 0xFFFF_FFFF)
+        await self.axil.write_ok(regs.IRQ_STATUS, 0xFFFF_FFFF)
+        await self.axil.write_ok(regs.IRQ_ENABLE, 1 << regs.IRQ_ERROR)
+        await self.events.drain()
+        seen = len(self.events.records)
+        assert not int(self.dut.irq.value), "irq_o high before the pause"
+
+        # Stop the core clock in the middle of a slot, so that the last sample popped is known
+        await RisingEdge(self.dut.fe_clk)
+        await ClockCycles(self.dut.core_clk, 8)
+        edges = int(self.dut.fe_edges.value)
+        edge_cycle = int(self.dut.fe_edge_cycle.value)
+        await h.pause_core_clock(PAUSE_FE_PERIODS)
+        stop_cycle = int(self.dut.core_cycles.value)
+        stopped_edges = int(self.dut.fe_edges.value) - edges
+
+        offset = stop_cycle - edge_cycle - fe_to_slot
+        last_popped = edges - h.sample_zero_edge + offset // regs.FE_RATIO
+        into_slot = offset % regs.FE_RATIO
+        assert 2 <= into_slot <= regs.FE_RATIO - 3, \
+            f"the core clock stopped {into_slot} cycles into the slot of sample {last_popped}"
+        held = h.sample_edge(last_popped) + FIFO_DEPTH
+        refused = edges + stopped_edges - held
+        self.progress("core clock stopped %d cycles into the slot of sample %d for %d front-end "
+                      "edges, so at least %d pushes found the FIFO full", into_slot, last_popped,
+                      stopped_edges, refused)
+        assert refused > 0, f"only {refused} pushes refused, the FIFO never filled"
+
+        # One event with the FIFO-full bit and the count of the sixteenth sample held
+        await self.wait_event(lambda r: r.event_type == records.EV_SAMPLE_DISCONTINUITY
+                              and r.index >= seen)
+        await self.wait_samples(AFTER_CUT_SAMPLES)
+        await self.events.drain()
+        cuts = [(r.word1, r.sample_count) for r in self.events.records[seen:]
+                if r.event_type == records.EV_SAMPLE_DISCONTINUITY]
+        last_held = last_popped + FIFO_DEPTH
+        assert cuts == [(0x4, last_held)], \
+            f"SAMPLE_DISCONTINUITY events (word 1, count) {cuts}, expected [(0x4, {last_held})]"
+        count = await self.axil.read(regs.DISCONTINUITY_COUNT)
+        gaps = await self.axil.read(regs.SAMPLE_GAP_COUNT)
+        assert (count, gaps) == (1, 0), \
+            f"DISCONTINUITY_COUNT {count} and SAMPLE_GAP_COUNT {gaps}, expected 1 and 0"
+
+        # The error bit alone, with IRQ_STATUS[4] cleared only through ERR_STATUS
+        err = await self.axil.read(regs.ERR_STATUS)
+        assert err == 1 << regs.ERR_DISCONTINUITY, \
+            f"ERR_STATUS 0x{err:x}, expected 0x{1 << regs.ERR_DISCONTINUITY:x}"
+        await self.axil.write_ok(regs.IRQ_STATUS, 1 << regs.IRQ_ERROR)
+        irq_status = await self.axil.read(regs.IRQ_STATUS)
+        assert irq_status >> regs.IRQ_ERROR & 1 and int(self.dut.irq.value), \
+            f"IRQ_STATUS 0x{irq_status:x}, irq_o {int(self.dut.irq.value)} after a write of " \
+            "IRQ_STATUS[4] with ERR_STATUS[2] still set"
+        await self.axil.write_ok(regs.ERR_STATUS, 1 << regs.ERR_DISCONTINUITY)
+        await ClockCycles(self.dut.core_clk, 3)
+        err = await self.axil.read(regs.ERR_STATUS)
+        irq_status = await self.axil.read(regs.IRQ_STATUS)
+        assert err == 0 and not irq_status >> regs.IRQ_ERROR & 1 and not int(self.dut.irq.value), \
+            f"ERR_STATUS 0x{err:x}, IRQ_STATUS 0x{irq_status:x}, irq_o " \
+            f"{int(self.dut.irq.value)} after ERR_STATUS[2] was cleared"
+        status = await self.axil.read(regs.STATUS)
+        assert status & 1, f"STATUS 0x{status:x}: samples not flowing after the restart"
+        self.progress("one SAMPLE_DISCONTINUITY at sample %d, ERR_STATUS[2] alone, IRQ_STATUS[4] "
+                      "cleared through ERR_STATUS", last_held)
+
+        # Find the front-end edge of a sample after the realignment from its PPS edge
+        pps_phase = 7
+        sample = await self.sample_count() + 64
+        rises = int(self.dut.pps_rises.value)
+        await self.command(commands.pps(sample, pps_phase, 0, 2))
+        for _ in range(200):
+            await ClockCycles(self.dut.core_clk, regs.FE_RATIO)
+            if int(self.dut.pps_rises.value) > rises:
+                break
+        else:
+            raise AssertionError(f"no PPS edge for sample {sample}")
+        rise_edge_cycle = int(self.dut.pps_rise_cycle.value) - pps_phase - 1 - fe_to_slot
+        behind = int(self.dut.fe_edge_cycle.value) - rise_edge_cycle
+        assert behind % regs.FE_RATIO == 0, \
+            f"PPS of sample {sample} rose {behind} core cycles from a front-end edge, not a " \
+            "whole number of samples: the slot delay changed at the realignment"
+        zero_edge = int(self.dut.fe_edges.value) - behind // regs.FE_RATIO - sample
+        skipped = zero_edge - h.sample_zero_edge
+        assert skipped > refused, \
+            f"{skipped} samples dropped between counts {last_held} and {last_held + 1}, fewer " \
+            f"than the {refused} refused pushes and the marked sample"
+        h.segments.append(dict(h.segments[-1], first_count=last_held + 1, zero_edge=zero_edge))
+        self.progress("samples %d and %d lie %d front-end edges apart", last_held,
+                      last_held + 1, skipped + 1)
+
+        # The dumps across the loss match the model with that numbering
+        await self.wait_samples(AFTER_RECALIBRATION_SAMPLES)
+        upto = await self.sample_count()
+        compared = await self.check_dumps()
+        for channel in CHANNELS[:2]:
+            across = [d.boundary_count for d in self.scoreboard.models[channel].dumps
+                      if d.start_count <= last_held < d.boundary_count < upto]
+            assert across, f"channel {channel} has no compared dump across the loss"
         self.progress("%d dumps bit-exact across the full FIFO", compared)
