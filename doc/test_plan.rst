@@ -251,7 +251,16 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        ``ERR_STATUS[2]``, the capture must end with status 3 and the search queued behind it with
        status 1, as the model gives. The samples are then numbered from the gap counter, the
        count's lag behind the front end and the PPS delay must show the sequencer realigned, and
-       the channels' dumps on both sides of the loss must equal the model's
+       the channels' dumps on both sides of the loss must equal the model's.
+       ``FullFifoValidSamples`` stops the core clock in the middle of a slot while valid samples
+       keep arriving, so the test knows the last sample popped from the slot delay that
+       ``PpsFeToSlot`` measures. The FIFO then holds the 16 samples after it, and the single
+       ``SAMPLE_DISCONTINUITY`` event must carry word 1 0x4 and the count of the sixteenth.
+       ``DISCONTINUITY_COUNT`` must read 1, ``SAMPLE_GAP_COUNT`` 0 and ``ERR_STATUS`` only bit 2.
+       ``IRQ_STATUS[4]`` and ``irq_o`` must stay set after a write of ``IRQ_STATUS[4]`` and clear
+       with ``ERR_STATUS[2]``. A PPS edge after the realignment gives the front-end edge of the
+       next numbered sample, and two channels' dumps across the loss must equal the model's with
+       that numbering
    * - ``test_top_reset``
      - Each reset alone in mid-traffic, with one ``SAMPLE_DISCONTINUITY`` event (word 1 0x1) for
        the front-end reset, and the first AXI4-Lite access after each reset at the fifth core clock
@@ -331,7 +340,15 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        replayed into the block model, which closes the loops on its own dumps. Every dump,
        measurement and ``LOCK`` event, and ``CHAN_STATUS`` read after C/N0 windows have ended,
        must equal the model's, and each commanded rate must hold in the measurements until the
-       loop's first write of the update's tag
+       loop's first write of the update's tag. ``LoopDisabledWhileTracking`` binds a set with the
+       loop enable clear to the steered channel at a boundary where its four-dump C/N0 window is
+       part full (one dump on seed 1), and three periods later an enabled set with FLL assist and
+       a code-lock threshold that no window reaches. Between the two, the measurements must hold
+       the rates of the last loop write, no window may end and ``CHAN_STATUS`` must keep its C/N0
+       and lock bits. The enabled set must write rates from its first dump and end the open
+       window with a ``LOCK`` event that clears code lock. The grid channel's loop is disabled by
+       an update that also commands a carrier rate, which must then hold with no ``LOCK`` event.
+       Every dump, measurement, ``LOCK`` event and ``CHAN_STATUS`` read must equal the model's
    * - ``test_top_secondary``
      - A second ``SECONDARY_SEARCH``, a ``SECONDARY_LOAD`` of the slot and an index past its length
        are refused from the accepted search with apply, while it runs, after its event and after
