@@ -192,7 +192,8 @@ event of an empty slot carries the count of the last sample popped before it, th
 sample that the FIFO takes, and refused pushes in a row mark that one sample only, so they raise one
 event. The samples ahead of the marked one are popped as usual. The marked sample is discarded at its
 slot start, where the event is raised with the count of the last sample popped before it, and the
-FIFO is emptied behind it. This cannot happen with locked clocks and is reported, never hidden. It
+FIFO is emptied behind it. After the realignment, counting resumes with the first sample whose slot
+starts after it, and the samples between are lost uncounted. This cannot happen with locked clocks and is reported, never hidden. It
 also ends an acquisition job whose capture it meets, with status 3 (`Snapshot capture`_).
 
 Sample numbering
@@ -1908,6 +1909,10 @@ C/N0 window
 Each processed dump adds its prompt to the channel's window. The window length M is the C/N0 window
 of the active set (0 acts as 1). A settings change does not restart the window, and the window ends
 at the dump that brings its count to M or more.
+
+While the active set has the loop enable clear, no dump is processed, so no window ends, the C/N0
+output and both lock bits keep their values, no ``LOCK`` event is raised, and the open window keeps
+its sums for the next enabled set.
 
 The prompt is scaled to 16 bits by a shift sh that is fixed for the whole window. With b(x) the
 bit length of the magnitude of x (0 for x = 0), B is the larger of b(I_P) and b(Q_P). At the
