@@ -510,3 +510,30 @@ def test_loop_reseeded_by_rate_updates():
     assert not any(d.tag == 4 for d in dumps)
     print(f"reseeds at {first}, {second} and {third}, {len(seen)} loop writes as the reference, "
           f"carrier {loop._signed(want)} from {carrier} two periods after the first")
+
+
+def test_dump_lost_event_on_rise():
+    """DUMP_LOST is raised only where ERR_STATUS[4] goes from 0 to 1"""
+    rng = np.random.default_rng(26)
+    block = Block(memory=Memory())
+    for ch in (9, 10):
+        block.command(0, commands.chan_code(ch, GOLD31))
+        block.command(0, commands.chan_start(ch, 0, 0, QUARTER, 0, 0, 600))
+
+    # Dump k of either channel closes at 724 + 124 k, so dump 2 is lost on both at 972
+    for ch, seq in [(10, 2), (9, 2), (9, 3), (10, 8), (9, 12)]:
+        block.lose_dump(ch, 1, seq)
+    i, q = frontend.noise(rng, 2400)
+    block.run(i[:1500], q[:1500])
+    first = [e.key() for e in block.event_records({records.EV_DUMP_LOST})]
+    assert first == [records.dump_lost(9, 1, 972).key()], first
+    assert block.register(0x018) >> 4 & 1
+
+    # A clear lets the next loss raise again, and the one after it finds the bit set
+    block.clear_errors(1 << 4)
+    assert block.register(0x018) == 0
+    block.run(i[1500:], q[1500:])
+    events = [e.key() for e in block.event_records({records.EV_DUMP_LOST})]
+    assert events == first + [records.dump_lost(10, 1, 1716).key()], events
+    assert block.register(0x018) >> 4 & 1
+    print(f"{len(events)} DUMP_LOST events from 5 lost dumps and one clear")

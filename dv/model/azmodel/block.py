@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import bsync, codes, commands, loop, records
+from . import bsync, codes, commands, errors, loop, records
 from .channel import Channel
 from .commands import (OP_ACQ, OP_BITSYNC, OP_CHAN_CODE, OP_CHAN_LOOP, OP_CHAN_START,
                        OP_CHAN_STOP, OP_CHAN_UPDATE, OP_CODE_LOAD, OP_EPOCH,
@@ -189,6 +189,9 @@ class Block:
     def lose_dump(self, ch, gen, seq):
         self.lost.add((ch, gen & 0xF, seq & 0xFFFF))
 
+    def clear_errors(self, bits):
+        self.err_status, _ = errors.next_status(self.err_status, 0, bits)
+
     # Sample side
 
     def run(self, i0, q0, i1=None, q1=None, valid=None):
@@ -236,6 +239,7 @@ class Block:
         epochs = self._epochs(a, b)
         numbers = dict(epochs)
         counts = [e for e, _ in epochs]
+        losses = []
         for ch, channel in enumerate(self.channels):
             if not channel.active:
                 continue
@@ -243,26 +247,36 @@ class Block:
             callback = self._dump_callback(ch) if self._follows(ch) else None
             dumps, meas = channel.run(i[a - base : b - base], q[a - base : b - base], a,
                                       epochs=counts, on_dump=callback)
-            dumps = self._deliver(ch, dumps)
+            dumps = self._deliver(ch, dumps, losses)
             self.dumps[ch] += dumps
             for m in meas:
                 m.epoch_number = numbers[m.count] & 0xFFFF
                 self.measurements[ch].append(m)
+        for count, ch, gen in sorted(losses):
+            self._dump_lost(ch, gen, count)
         for e, number in epochs:
             self.events.append(records.epoch_event(number, e))
 
     # Mark the dump after a lost one and keep lost dumps from every consumer
-    def _deliver(self, ch, dumps):
+    def _deliver(self, ch, dumps, losses):
         delivered = []
         for dump in dumps:
             if (ch, dump.gen, dump.seq) in self.lost:
                 self.lost_pending.add(ch)
+                losses.append((dump.boundary_count, ch, dump.gen))
                 continue
             if ch in self.lost_pending:
                 dump.lost_before = True
                 self.lost_pending.discard(ch)
             delivered.append(dump)
         return delivered
+
+    # Raise DUMP_LOST only on the loss that sets ERR_STATUS[4]. Of two losses on one sample the
+    # model names the lower channel, where the correlator may name either.
+    def _dump_lost(self, ch, gen, count):
+        self.err_status, rose = errors.next_status(self.err_status, 1 << errors.ERR_DUMP_LOST)
+        if rose:
+            self.events.append(records.dump_lost(ch, gen, count))
 
     def _follows(self, ch):
         job = self.secondary_job

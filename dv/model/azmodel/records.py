@@ -269,6 +269,10 @@ def late_start(channel, gen, number, count=0, ring_seq=0):
                        (gen & 0xF) | ((number & 0xFFFF) << 16), count)
 
 
+def dump_lost(channel, gen, count=0, ring_seq=0):
+    return EventRecord(ring_seq, EV_DUMP_LOST, channel, gen & 0xF, count)
+
+
 def epoch_event(number, count, ring_seq=0):
     return EventRecord(ring_seq, EV_EPOCH, 0, number & M32, count)
 
