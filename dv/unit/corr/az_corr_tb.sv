@@ -49,6 +49,7 @@ module az_corr_tb
     output logic [CHANNELS*$bits(chan_status_t)-1:0] chan_status_o,
     output logic                                     loss_valid_o,
     output logic [                $bits(loss_t)-1:0] loss_o,
+    input  logic                                     dump_lost_status_i,
     output logic                                     ev_valid_o,
     output logic [               $bits(event_t)-1:0] ev_o,
     input  logic                                     ev_ready_i,

@@ -12,6 +12,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from azmodel.channel import Channel  # noqa: E402
+from azmodel.errors import ERR_DUMP_LOST, next_status  # noqa: E402
 
 SLOT = 13
 OP_START, OP_STOP, OP_UPDATE = 0, 1, 2
@@ -124,7 +125,14 @@ class Bench:
         self.branch = {"loop": [], "bsync": [], "ring": []}
         self.meas = []
         self.losses = []
+        self.loss_cycles = []
         self.events = []
+        self.err_status = 0
+        self.err_clears = set()
+        self.clear_on_loss = 0
+        self.clears_met = 0
+        self.rises = []
+        self.slot_count = 0
         self.late_pulses = 0
         self.runs = {}
         self.refills = 0
@@ -145,7 +153,7 @@ class Bench:
         for name in ("token_valid_i", "chan_cmd_valid_i", "rate_write_valid_i", "sec_phase_valid_i",
                      "refill_req_ready_i", "refill_rsp_valid_i", "sec_req_ready_i", "sec_rsp_valid_i",
                      "loop_dump_ready_i", "bsync_dump_ready_i", "ring_dump_ready_i", "meas_ready_i",
-                     "refill_max_clear_i"):
+                     "refill_max_clear_i", "dump_lost_status_i"):
             getattr(dut, name).value = 0
         for name in ("token_i", "epoch_number_i", "chan_cmd_i", "chan_cmd_number_i", "rate_write_i",
                      "sec_phase_i", "refill_rsp_i", "sec_rsp_i"):
@@ -225,6 +233,10 @@ class Bench:
             run.events.append(("rate", count, (carrier_rate, code_rate)))
         word = RATE.pack(channel=channel, gen=gen, carrier_rate=carrier_rate, code_rate=code_rate)
         self.at(count - 1, lambda: self.rate_queue.append(word))
+
+    def clear_dump_lost(self, count):
+        """Let firmware's W1C write of ERR_STATUS[4] land in the first cycle of a slot."""
+        self.at(count, lambda: self.err_clears.add(self.cycle))
 
     def phase_write(self, channel, count, sec_index):
         run = self.runs[channel][-1]
@@ -339,10 +351,12 @@ class Bench:
                 if epoch:
                     epoch_number += 1
                 token = 1
+                self.slot_count = self.count
                 self.count += 1
             elif self.count >= end_count and drain is None:
                 drain = self.cycle + cycles_after
             dut.token_valid_i.value = token
+            dut.dump_lost_status_i.value = self.err_status >> ERR_DUMP_LOST & 1
 
             for action in self.cycle_actions.pop(self.cycle, []):
                 action()
@@ -402,8 +416,7 @@ class Bench:
                     self.branch[name].append(int(dut.dump_o.value))
             if ready["meas"] and dut.meas_valid_o.value:
                 self.meas.append(MEAS.unpack(int(dut.meas_o.value)))
-            if dut.loss_valid_o.value:
-                self.losses.append(LOSS.unpack(int(dut.loss_o.value)))
+            self._err_status(dut)
             if dut.ev_valid_o.value:
                 self.events.append(EVENT.unpack(int(dut.ev_o.value)))
             if dut.late_start_o.value:
@@ -414,6 +427,24 @@ class Bench:
                               f"{len(self.branch['loop'])} dumps")
             if drain is not None and self.cycle >= drain:
                 break
+
+    def _err_status(self, dut):
+        """Collect the loss pulse and update ERR_STATUS[4] as the registers do."""
+        loss = None
+        if dut.loss_valid_o.value:
+            loss = LOSS.unpack(int(dut.loss_o.value))
+            self.losses.append(loss)
+            self.loss_cycles.append(self.cycle)
+        dump_loss = loss is not None and loss["kind"] == LOSS_DUMP
+        clear = self.cycle in self.err_clears
+        if dump_loss and self.clear_on_loss and self.err_status >> ERR_DUMP_LOST & 1:
+            self.clear_on_loss -= 1
+            self.clears_met += 1
+            clear = True
+        self.err_status, rose = next_status(self.err_status, int(dump_loss) << ERR_DUMP_LOST,
+                                            int(clear) << ERR_DUMP_LOST)
+        if rose:
+            self.rises.append((self.cycle, loss, self.slot_count))
 
     def status(self, channel):
         word = int(self.dut.chan_status_o.value)

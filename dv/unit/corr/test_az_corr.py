@@ -538,3 +538,45 @@ async def test_update_meets_apply(dut):
         assert [d["tag"] for d in got if d["seq"] > 0][-1] == 2
         assert bench.status(c)["tag"] == 2
     assert not bench.events
+
+
+@cocotb.test()
+async def test_dump_lost_event(dut):
+    """DUMP_LOST is raised exactly when ERR_STATUS[4] goes from 0 to 1: once for two losses in
+    consecutive cycles, again after each clear, never for a loss that meets a clear or finds the
+    bit set"""
+    bench = make_bench(dut, 24, 3000)
+    await bench.reset()
+    slices, contexts = slice_shape(dut)
+    chips = m_sequence(5, [3])
+
+    # Give channels of one context index in different slices the same boundaries, so that both
+    # slices lose a dump in one cycle and the loss merge reports them in consecutive cycles
+    for c in channel_list(bench):
+        bench.start(c, chips, 60 + 40 * (c % contexts), code_rate=RATE, band=0)
+    bench.hold["loop"] = 10**9
+
+    # Clear ERR_STATUS[4] between losses and once in the cycle of a loss
+    for count in (1200, 1600, 2400):
+        bench.clear_dump_lost(count)
+    bench.at(2000, lambda: setattr(bench, "clear_on_loss", 1))
+    await bench.run()
+
+    lost = [e for e in bench.events if e["event_type"] == EV_DUMP_LOST]
+    dut._log.info(f"{len(bench.loss_cycles)} dump losses, {len(bench.rises)} rises of "
+                  f"ERR_STATUS[4], {len(lost)} DUMP_LOST events")
+    assert bench.clears_met == 1, "no clear met a loss"
+    assert len(bench.rises) == 4, f"ERR_STATUS[4] rose {len(bench.rises)} times"
+    assert len(lost) == len(bench.rises), \
+        f"{len(lost)} DUMP_LOST events for {len(bench.rises)} rises of ERR_STATUS[4]"
+    for event, (cycle, loss, count) in zip(lost, bench.rises):
+        want = dict(channel=loss["channel"], gen=loss["gen"], count=count)
+        have = dict(channel=event["channel"], gen=event["word1"] & 0xF, count=event["words23"])
+        assert have == want, f"event for the rise in cycle {cycle}: {have}, expected {want}"
+
+    # Check that the cases were reached: a second loss in the cycle after a rise, and losses
+    # after the last rise with the bit set
+    cycles = set(bench.loss_cycles)
+    assert any(cycle + 1 in cycles for cycle, _, _ in bench.rises), "no loss right after a rise"
+    later = [c for c in bench.loss_cycles if c > bench.rises[-1][0]]
+    assert len(later) >= 10, f"only {len(later)} losses after the last rise"
