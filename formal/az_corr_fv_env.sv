@@ -33,6 +33,7 @@ module az_corr_fv_env
     input logic                                  bsync_dump_ready_i,
     input logic                                  ring_dump_ready_i,
     input logic                                  meas_ready_i,
+    input logic                                  dump_lost_status_i,
     input logic                                  ev_ready_i
 );
 
@@ -104,6 +105,7 @@ module az_corr_fv_env
       .chan_status_o     (status),
       .loss_valid_o      (),
       .loss_o            (),
+      .dump_lost_status_i(dump_lost_status_i),
       .ev_valid_o        (),
       .ev_o              (),
       .ev_ready_i        (ev_ready_i),

@@ -24,6 +24,7 @@ module az_corr_refill_fv (
     input logic                                                  bsync_dump_ready_i,
     input logic                                                  ring_dump_ready_i,
     input logic                                                  meas_ready_i,
+    input logic                                                  dump_lost_status_i,
     input logic                                                  ev_ready_i
 );
 
@@ -56,6 +57,7 @@ module az_corr_refill_fv (
       .bsync_dump_ready_i(bsync_dump_ready_i),
       .ring_dump_ready_i (ring_dump_ready_i),
       .meas_ready_i      (meas_ready_i),
+      .dump_lost_status_i(dump_lost_status_i),
       .ev_ready_i        (ev_ready_i)
   );
 

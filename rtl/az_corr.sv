@@ -62,6 +62,7 @@ module az_corr
 
     output logic   loss_valid_o,
     output loss_t  loss_o,
+    input  logic   dump_lost_status_i,
     output logic   ev_valid_o,
     output event_t ev_o,
     input  logic   ev_ready_i,
@@ -73,7 +74,6 @@ module az_corr
   localparam int SLICE_W = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
   localparam int CONTEXT_W = (C > 1) ? $clog2(C) : 1;
   localparam int unsigned EVENT_SOURCES = NUM_SLICES + 1;
-  localparam int unsigned HOLDOFF_W = 16;
 
   typedef struct packed {
     logic [SLICE_W-1:0]   slice;
@@ -137,7 +137,6 @@ module az_corr
   logic         [      COUNT_W-1:0]        count_q;
   logic                                    dump_lost_valid_q;
   event_t                                  dump_lost_q;
-  logic         [    HOLDOFF_W-1:0]        holdoff_q;
   logic                                    dump_lost_raise;
 
   // Route commands to their slice
@@ -351,32 +350,25 @@ module az_corr
       .out_data_o (loss_o)
   );
 
-  // Raise a dump-lost event at most once per holdoff period
+  // Keep the sample count of the current slot
   always_ff @(posedge core_clk_i) begin
     if (token_valid_i && token_i.present) begin
       count_q <= token_i.count;
     end
   end
 
-  assign dump_lost_raise = loss_valid_o && loss_o.kind == LOSS_DUMP && holdoff_q == '0 &&
-      !dump_lost_valid_q;
+  // Raise a dump-lost event only on the loss that sets ERR_STATUS[4]. The registers set the bit
+  // from loss_valid_o in this cycle, so a loss in the next cycle already finds it set.
+  assign dump_lost_raise = loss_valid_o && loss_o.kind == LOSS_DUMP && !dump_lost_status_i &&
+      (!dump_lost_valid_q || event_ready[NUM_SLICES]);
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
       dump_lost_valid_q <= 1'b0;
-      holdoff_q <= '0;
-    end else begin
-      if (dump_lost_raise) begin
-        dump_lost_valid_q <= 1'b1;
-        holdoff_q <= '1;
-      end else begin
-        if (event_ready[NUM_SLICES]) begin
-          dump_lost_valid_q <= 1'b0;
-        end
-        if (holdoff_q != '0) begin
-          holdoff_q <= holdoff_q - 1'b1;
-        end
-      end
+    end else if (dump_lost_raise) begin
+      dump_lost_valid_q <= 1'b1;
+    end else if (event_ready[NUM_SLICES]) begin
+      dump_lost_valid_q <= 1'b0;
     end
   end
 
@@ -451,5 +443,8 @@ module az_corr
 
   `AZ_ASSERT(measurement_held, core_clk_i, core_rst_ni,
              meas_valid_o && !meas_ready_i |=> meas_valid_o && $stable(meas_o))
+
+  `AZ_COVER(dump_lost_back_to_back, core_clk_i, core_rst_ni,
+            dump_lost_raise ##1 loss_valid_o && loss_o.kind == LOSS_DUMP)
 
 endmodule

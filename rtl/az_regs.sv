@@ -66,6 +66,7 @@ module az_regs
     input  logic         [NUM_CHANNELS-1:0][15:0] cn0_i,
     input  logic                                  corr_loss_valid_i,
     input  loss_t                                 corr_loss_i,
+    output logic                                  dump_lost_status_o,
     input  logic                                  dma_loss_valid_i,
     input  loss_t                                 dma_loss_i,
     output logic                                  copy_lost_status_o,
@@ -488,7 +489,8 @@ module az_regs
     end
   end
 
-  // Show the ring writer whether a dump copy loss still stands in ERR_STATUS
+  // Show the correlator and the ring writer whether their losses still stand in ERR_STATUS
+  assign dump_lost_status_o = err_status_q[ERR_DUMP_LOST];
   assign copy_lost_status_o = err_status_q[ERR_DUMP_COPY_LOST];
 
   // The error bit follows ERR_STATUS and is cleared there

@@ -229,6 +229,7 @@ module az_top
   chan_status_t [NUM_CHANNELS-1:0] chan_status;
   logic corr_loss_valid;
   loss_t corr_loss;
+  logic dump_lost_status;
   logic late_start;
   logic [REFILL_LATENCY_W-1:0] max_refill_latency;
   logic max_refill_clear;
@@ -278,6 +279,7 @@ module az_top
       .chan_status_o     (chan_status),
       .loss_valid_o      (corr_loss_valid),
       .loss_o            (corr_loss),
+      .dump_lost_status_i(dump_lost_status),
       .ev_valid_o        (ev_valid[EVSRC_CORR]),
       .ev_o              (ev[EVSRC_CORR]),
       .ev_ready_i        (ev_ready[EVSRC_CORR]),
@@ -589,6 +591,7 @@ module az_top
       .cn0_i             (cn0),
       .corr_loss_valid_i (corr_loss_valid),
       .corr_loss_i       (corr_loss),
+      .dump_lost_status_o(dump_lost_status),
       .dma_loss_valid_i  (dma_loss_valid),
       .dma_loss_i        (dma_loss),
       .copy_lost_status_o(copy_lost_status),

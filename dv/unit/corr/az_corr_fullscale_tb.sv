@@ -95,6 +95,7 @@ module az_corr_fullscale_tb;
       .chan_status_o     (chan_status),
       .loss_valid_o      (loss_valid),
       .loss_o            (loss),
+      .dump_lost_status_i(1'b0),
       .ev_valid_o        (ev_valid),
       .ev_o              (ev),
       .ev_ready_i        (1'b1),

@@ -102,6 +102,7 @@ module az_corr_tb
       .chan_status_o     (chan_status_o),
       .loss_valid_o      (loss_valid_o),
       .loss_o            (loss_o),
+      .dump_lost_status_i(dump_lost_status_i),
       .ev_valid_o        (ev_valid_o),
       .ev_o              (ev_o),
       .ev_ready_i        (ev_ready_i),

@@ -240,6 +240,7 @@ async def test_counters_and_sticky_bits(dut):
         assert await env.read(ERR_STATUS) == 0
 
     # Measurement losses count globally, dump and copy losses per channel
+    assert int(dut.dump_lost_status_o.value) == 0
     for kind, channel, repeats in [(LOSS_MEAS, 9, 4), (LOSS_DUMP, 9, 3), (LOSS_DUMP, 40, 1)]:
         dut.corr_loss_i.value = pack(dict(kind=kind, channel=channel, gen=2), LOSS)
         await pulse_cycles(dut, dut.corr_loss_valid_i, repeats)
@@ -254,10 +255,12 @@ async def test_counters_and_sticky_bits(dut):
     err = await env.read(ERR_STATUS)
     assert err == (1 << ERR_MEAS_LOST) | (1 << ERR_DUMP_LOST) | (1 << ERR_DUMP_COPY_LOST), hex(err)
 
-    # The ring writer sees ERR_STATUS[5] until firmware clears it
+    # The correlator sees ERR_STATUS[4] and the ring writer ERR_STATUS[5] until firmware clears them
+    assert int(dut.dump_lost_status_o.value) == 1, "dump-lost status not shown to the correlator"
     assert int(dut.copy_lost_status_o.value) == 1, "copy-lost status not shown to the ring writer"
     await env.write(ERR_STATUS, 0xFFFFFFFF)
     await ClockCycles(dut.core_clk_i, 1)
+    assert int(dut.dump_lost_status_o.value) == 0, "dump-lost status kept after the W1C write"
     assert int(dut.copy_lost_status_o.value) == 0, "copy-lost status kept after the W1C write"
 
     # A slice's overflow report saturates the measurement-loss count until it is read
