@@ -9,7 +9,8 @@ plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-1
 review of the feature-complete block, and each of them held against the RTL as it then stood,
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
 transforms, and both held. Rows CR-13 to CR-17 come from a code review of the loop engine and
-the bit synchronizer before layout, and each held against the RTL as it then stood. Rows KI-1 to
+the bit synchronizer before layout, and each held against the RTL as it then stood. Row CR-18
+comes from a reading of the correlator's RTL against the event record, and it held. Rows KI-1 to
 KI-3 come from the known issues of the finished block, and each held against the RTL as it then
 stood. Rows TR-1 to TR-12 and HR-1 to HR-3 come from a review of the block before tape-out. Each
 of them held against the RTL as it then stood, except TR-9, which did not, and TR-11, which held
@@ -352,6 +353,21 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        test_top_full and test_top_loop_updates; ``make lint``; ``make elab``; ``make synth-unit
        UNIT=az_loop`` (the same cells and slacks as before); ``make pnr UNIT=az_loop`` now fails
        with 3 router DRC violations at one register file (see the layout document)
+   * - CR-18
+     - Dump losses set ``ERR_STATUS[4]`` and raise ``DUMP_LOST``. Firmware clears the bit, and the
+       next loss comes within 65,536 cycles of the event. The loss set the bit again with no event,
+       because the correlator raised the event at most once per hold-off period of 65,536 cycles
+       instead of when the bit went from 0 to 1. While the bit stayed set, a loss after the
+       hold-off raised a second event.
+     - medium
+     - The registers show ``ERR_STATUS[4]`` to the correlator, which raises the event only on a
+       dump loss that finds the bit clear, the loss that sets it. A loss in the next cycle already
+       finds the bit set. The hold-off timer is removed, and the block model raises the event by
+       the same rule.
+     - ``corr_2x2`` test_dump_lost_event (two losses in consecutive cycles give one event, three
+       clears between losses give three more, and a clear in the cycle of a loss gives none),
+       test_dump_fifo_full; ``host`` test_counters_and_sticky_bits; ``model``
+       test_dump_lost_event_on_rise
    * - KI-1
      - A capture that met a sample discontinuity (the front-end FIFO empty at a slot or full at a
        push) joined the samples from both sides of the gap into one snapshot, and the job searched

@@ -2401,6 +2401,13 @@ front of it, so such an event is lost, counted and flagged only when it finds it
 holding an earlier one. While the events queue is blocked, at most three ring errors of one ring
 therefore wait. The causes of every lost event stay visible in the status bits and counters.
 
+A dump loss raises ``DUMP_LOST`` only when it finds ``ERR_STATUS[4]`` clear, and the bit is set at
+the end of that cycle, so two losses in consecutive cycles raise one event. A loss in the cycle of
+a W1C write that clears the bit keeps the bit set and raises none. The correlator passes each
+``DUMP_LOST`` event on within 8 core cycles, in turn with the events of its slices. If firmware
+clears the bit before the event has passed and another dump is lost in that time, the bit is set
+again without an event, and no lost event is counted.
+
 Requests that meet
 ******************
 

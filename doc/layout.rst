@@ -174,12 +174,12 @@ none.
      - proved, 110 s
      - 649 s
    * - ``make pnr UNIT=az_regs PARAMS="HAS_WEIL=1 HAS_LOOP=1"``
-     - 26,314
-     - 35,475 (7)
-     - +243.9, +546.9
-     - +55.0, +18.0
-     - proved, 28 s
-     - 218 s
+     - 26,297
+     - 35,287 (7)
+     - +306.5, +567.8
+     - +55.5, +19.8
+     - proved, 60 s
+     - 356 s
    * - ``make pnr UNIT=az_dispatch PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1"``
      - 22,579
      - 28,777 (3)

@@ -58,8 +58,10 @@ Unit tests
        boundary with their fields merged, an update written in the cycle of its boundary's apply,
        loop rate writes, secondary phase writes, stop and restart with a refill in flight, a stop
        just after a boundary, the same stop with the next start right behind it, epochs, late start,
-       full dump FIFOs, a smoke test at 8 slices of 13 contexts, and one 20 ms dump of full-scale
-       input whose sums must be exact
+       full dump FIFOs, ``DUMP_LOST`` once per rise of ``ERR_STATUS[4]`` (two losses in consecutive
+       cycles, clears between losses and one in the cycle of a loss, with the bit modeled as the
+       register file sets and clears it), a smoke test at 8 slices of 13 contexts, and one 20 ms
+       dump of full-scale input whose sums must be exact
    * - ``corr_refill_max``
      - The correlator's refill maximum at the limits of its field: a refill that wraps the slice's
        cycle count and one that saturates at 0xFFFF
