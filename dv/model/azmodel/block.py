@@ -275,6 +275,7 @@ class Block:
         epochs = self._epochs(a, b)
         numbers = dict(epochs)
         counts = [e for e, _ in epochs]
+        losses = []
         for ch, channel in enumerate(self.channels):
             if not channel.active:
                 continue
@@ -282,28 +283,31 @@ class Block:
             callback = self._dump_callback(ch) if self._follows(ch) else None
             dumps, meas = channel.run(i[a - base : b - base], q[a - base : b - base], a,
                                       epochs=counts, on_dump=callback)
-            dumps = self._deliver(ch, dumps)
+            dumps = self._deliver(ch, dumps, losses)
             self.dumps[ch] += dumps
             for m in meas:
                 m.epoch_number = numbers[m.count] & 0xFFFF
                 self.measurements[ch].append(m)
+        # Report the losses in sample order, the lower channel first where two meet on one sample
+        for count, copy, ch, gen in sorted(losses):
+            (self.report_copy_lost if copy else self.report_dump_lost)(ch, gen, count)
         for e, number in epochs:
             self.events.append(records.epoch_event(number, e))
 
     # Mark the dump after a lost one and keep lost dumps from every consumer
-    def _deliver(self, ch, dumps):
+    def _deliver(self, ch, dumps, losses):
         delivered = []
         for dump in dumps:
             key = (ch, dump.gen, dump.seq)
             if key in self.lost:
                 self.lost_pending.add(ch)
-                self.report_dump_lost(ch, dump.gen, dump.boundary_count)
+                losses.append((dump.boundary_count, 0, ch, dump.gen))
                 continue
             if ch in self.lost_pending:
                 dump.lost_before = True
                 self.lost_pending.discard(ch)
             if key in self.copies_lost:
-                self.report_copy_lost(ch, dump.gen, dump.boundary_count)
+                losses.append((dump.boundary_count, 1, ch, dump.gen))
                 continue
             delivered.append(dump)
         return delivered
