@@ -367,7 +367,8 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - ``corr_2x2`` test_dump_lost_event (two losses in consecutive cycles give one event, three
        clears between losses give three more, and a clear in the cycle of a loss gives none),
        test_dump_fifo_full; ``host`` test_counters_and_sticky_bits; ``model``
-       test_dump_lost_event_on_rise
+       test_dump_lost_event_on_rise, test_loss_events_once_per_error_bit; ``test_top_dump_loss``
+       DumpLossEvents (a second stall 68,900 cycles after the first loss, with the bit still set)
    * - KI-1
      - A capture that met a sample discontinuity (the front-end FIFO empty at a slot or full at a
        push) joined the samples from both sides of the gap into one snapshot, and the job searched
