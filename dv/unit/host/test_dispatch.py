@@ -272,6 +272,47 @@ async def test_chan_start_checks(dut):
     assert env.codeng_cmds[-1]["op"] == CODENG_TEARDOWN
 
 
+def assert_bare_teardown(teardown, channel, generation):
+    """A teardown names its channel and generation and carries no code fields."""
+    assert teardown["op"] == CODENG_TEARDOWN and teardown["channel"] == channel, teardown
+    assert teardown["gen"] == generation, f"teardown generation {teardown['gen']}, expected {generation}"
+    loaded = {name: value for name, value in teardown["cfg"].items() if value}
+    assert not loaded, f"teardown of channel {channel} carries code fields {loaded}"
+    assert teardown["first_chip"] == 0, f"teardown first chip {teardown['first_chip']:#x}"
+
+
+@cocotb.test()
+async def test_stop_without_staged_code(dut):
+    """CHAN_STOP of a channel that holds no staged code sends a teardown with no code fields, so
+    no unwritten or stale code RAM word leaves the dispatcher."""
+    env = HostEnv(dut)
+    await env.start()
+
+    # Stop a channel whose code RAM word no test writes, then two that earlier tests staged
+    # before this test's reset
+    for channel in (57, 0, 103):
+        env.order.clear()
+        await expect_accept(env, CHAN_STOP, [channel])
+        assert env.order == [("corr", CHAN_OP_STOP, channel), ("codeng", CODENG_TEARDOWN, channel)]
+        assert_bare_teardown(env.codeng_cmds[-1], channel, 0)
+        dut._log.info("stop of unstaged channel %d: teardown without code fields", channel)
+
+    # A staged code that never ran stays out of the teardown too
+    await expect_accept(env, CHAN_CODE, chan_code_args(40, **GOLD))
+    await expect_accept(env, CHAN_STOP, [40])
+    assert_bare_teardown(env.codeng_cmds[-1], 40, 0)
+
+    # The channel then starts with its staged code and stops again
+    await expect_accept(env, CHAN_START, chan_start_args(40, start_chip=5))
+    setup = env.codeng_cmds[-1]
+    assert setup["op"] == CODENG_SETUP and setup["gen"] == 1
+    assert setup["cfg"] == dict(code_type=0, boc=0, sec_enable=0, sec_slot=0, **GOLD), setup["cfg"]
+    assert setup["first_chip"] == first_chip(5, GOLD["length"])
+    await expect_accept(env, CHAN_STOP, [40])
+    assert_bare_teardown(env.codeng_cmds[-1], 40, 1)
+    dut._log.info("staged channel 40 stopped before and after its start")
+
+
 @cocotb.test()
 async def test_chan_update(dut):
     """CHAN_UPDATE carries its mask, fields and the channel's next update tag."""
