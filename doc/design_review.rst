@@ -10,7 +10,7 @@ review of the feature-complete block, and each of them held against the RTL as i
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
 transforms, and both held. Rows CR-13 to CR-17 come from a code review of the loop engine and
 the bit synchronizer before layout, and each held against the RTL as it then stood. Rows KI-1 to
-KI-3 come from the known issues of the finished block, and each held against the RTL as it then
+KI-4 come from the known issues of the finished block, and each held against the RTL as it then
 stood. Rows TR-1 to TR-12 and HR-1 to HR-3 come from a review of the block before tape-out. Each
 of them held against the RTL as it then stood, except TR-9, which did not, and TR-11, which held
 at the code RAM's ports but cannot be reached in the block, because the code engine leaves reset
@@ -392,6 +392,18 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        which fails on the former wiring with an assertion of the sample FIFO);
        ``wrap_async_fifo_verilator`` (the FIFO alone from the same start); ``make pnr UNIT=az_fe``
        (the reset crossings fall under the synchronizer exceptions, no constraint gap)
+   * - KI-4
+     - ``CHAN_STOP`` of a channel that holds no staged code since reset. The dispatcher formed the
+       code engine's teardown with the channel's code RAM word as its code fields, and that word is
+       unwritten or left from before the reset. From X the teardown's fields and the code engine's
+       slew count were unknown. Another channel's code state was never at risk, because a teardown
+       only clears its own channel's live bit and issues no pass.
+     - low
+     - A teardown carries its channel and generation only, with its code fields at zero, and the
+       code engine loads its slew count from a setup only. Assertions check that every code engine
+       command leaves the dispatcher known and that the engine's command state stays known.
+     - ``host`` test_dispatch::test_stop_without_staged_code (fails on the former RTL, from X and
+       from Verilator's random start)
    * - TR-1
      - An ``EPOCH`` whose first sample ``E`` is the next one reaches the time base on the last cycle
        of a slot. The epoch match was registered a cycle ahead from the old schedule, so ``E`` was

@@ -268,7 +268,8 @@ module az_codeng
       CMD_IDLE: begin
         if (cmd_accept) begin
           cmd_state_d = CMD_ISSUE;
-          slew_left_d = (cmd_i.cfg.code_type == CODE_LFSR) ? cmd_i.first_chip : '0;
+          slew_left_d = (cmd_i.op == CODENG_SETUP && cmd_i.cfg.code_type == CODE_LFSR)
+              ? cmd_i.first_chip : '0;
         end
       end
       CMD_ISSUE: begin
@@ -650,6 +651,8 @@ module az_codeng
 
   `AZ_ASSERT(known_code_type, core_clk_i, core_rst_ni,
              cmd_valid_i && cmd_i.op == CODENG_SETUP |-> cmd_i.cfg.code_type != 2'd3)
+
+  `AZ_ASSERT(command_state_known, core_clk_i, core_rst_ni, !$isunknown({cmd_state_q, slew_left_q}))
 
 `ifndef SYNTHESIS
   // Name the setup ranges

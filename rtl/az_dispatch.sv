@@ -694,6 +694,9 @@ module az_dispatch
              codeng_cmd_valid_o && !codeng_cmd_ready_i |=> codeng_cmd_valid_o && $stable
              (codeng_cmd_o))
 
+  `AZ_ASSERT(codeng_cmd_known, core_clk_i, core_rst_ni, codeng_cmd_valid_o |-> !$isunknown
+                                                        (codeng_cmd_o))
+
   `AZ_ASSERT(chan_cmd_held, core_clk_i, core_rst_ni,
              chan_cmd_valid_o && !chan_cmd_ready_i |=> chan_cmd_valid_o && $stable(chan_cmd_o))
 

@@ -275,7 +275,7 @@ async def test_chan_start_checks(dut):
 def assert_bare_teardown(teardown, channel, generation):
     """A teardown names its channel and generation and carries no code fields."""
     assert teardown["op"] == CODENG_TEARDOWN and teardown["channel"] == channel, teardown
-    assert teardown["gen"] == generation, f"teardown generation {teardown['gen']}, expected {generation}"
+    assert teardown["gen"] == generation, f"teardown generation {teardown['gen']} != {generation}"
     loaded = {name: value for name, value in teardown["cfg"].items() if value}
     assert not loaded, f"teardown of channel {channel} carries code fields {loaded}"
     assert teardown["first_chip"] == 0, f"teardown first chip {teardown['first_chip']:#x}"
