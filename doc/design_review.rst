@@ -10,11 +10,11 @@ review of the feature-complete block, and each of them held against the RTL as i
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
 transforms, and both held. Rows CR-13 to CR-17 come from a code review of the loop engine and
 the bit synchronizer before layout, and each held against the RTL as it then stood. Rows KI-1 to
-KI-4 come from the known issues of the finished block, and each held against the RTL as it then
-stood. Rows TR-1 to TR-12 and HR-1 to HR-3 come from a review of the block before tape-out. Each
-of them held against the RTL as it then stood, except TR-9, which did not, and TR-11, which held
-at the code RAM's ports but cannot be reached in the block, because the code engine leaves reset
-in the same cycle.
+KI-5 come from the known issues of the finished block, and each held against the RTL as it then
+stood. KI-5 is specified behaviour, which the specification now states in full. Rows TR-1 to TR-12
+and HR-1 to HR-3 come from a review of the block before tape-out. Each of them held against the RTL
+as it then stood, except TR-9, which did not, and TR-11, which held at the code RAM's ports but
+cannot be reached in the block, because the code engine leaves reset in the same cycle.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -404,6 +404,19 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        command leaves the dispatcher known and that the engine's command state stays known.
      - ``host`` test_dispatch::test_stop_without_staged_code (fails on the former RTL, from X and
        from Verilator's random start)
+   * - KI-5
+     - ``EPOCH`` or ``PPS`` whose first sample is ``SAMPLE_COUNT`` + 1 while the slot sequencer is
+       not running, or 0 or 1 before the first sample. The dispatcher rejects it, although such a
+       sample fires unless the sequencer starts within two cycles after the dispatcher reads the
+       count, and a first sample of 1 before the first sample always fires.
+     - low
+     - None in the RTL. A stopped sequencer can start in any cycle and the dispatcher cannot tell
+       which, so the next sample can fall to the old schedule, while every accepted first sample
+       must fire. ``SAMPLE_COUNT`` reads 0 before the first sample as it does after sample 0, so
+       the same rule rejects 1. The specification's ``EPOCH`` section now states both, and the
+       model follows it.
+     - ``host`` test_dispatch::test_schedule_first_sample_rule, test_schedule_before_first_sample;
+       ``model`` test_model_block::test_time_base_before_first_sample
    * - TR-1
      - An ``EPOCH`` whose first sample ``E`` is the next one reaches the time base on the last cycle
        of a slot. The epoch match was registered a cycle ahead from the old schedule, so ``E`` was

@@ -1013,10 +1013,13 @@ A new setting reaches the time base three core cycles after the dispatcher reads
 cycle or later, and the old schedule decides, marks and reports the samples before. ``E`` is judged
 against the count of the last sample that the old schedule decides. That is the count read, or one
 more when a slot starts in the cycle of the reading or in the two cycles after it (the slot
-sequencer's counter at 0, 11 or 12 at the reading). While the slot sequencer is not running, every cycle counts as a possible slot
-start. ``E`` must be greater than that count, or the command is rejected with ``BAD_ARGUMENT``
-(unless N is 0), so an accepted ``E`` always gets its epoch. You cannot see when the dispatcher
-runs a command, so leave a margin for the commands queued ahead of it.
+sequencer's counter at 0, 11 or 12 at the reading). ``E`` must be greater than that count, or the
+command is rejected with ``BAD_ARGUMENT`` (unless N is 0), so an accepted ``E`` always gets its
+epoch. While the slot sequencer is not running (before the first sample, in a front-end reset and
+while it realigns after a discontinuity), it can start in any cycle, so the next sample counts as
+decided by the old schedule and ``E`` must be at least the count read plus 2. Before the first
+sample ``SAMPLE_COUNT`` reads 0, so an ``E`` of 0 or 1 is rejected then. You cannot see when the
+dispatcher runs a command, so leave a margin for the commands queued ahead of it.
 
 PPS
 ===

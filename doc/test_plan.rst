@@ -74,7 +74,8 @@ Unit tests
        interrupts, the command FIFO, write address and data offered independently, each ring's
        ``RING_DROP_COUNT`` with drops on one ring at a time, every dispatcher check and rejection
        against stubbed units, the teardown of a stop of a channel without a staged code, and the
-       first sample of ``EPOCH`` and ``PPS`` at every slot phase and against running slots
+       first sample of ``EPOCH`` and ``PPS`` at every slot phase, before the first sample and
+       against running slots
    * - ``host_verilator``
      - The drop counts with drops on one ring at a time, run in Verilator as well, because the long
        top-level tests run there and rely on its reading of the register block's assertions

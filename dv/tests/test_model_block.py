@@ -383,6 +383,21 @@ def test_time_base_first_samples():
     print("EPOCH and PPS accept a first sample at the next one and reject one behind it")
 
 
+def test_time_base_before_first_sample():
+    rng = np.random.default_rng(29)
+    plan = [(0, commands.epoch(1000, 0)),
+            (0, commands.epoch(1000, 1)),
+            (0, commands.pps(1, 3, 1000, 10)),
+            (0, commands.epoch(1000, 2)),
+            (0, commands.pps(2, 3, 1000, 10))]
+    block, numbers = short_block(frontend.noise(rng, 1500), plan)
+    assert rejections(block) == [(number, commands.REJ_BAD_ARGUMENT) for number in numbers[:3]]
+    epochs = [e.fields() for e in block.events if e.event_type == records.EV_EPOCH]
+    assert [(e["number"], e["count"]) for e in epochs] == [(0, 2), (1, 1002)]
+    assert [pulse[0] for pulse in block.pps_pulses(1500)] == [2, 1002]
+    print("Before the first sample EPOCH and PPS reject a first sample of 0 or 1 and accept 2")
+
+
 def test_pps_command_cuts_pulse():
     rng = np.random.default_rng(28)
     plan = [(100, commands.pps(200, 3, 1000, 50)),

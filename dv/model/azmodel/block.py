@@ -585,9 +585,15 @@ class Block:
         if f["apply"]:
             self.sec_applying.add(ch)
 
-    # A setting decides every sample from t on, so its first sample must not lie behind t
+    # A setting decides every sample from t on, so its first sample must not lie behind t. Before
+    # the first sample the slot sequencer can start in any cycle, so the dispatcher counts sample
+    # 0 as decided by the old schedule and judges against a sample count of 0.
+    @staticmethod
+    def _lowest_first(t):
+        return t if t else 2
+
     def _epoch(self, t, number, f):
-        _check(f["period"] == 0 or f["first"] >= t, REJ_BAD_ARGUMENT)
+        _check(f["period"] == 0 or f["first"] >= self._lowest_first(t), REJ_BAD_ARGUMENT)
         self.epoch_period = f["period"]
         self.epoch_next = f["first"] if f["period"] else None
         self.epoch_number = 0
@@ -595,8 +601,8 @@ class Block:
     def _pps(self, t, number, f):
         stop = bool(f["stop"])
         period = f["period"] or DEFAULT_PPS_PERIOD
-        _check(stop or (f["phase"] <= 12 and 1 <= f["width"] < period and f["first"] >= t),
-               REJ_BAD_ARGUMENT)
+        _check(stop or (f["phase"] <= 12 and 1 <= f["width"] < period
+                        and f["first"] >= self._lowest_first(t)), REJ_BAD_ARGUMENT)
         self.pps_settings.append((t, None if stop else dict(f, period=period)))
 
     def pps_pulses(self, until):

@@ -479,6 +479,23 @@ async def test_schedule_first_sample_rule(dut):
 
 
 @cocotb.test()
+async def test_schedule_before_first_sample(dut):
+    """Before the first sample (count 0, slot sequencer not running) EPOCH and PPS reject a first
+    sample of 0 or 1 and accept 2."""
+    env = HostEnv(dut)
+    await env.start()
+    dut.sample_count_i.value = 0
+    dut.slot_phase_i.value = 0
+    for opcode in (EPOCH, PPS):
+        for first in (0, 1):
+            await expect_reject(env, opcode, schedule_args(opcode, first), BAD_ARGUMENT)
+        await expect_accept(env, opcode, schedule_args(opcode, 2))
+        dut._log.info("opcode %#x before the first sample: 0 and 1 rejected, 2 accepted", opcode)
+    assert env.epoch_cfgs == [dict(valid=1, period=1000, first=2)]
+    assert len(env.pps_cfgs) == 1 and env.pps_cfgs[0]["first"] == 2
+
+
+@cocotb.test()
 async def test_schedule_first_sample_fires(dut):
     """With slots running, every accepted EPOCH or PPS names a first sample that the new setting
     decides: above the count that the time base shows in the cycle the setting arrives."""
