@@ -396,12 +396,14 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - ``CHAN_STOP`` of a channel that holds no staged code since reset. The dispatcher formed the
        code engine's teardown with the channel's code RAM word as its code fields, and that word is
        unwritten or left from before the reset. From X the teardown's fields and the code engine's
-       slew count were unknown. Another channel's code state was never at risk, because a teardown
-       only clears its own channel's live bit and issues no pass.
+       slew count were unknown, and every command that named such a channel put X into the
+       dispatcher's code register. Another channel's code state was never at risk, because a
+       teardown only clears its own channel's live bit and issues no pass.
      - low
-     - A teardown carries its channel and generation only, with its code fields at zero, and the
-       code engine loads its slew count from a setup only. Assertions check that every code engine
-       command leaves the dispatcher known and that the engine's command state stays known.
+     - The dispatcher takes a code RAM word only from a channel that holds a staged code, and a
+       stop takes none, so a teardown carries its channel and generation with zero code fields.
+       The code engine loads its slew count from a setup only. Assertions check that every code
+       engine command leaves the dispatcher known and that the engine's command state stays known.
      - ``host`` test_dispatch::test_stop_without_staged_code (fails on the former RTL, from X and
        from Verilator's random start)
    * - KI-5

@@ -252,6 +252,12 @@ module az_dispatch
       .search_apply_i (accepted && opcode == OP_SECONDARY_SEARCH && arg0[8])
   );
 
+  // Use a code RAM word only while its channel holds a staged code. The word of any other channel
+  // is unwritten or left from before a reset.
+  code_cfg_t stored_code;
+
+  assign stored_code = look_staged ? code_ram_rdata : '0;
+
   // Reduce chips per millisecond modulo the code length, one quotient bit per cycle
   logic [REMAINDER_W-1:0] remainder_q;
   logic [REMAINDER_W-1:0] remainder_shifted;
@@ -275,7 +281,7 @@ module az_dispatch
     end else if (dividing) begin
       step_q <= step_q - 1'b1;
       if (step_q == STEP_W'(ACQ_CPM_W + 1)) begin
-        divisor_q <= code_ram_rdata.length;
+        divisor_q <= stored_code.length;
       end else begin
         remainder_q <= (CHIP_W'(remainder_shifted) >= divisor_q)
             ? REMAINDER_W'(CHIP_W'(remainder_shifted) - divisor_q) : remainder_shifted;
@@ -535,9 +541,16 @@ module az_dispatch
       end
       if (state_q == S_CHECK) begin
         cause_q <= cause_d;
-        code_q <= code_ram_rdata;
-        first_sum_q <= (CHIP_W + 1)'(entry_q.args[4][CHIP_W-1:0]) + (CHIP_W + 1)'(code_ram_rdata.length)
-            - (CHIP_W + 1)'(2);
+
+        // Give a stop's teardown no code fields
+        if (opcode == OP_CHAN_STOP) begin
+          code_q <= '0;
+          first_sum_q <= '0;
+        end else begin
+          code_q <= stored_code;
+          first_sum_q <= (CHIP_W + 1)'(entry_q.args[4][CHIP_W-1:0])
+              + (CHIP_W + 1)'(stored_code.length) - (CHIP_W + 1)'(2);
+        end
       end
     end
   end

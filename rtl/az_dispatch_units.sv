@@ -57,11 +57,8 @@ module az_dispatch_units
       codeng_cmd_o.op <= (opcode == OP_CHAN_STOP) ? CODENG_TEARDOWN : CODENG_SETUP;
       codeng_cmd_o.channel <= channel;
       codeng_cmd_o.gen <= (opcode == OP_CHAN_START) ? next_gen_i : gen_i;
-
-      // Send a teardown without code fields. The code RAM word of a channel that holds no staged
-      // code is unwritten or stale, and the code engine needs only the channel.
-      codeng_cmd_o.cfg <= (opcode == OP_CHAN_STOP) ? '0 : code_i;
-      codeng_cmd_o.first_chip <= (opcode == OP_CHAN_STOP) ? '0 : first_chip_i;
+      codeng_cmd_o.cfg <= code_i;
+      codeng_cmd_o.first_chip <= first_chip_i;
 
       chan_cmd_o <= '0;
       chan_cmd_o.channel <= channel;
