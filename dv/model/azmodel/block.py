@@ -586,8 +586,8 @@ class Block:
             self.sec_applying.add(ch)
 
     # A setting decides every sample from t on, so its first sample must not lie behind t. Before
-    # the first sample the slot sequencer can start in any cycle, so the dispatcher counts sample
-    # 0 as decided by the old schedule and judges against a sample count of 0.
+    # the first sample SAMPLE_COUNT reads 0 and the slot sequencer is not running, so the first
+    # sample must be above 1.
     @staticmethod
     def _lowest_first(t):
         return t if t else 2
