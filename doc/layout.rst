@@ -116,8 +116,8 @@ The folder of each unit holds these results, below ``build/pnr/<unit>/``:
    * - ``equivalence/run.log``
      - the proof
 
-You can reproduce each row with the command in it. The rows of ``az_codeng`` and of ``az_acq``
-with its parts ran with ``PNR_CORES=4`` added, ``az_fe`` and ``az_time`` on 2 cores
+You can reproduce each row with the command in it. The rows of ``az_acq`` with its parts ran with
+``PNR_CORES=4`` added, ``az_codeng``, ``az_fe``, ``az_time`` and ``az_dispatch`` on 2 cores
 (``PNR_CORES=2``), and the others on the default 3. Every unit but ``az_acq`` was laid
 out whole, with the parameters that it has inside the full design. One correlator slice stands for
 all eight, and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of
@@ -145,13 +145,13 @@ none.
      - Hold, slow and fast (ps)
      - Proof
      - Wall time
-   * - ``make pnr UNIT=az_codeng``
-     - 21,711
-     - 26,436 (5)
-     - +107.6, +686.2
-     - +63.6, +17.2
-     - proved, 59 s
-     - 231 s
+   * - ``make pnr UNIT=az_codeng PNR_CORES=2``
+     - 21,876
+     - 25,586 (5)
+     - +96.5, +683.3
+     - +56.3, +17.2
+     - proved, 23 s
+     - 271 s
    * - ``make pnr UNIT=az_fe PNR_CORES=2``
      - 4,625
      - 5,682 (0)
@@ -180,13 +180,13 @@ none.
      - +55.0, +18.0
      - proved, 28 s
      - 218 s
-   * - ``make pnr UNIT=az_dispatch PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1"``
-     - 22,579
-     - 28,777 (3)
-     - +254.0, +505.6
-     - +36.6, +15.6
-     - proved, 12 s
-     - 239 s
+   * - ``make pnr UNIT=az_dispatch PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1" PNR_CORES=2``
+     - 22,663
+     - 28,822 (3)
+     - +212.9, +552.6
+     - +40.6, +16.9
+     - proved, 32 s
+     - 280 s
    * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=0"``
      - 62,778
      - 69,784 (29)

@@ -60,9 +60,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - 71,033 (19,844)
    * - ``az_codeng``
      - ``make synth-unit UNIT=az_codeng``
-     - -25 ps
-     - +12 ps
-     - 21,711 (3,515)
+     - -7 ps
+     - +11 ps
+     - 21,876 (3,515)
    * - ``az_weil``
      - ``make synth-unit UNIT=az_weil``
      - -1,110 ps
@@ -108,11 +108,12 @@ The ``az_acq`` row is from the current RTL, with the product's 18-bit parts. Its
 repair is a twiddle multiply in stage 6 of the forward transform.
 
 The front end meets the clock in the netlist before repair by 24 ps (``make synth-unit UNIT=az_fe``,
-4,625 cells). The dispatcher, with the parameters of the full build, misses it before repair by 116 ps
-and meets it by 12 ps after the estimated repair (``make synth-unit UNIT=az_dispatch
-PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1"``, 22,579 cells). Its layout meets the clock
-with 254.0 ps to spare (``make pnr UNIT=az_dispatch PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1
-HAS_BSYNC=1"``).
+4,625 cells). The dispatcher, with the parameters of the full build, misses it before repair by 180 ps
+and meets it by 17 ps after the estimated repair (``make synth-unit UNIT=az_dispatch
+PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1"``, 22,663 cells). Its worst path before
+repair is the 64-bit increment of the sample count from the input port. Its layout meets the clock
+with 212.9 ps to spare (``make pnr UNIT=az_dispatch PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1
+HAS_BSYNC=1" PNR_CORES=2``).
 
 Synthesis spends spare time on area, so the slack of a unit that meets the clock ends close to zero.
 The figures show that every path fits the period, not how much margin the logic leaves. In the slice
@@ -151,29 +152,33 @@ timed at 1,880 ps. ``tools/README.rst`` gives the settings. The figures come fro
    * - Figure (``make synth``)
      - Value
    * - Cells (registers)
-     - 960,222 (281,369)
+     - 961,793 (281,369)
    * - Period reached by the layout estimate
      - 1,880 ps
    * - Worst setup slack, netlist before repair
-     - -763 ps, total negative slack -3,285,709 ps
+     - -990 ps, total negative slack -3,781,326 ps
    * - Worst setup slack, layout estimate after repair
-     - +31 ps
+     - +16 ps
    * - Wall time
-     - 7 minutes 22 seconds (658 processor-seconds)
+     - 11 minutes 18 seconds (550 processor-seconds)
    * - Peak memory
-     - 3.5 GB
+     - 3.4 GB
 
 The full build therefore meets the core clock by the layout estimate of synthesis. Its worst path
-after the estimated repair runs in the register unit from the read address register
-(``u_regs.ar_addr_q``) through the read decode into ``u_regs.rdata_q`` (+31 ps). The next paths
-are a stage of the code engine's LFSR jump (+33 ps) and the carrier cycle step of a correlator
-slice (+34 ps).
+after the estimated repair is the carrier cycle step of a correlator slice
+(``u_datapath.p4_cycle_step_q`` into ``p5_state_q``, +16 ps). The next paths are a twiddle
+rotation in stage 6 of the inverse transform (+29 ps).
 
-Before repair the netlist is 763 ps short, where the read pointer of the code RAM's write queue
+Before repair the netlist is 990 ps short, where the bit synchronizer's secondary search drives the
+row select of its folded code memory from ``u_bsync.u_search.fold_q`` through unbuffered fanout of 38
+and 31 pins. Next, at 866 ps short, the read pointer of the code RAM's write queue
 (``gen_weil.u_weil.u_writes.read_pointer_q``) selects the write data of the 64 macros of a bank
 without buffers (``build/synth/endpoints.txt``). Synthesis leaves such trees to the repair, and the
-estimate counts them as built. An RTL before the last review fixes gave 960,136 cells, 1,004 ps
-short before repair at the bit synchronizer's secondary search and +40 ps after it.
+estimate counts them as built. The RTL before the dispatcher's last change gave 960,222 cells, 763
+ps short before repair at the code RAM's write data and +31 ps after it, although that change
+touched only the dispatcher and the code engine. An RTL before the last review fixes gave 960,136
+cells, 1,004 ps short before repair at the bit synchronizer's secondary search and +40 ps after
+it.
 
 At the given clock, an RTL that differed only in the reset wiring of the sample FIFO gave 1,079,513
 cells, 280,972 of them registers, and missed the core clock by 952 ps before repair and 851 ps after
