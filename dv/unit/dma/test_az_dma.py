@@ -575,6 +575,115 @@ async def test_publish_as_timeout_fires(dut):
                   met)
 
 
+@cocotb.test()
+async def test_read_index_meets_publication(dut):
+    """A read index written before the publication that would fill a ring keeps it from reading
+    full, one written well after it lets the ring fill and raise RING_FULL, and both the
+    publication and the read index take effect whenever they meet."""
+    env = DmaEnv(dut)
+    await env.start()
+    await env.enable(EVENTS, size_log2=6)
+    await env.enable(MEAS, size_log2=1)
+    rng = random.Random(31)
+    sent_items = []
+    edge = [0]
+    changes = []
+    rises = []
+    plan = {}
+
+    async def watch():
+        """Count edges, apply a planned read index on its edge and note each publication and
+        each rise of the full flag."""
+        index = 0
+        full = 0
+        while True:
+            await RisingEdge(dut.core_clk_i)
+            edge[0] += 1
+            if edge[0] in plan:
+                env.configure(MEAS, read_index=plan.pop(edge[0]))
+            if env.status(MEAS)["full"] and not full:
+                rises.append(edge[0])
+            full = env.status(MEAS)["full"]
+            if env.status(MEAS)["write_index"] != index:
+                index = env.status(MEAS)["write_index"]
+                changes.append((edge[0], index))
+
+    async def publish(count):
+        """Send count records together and return the edge of the send and the record list."""
+        await RisingEdge(dut.core_clk_i)
+        sent = edge[0]
+        items = [random_meas(rng) for _ in range(count)]
+        for item in items:
+            env.send(MEAS, item)
+        sent_items.extend(items)
+        return sent, items
+
+    def full_events():
+        return len(events_of_type(env, env.status(EVENTS)["write_index"], EV_RING_FULL))
+
+    cocotb.start_soon(watch())
+
+    # Time a record sent into a ring of two slots that holds one unread record
+    await publish(1)
+    await env.wait_index(MEAS, 1)
+    await env.settle(20)
+    sent, _ = await publish(2)
+    await env.wait_index(MEAS, 2)
+    await env.settle(2)
+    latency = [e for e, index in changes if index == 2][0] - sent
+    env.configure(MEAS, read_index=1)
+    await env.wait_index(MEAS, 3)
+    env.configure(MEAS, read_index=3)
+    await env.settle(50)
+    dut._log.info("record seen published %d edges after the send", latency)
+
+    # Consume the unread record at edges around the publication that fills the ring. A planned
+    # read index reaches the ring one edge after it is driven, and the status is assumed to show
+    # an index one edge after the ring takes it, so offset 0 lands on the publication's own edge
+    # if that holds. The offsets next to it are only recorded, because the ports cannot tell.
+    outcomes = []
+    for offset in range(-3, 4):
+        first = env.status(MEAS)["write_index"]
+        before = full_events()
+        rises_before = len(rises)
+        await publish(1)
+        await env.wait_index(MEAS, first + 1)
+        await env.settle(20)
+        sent, _ = await publish(2)
+        plan[sent + latency + offset - 2] = first + 1
+        await env.wait_index(MEAS, first + 3)
+        await env.settle(50)
+        seen = [e for e, index in changes if index == first + 2][-1] - sent
+        actual = offset + latency - seen
+        raised = full_events() - before - 1
+        fills = len(rises) - rises_before
+        outcomes.append((actual, raised))
+        dut._log.info("read index %d edges from the filling publication: %d extra RING_FULL, "
+                      "full flag rose %d times", actual, raised, fills)
+        assert fills == raised + 1, f"offset {actual}: the full flag rose {fills} times and " \
+                                    f"{raised + 1} RING_FULL events were raised"
+        assert env.status(MEAS)["write_index"] == first + 3
+        if actual <= -1:
+            assert raised == 0, f"offset {actual}: a read index taken before the publication " \
+                                f"left the ring full ({raised} extra RING_FULL)"
+        elif actual >= 2:
+            assert raised == 1, f"offset {actual}: {raised} extra RING_FULL, expected 1"
+        env.configure(MEAS, read_index=first + 3)
+        await env.settle(20)
+    assert {0, 1} <= {actual for actual, _ in outcomes}, \
+        f"the read index never met the publication: {outcomes}"
+    steps = [raised for _, raised in sorted(outcomes)]
+    assert steps == sorted(steps) and set(steps) <= {0, 1}, f"RING_FULL by offset {outcomes}"
+
+    # Every record was written bit-exact in its slot before its slot was reused
+    published = env.sessions[MEAS][-1]
+    assert len(published) == len(sent_items)
+    for index, item in enumerate(sent_items):
+        want = expected_words(MEAS, item, index & 0xFFFF)
+        assert published[index] == want, f"record {index} differs"
+    env.bus.check()
+
+
 async def read_command(env, address, words, ready_rate=1.0, rng=None):
     dut = env.dut
     dut.rd_cmd_addr_i.value = address
