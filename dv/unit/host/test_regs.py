@@ -553,6 +553,67 @@ async def test_first_access_after_reset(dut):
     raise AssertionError("no read response")
 
 
+async def raw_access(dut, address, data, write_at, read_at, limit=40):
+    """Offer a write from cycle write_at and a read of the same address from cycle read_at, each
+    held until taken. Return the cycle of each handshake and both responses."""
+    taken = {}
+    response = {}
+    dut.s_axil_bready.value = 1
+    dut.s_axil_rready.value = 1
+    dut.s_axil_awaddr.value = address
+    dut.s_axil_wdata.value = data
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_araddr.value = address
+    for cycle in range(limit):
+        await FallingEdge(dut.core_clk_i)
+        offered = {"aw": cycle >= write_at, "w": cycle >= write_at, "ar": cycle >= read_at}
+        for name, on in offered.items():
+            getattr(dut, f"s_axil_{name}valid").value = int(on and name not in taken)
+        await RisingEdge(dut.core_clk_i)
+        for name, on in offered.items():
+            if on and name not in taken and int(getattr(dut, f"s_axil_{name}ready").value):
+                taken[name] = cycle
+        if int(dut.s_axil_bvalid.value):
+            response["b"] = int(dut.s_axil_bresp.value)
+        if int(dut.s_axil_rvalid.value):
+            response["r"] = (int(dut.s_axil_rresp.value), int(dut.s_axil_rdata.value))
+        if len(taken) == 3 and len(response) == 2:
+            break
+    await FallingEdge(dut.core_clk_i)
+    for name in ("aw", "w", "ar"):
+        getattr(dut, f"s_axil_{name}valid").value = 0
+    return taken, response
+
+
+@cocotb.test()
+async def test_read_meets_write(dut):
+    """A read and a write of one register offered together both complete, and a read taken in the
+    cycle of the write, or before it, returns the old value."""
+    env = HostEnv(dut, master=False)
+    await env.start()
+    address = CMD_ARG0 + 8
+    outcomes = []
+    for trial, offset in enumerate(range(-3, 4)):
+        old, new = 0x1111_0000 + trial, 0xEEEE_0000 + trial
+        await raw_access(dut, address, old, 0, 40)
+        taken, response = await raw_access(dut, address, new, max(0, -offset), max(0, offset))
+        assert len(taken) == 3 and response.get("b") == 0, f"offset {offset}: {taken}, {response}"
+        resp, value = response["r"]
+        written = max(taken["aw"], taken["w"])
+        outcomes.append((taken["ar"] - written, value == new))
+        dut._log.info("read offered %+d cycles from the write: handshakes %s, read 0x%08x",
+                      offset, taken, value)
+        assert resp == 0 and value in (old, new), f"offset {offset}: read 0x{value:08x}"
+        if taken["ar"] <= written:
+            assert value == old, f"a read taken {written - taken['ar']} cycles before the " \
+                                 f"write's last handshake returned the new value"
+        elif taken["ar"] > written + 2:
+            assert value == new, f"a read taken {taken['ar'] - written} cycles after the write " \
+                                 f"returned the old value"
+    assert any(delta == 0 for delta, _ in outcomes), \
+        f"no read was taken in the cycle of the write: {outcomes}"
+
+
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     """A core reset during command execution returns every register, queue and counter to reset."""
