@@ -7,6 +7,9 @@ rejected with UNIT_ABSENT; the rest of each test runs only where the unit is pre
 import random
 
 import cocotb
+import numpy as np
+from azmodel.block import Block
+from azmodel.commands import Command
 from cocotb.triggers import ClockCycles
 
 from host_env import *  # noqa: F403
@@ -369,6 +372,96 @@ async def test_commands_behind_stop(dut):
     assert rejections(env, count) == [(CHANNEL_BUSY, CHAN_START)], rejections(env, count)
     assert len(env.chan_cmds) == starts + 1
     dut._log.info("second CHAN_START behind a held start refused")
+
+
+class DispatchMirror:
+    """Replays every push into the block model's dispatcher, one sample apart from sample 0, with
+    the argument registers kept as the block keeps them."""
+
+    def __init__(self, env):
+        self.env = env
+        self.args = [0] * 8
+        self.block = Block(num_bands=env.num_bands, has_weil=env.has_weil, memory=self.read)
+        self.seen = 0
+
+    def read(self, address, length):
+        words = [self.env.memory.get(address + offset, 0) for offset in range(0, length, 8)]
+        return b"".join(word.to_bytes(8, "little") for word in words)
+
+    def push(self, opcode, args=()):
+        self.args[:len(args)] = args
+        self.block.command(self.block.count, Command(opcode, list(self.args)))
+        self.block.run(np.zeros(1), np.zeros(1), np.zeros(1), np.zeros(1))
+
+    def check(self):
+        """The unit's events since the last check must equal the model's, by type and word 1."""
+        got = [(e["event_type"], e["word1"]) for e in self.env.events[self.seen:]]
+        want = [(e.event_type, e.word1) for e in self.block.events[self.seen:]]
+        assert got == want, f"events {got}, model {want}"
+        self.seen = len(self.env.events)
+
+
+async def mirrored(env, mirror, opcode, args):
+    assert await env.command(opcode, args) == 0
+    mirror.push(opcode, args)
+    await env.idle()
+    mirror.check()
+
+
+async def mirrored_pair(env, mirror, args, first, second):
+    await push_pair(env, args, first, second)
+    mirror.push(first, args)
+    mirror.push(second)
+    mirror.check()
+
+
+@cocotb.test()
+async def test_secondary_commands_behind_stop(dut):
+    """A SECONDARY_SEARCH right behind the CHAN_STOP of its channel is rejected with CHANNEL_IDLE,
+    and a SECONDARY_LOAD into the slot that only the stopped channel used is taken.
+
+    The stub correlator shows the stop only 60 cycles after it takes the command, as a context
+    that waits for its next slot does.
+    """
+    env = await start_env(dut, seed=15)
+    mirror = DispatchMirror(env)
+    channel, chips = 42, 20
+    slot = channel & 3
+    source = SRC + 0x1000
+    for k in range(4):
+        env.memory[source + 8 * k] = 0x0F0F_00FF_1234_5678 * (k + 1) & (1 << 64) - 1
+    load_args = [slot, source & 0xFFFFFFFF, source >> 32, chips - 1]
+    await mirrored(env, mirror, SECONDARY_LOAD, load_args)
+
+    # Run the channel on the slot with its secondary enable clear, then stop and search at once
+    await mirrored(env, mirror, CHAN_CODE, chan_code_args(channel, sec_slot=slot))
+    await mirrored(env, mirror, CHAN_START, chan_start_args(channel, sec_index=3))
+    env.stop_status_delay = 60
+    if env.has_bsync:
+        searches = len(env.bsync_cmds)
+        await mirrored_pair(env, mirror, [channel, 100], CHAN_STOP, SECONDARY_SEARCH)
+        assert rejections(env, mirror.seen - 1) == [(CHANNEL_IDLE, SECONDARY_SEARCH)]
+        assert [c["op"] for c in env.bsync_cmds[searches:]] == [BSYNC_OP_STOP], \
+            "the search reached az_bsync"
+        dut._log.info("SECONDARY_SEARCH right behind CHAN_STOP refused with CHANNEL_IDLE")
+    else:
+        await mirrored(env, mirror, CHAN_STOP, [channel])
+        dut._log.info("no az_bsync in this build, so no search behind the stop")
+
+    # Restart it applying the slot, which must refuse a load, then stop and load at once
+    await ClockCycles(dut.core_clk_i, 100)
+    await mirrored(env, mirror, CHAN_CODE, chan_code_args(channel, sec_enable=1, sec_slot=slot))
+    await mirrored(env, mirror, CHAN_START, chan_start_args(channel, sec_index=3))
+    await ClockCycles(dut.core_clk_i, 100)
+    await mirrored(env, mirror, SECONDARY_LOAD, load_args)
+    assert rejections(env, mirror.seen - 1) == [(SLOT_IN_USE, SECONDARY_LOAD)]
+
+    # ARG0 names the channel and, in its two low bits, the slot
+    writes = len(env.sec_writes)
+    await mirrored_pair(env, mirror, [channel] + load_args[1:], CHAN_STOP, SECONDARY_LOAD)
+    assert env.events[-1]["event_type"] == EV_CMD_DONE
+    assert env.sec_writes[writes:] == [(slot, 0, env.memory[source])]
+    dut._log.info("SECONDARY_LOAD right behind the stop of the slot's channel taken")
 
 
 @cocotb.test()
