@@ -226,10 +226,12 @@ class Bench:
         word = RATE.pack(channel=channel, gen=gen, carrier_rate=carrier_rate, code_rate=code_rate)
         self.at(count - 1, lambda: self.rate_queue.append(word))
 
-    def phase_write(self, channel, count, sec_index):
+    def phase_write(self, channel, count, sec_index, gen=None):
         run = self.runs[channel][-1]
-        run.events.append(("phase", count, sec_index))
-        word = PHASE.pack(channel=channel, gen=self.gen[channel], sec_index=sec_index)
+        gen = self.gen[channel] if gen is None else gen
+        if gen == self.gen[channel]:
+            run.events.append(("phase", count, sec_index))
+        word = PHASE.pack(channel=channel, gen=gen, sec_index=sec_index)
         self.at(count - 1, lambda: self.phase_queue.append(word))
 
     # Expected results

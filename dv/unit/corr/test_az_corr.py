@@ -237,6 +237,59 @@ async def test_secondary_from_search(dut):
 
 
 @cocotb.test()
+async def test_phase_write_of_old_run(dut):
+    """A searched phase for a stopped or restarted channel is discarded, and one that reached the
+    channel before its stop is cleared with it, so the next run starts without the code"""
+    bench = make_bench(dut, 24, 1900)
+    await bench.reset()
+    bench.secondary[1] = np.array([1, 1, 0, 1, 0, 0, 0, 1, 1, 0, 1, 1, 1], dtype=np.uint8)
+    chips = m_sequence(5, [3])
+    for c in channel_list(bench):
+        random_start(bench, c, chips, 70 + 3 * c, dump_periods=2, sec_slot=1, sec_index=c,
+                     sec_enable=False)
+
+    # Write a phase before the stop, between the stop and the restart, or after the restart
+    cases = ("before the stop", "after the stop", "after the restart")
+    index = {}
+    for c in channel_list(bench):
+        period = int(len(chips) * 2**32 / (RATE + 0x11_0000 * c))
+        case = cases[c % 3]
+        index[c] = (3 * c + 4) % 13
+        stop = bench.quiet(c, 70 + 5 * period, margin=8)
+        old = bench.gen[c]
+        if case == "before the stop":
+            bench.phase_write(c, stop - 4, index[c])
+        bench.stop(c, stop)
+        restart = stop + 200
+        random_start(bench, c, chips, restart, lead=120, dump_periods=2, sec_slot=1,
+                     sec_index=(c + 5) % 13, sec_enable=False)
+        if case == "after the stop":
+            bench.phase_write(c, stop + 40, index[c], gen=old)
+        elif case == "after the restart":
+            bench.phase_write(c, bench.quiet(c, restart + 3 * period), index[c], gen=old)
+        dut._log.info(f"channel {c}: phase written {case}, stop at {stop}, restart at {restart}")
+    await bench.run()
+    assert bench.phase_current is None and not bench.phase_queue, "a phase write was not taken"
+    bench.check_branches()
+    for c in channel_list(bench):
+        got, ch = bench.check_channel(c)
+        assert not ch.sec_enabled and bench.status(c)["active"] == 1
+
+    # Check that the phase, had it applied in the new run, would have changed its dumps
+    for c in channel_list(bench):
+        run = bench.runs[c][-1]
+        gen = run.start[2]["gen"]
+        plain = {d.boundary_count: d.sums.tolist() for d in bench.model(c).dumps if d.gen == gen}
+        run.events.append(("phase", run.start[1] + 1, index[c]))
+        applied = bench.model(c)
+        run.events.pop()
+        changed = [d for d in applied.dumps
+                   if d.gen == gen and d.sums.tolist() != plain.get(d.boundary_count)]
+        assert changed, f"channel {c}: the phase would change no dump, so the check is blind"
+    assert bench.stale_refills == 0 and not bench.events
+
+
+@cocotb.test()
 async def test_restart_with_refill_in_flight(dut):
     """CHAN_STOP and CHAN_START while a refill of the old run is in flight"""
     bench = make_bench(dut, 15, 3600)
