@@ -268,6 +268,77 @@ async def stop_meets_decision(dut):
 
 
 @cocotb.test()
+async def new_generation_meets_decision(dut):
+    """A BITSYNC or a SECONDARY_SEARCH of the channel's next run in any cycle around the old slot's
+    deciding step gives the model's decided event or a clean abort, and the new command runs."""
+    bench = Bench(dut, 14)
+    await bench.start()
+    job = bsync.BitSyncJob(3, 20, 256, 13, 13)
+    results = [job.push(value) for value in worked_prompts(12_000)]
+    decided = [r for r in results if r is not None][-1]
+    assert decided.status == DECIDED
+    length = 25
+    await bench.load_secondary(2, [bench.rng.randrange(2) for _ in range(length)])
+
+    async def next_run(channel, kind):
+        if kind == "BITSYNC":
+            await bench.start_bitsync(channel, 2, margin=256, min_sums=50, max_sums=500)
+        else:
+            now = bench.boundary[channel] + MS_SAMPLES // 2
+            await bench.command(op=BSYNC_OP_SEARCH, channel=channel, gen=2, sample_count=now,
+                                apply=0, periods=40, sec_slot=2, sec_length_m1=length - 1)
+
+    async def run(channel, kind=None, after=None):
+        await bench.start_bitsync(channel, 1, margin=256, min_sums=13, max_sums=13)
+        await bench.dump(channel, 1, 0)
+        for value in worked_prompts(12_000):
+            await bench.dump(channel, 1, value)
+        waited = 0
+        while not int(dut.ev_valid_o.value) and waited != after and waited < 2000:
+            await bench.cycles(1)
+            waited += 1
+        if after is not None:
+            await next_run(channel, kind)
+        assert await bench.wait_for(lambda: bench.bitsync_events(channel), 2000), "no event"
+        await bench.cycles(20)
+        return waited
+
+    # Time the decision alone, then send the next run's command in each cycle around it
+    rise = await run(60)
+    assert bench.bitsync_events(60)[0]["status"] == DECIDED
+    channel = 61
+    for kind in ("BITSYNC", "SECONDARY_SEARCH"):
+        statuses = set()
+        wrong = []
+        for after in range(rise - 8, rise + 2):
+            await run(channel, kind, after)
+            events = bench.bitsync_events(channel)
+            dut._log.info("%s of the next run %d cycles after the last dump: %s", kind, after,
+                          events)
+            event = events[0]
+            statuses.add(event["status"])
+            if event["status"] == DECIDED:
+                good = (event["edge"], event["signs"]) == (decided.edge, decided.signs)
+            else:
+                good = event["status"] == ABORTED and event["edge"] == 0 and event["signs"] == 0
+            if kind == "BITSYNC":
+                started = int(dut.running_o.value) >> channel & 1
+            else:
+                started = int(dut.search_busy_o.value)
+                await bench.command(op=BSYNC_OP_STOP, channel=channel, gen=2)
+                assert await bench.wait_for(lambda: bench.secondary_events(), 2000), \
+                    "the stop did not end the search"
+                bench.events.clear()
+            if not good or len(events) != 1 or not started:
+                wrong.append((after, events, started))
+            channel += 1
+        assert statuses == {DECIDED, ABORTED}, f"{kind}: the commands did not straddle the " \
+                                               f"decision: {statuses}"
+        assert not wrong, f"{kind}: events that are neither decided nor a clean abort, or the " \
+                          f"new command not running: {wrong}"
+
+
+@cocotb.test()
 async def sequence_gap_aborts(dut):
     """A missing dump sequence number ends the slot with status aborted."""
     bench = Bench(dut, 4)
