@@ -451,6 +451,76 @@ async def test_discontinuity_fifo_full(dut):
     assert 500 <= len(bench.snaps) < MS_SNAPSHOT
 
 
+async def cut_capture(bench, reset_at, cycles=120):
+    """Run a capture, then, counted from a slot start, stop the front end at cycle 0 and assert
+    its reset at cycle reset_at (None for no reset). Return the cycles in which the reset is
+    first seen in the core clock, the discontinuity is raised and the capture ends, the abort's
+    cause and the number of abort pulses."""
+    dut = bench.dut
+    bench.aborts.clear()
+    bench.snaps.clear()
+    await bench.request(band=0, lo_rate=0x0765_4321, start=0, ms=2)
+    await bench.wait_snapshot(50, 10_000)
+    await RisingEdge(dut.token_valid)
+    seen = {}
+    for cycle in range(cycles):
+        await FallingEdge(dut.core_clk)
+        if cycle == 0:
+            dut.fe_stop.value = 1
+        if cycle == reset_at:
+            dut.fe_rst_n.value = 0
+        await RisingEdge(dut.core_clk)
+        await ReadOnly()
+        for name, signal in (("reset", dut.fe_in_reset), ("discontinuity", dut.discontinuity),
+                             ("abort", dut.capture_abort)):
+            if name not in seen and int(signal.value):
+                seen[name] = cycle
+        if "abort" in seen and seen["abort"] == cycle:
+            seen["cause"] = int(dut.capture_discontinuity.value)
+    await FallingEdge(dut.core_clk)
+    dut.fe_stop.value = 0
+    dut.fe_rst_n.value = 1
+    frozen = bench.last_count
+    while bench.last_count == frozen:
+        await ClockCycles(dut.core_clk, 13)
+    await ClockCycles(dut.core_clk, 13 * 10)
+    return seen, len(bench.aborts)
+
+
+@cocotb.test()
+async def test_reset_meets_discontinuity(dut):
+    """A front-end reset and a sample discontinuity that both end one capture: the first that the
+    core sees sets the cause, and in the same cycle the reset wins."""
+    bench = CaptureBench(dut)
+    await bench.start()
+    alone, pulses = await cut_capture(bench, None)
+    assert pulses == 1 and alone.get("cause") == 1, f"discontinuity alone: {alone}, {pulses} aborts"
+    raised = alone["discontinuity"]
+    dut._log.info("with the front end stopped, the discontinuity is raised in cycle %d", raised)
+
+    # Assert the reset at cycles around the discontinuity. The reset reaches fe_in_reset
+    # asynchronously in the middle of a cycle and is read here after the next edge, while the
+    # discontinuity is read after the edge that raises it, so the two share a cycle when the reset
+    # is read one edge later.
+    outcomes = []
+    for reset_at in range(raised - 3, raised + 4):
+        seen, pulses = await cut_capture(bench, reset_at)
+        reset, disc = seen.get("reset"), seen.get("discontinuity")
+        outcomes.append((reset_at, reset, disc, seen.get("cause")))
+        dut._log.info("reset asserted in cycle %d: seen in %s, discontinuity in %s, abort in %s "
+                      "marked %s", reset_at, reset, disc, seen.get("abort"),
+                      "discontinuity" if seen.get("cause") else "reset")
+        assert pulses == 1, f"{pulses} abort pulses with the reset in cycle {reset_at}"
+        assert reset is not None, "the reset was never seen"
+        want = 1 if disc is not None and disc + 1 < reset else 0
+        assert seen.get("cause") == want, (f"reset seen in cycle {reset}, discontinuity in {disc}: "
+                                           f"abort marked {seen.get('cause')}")
+    assert any(o[2] is not None and o[2] + 1 == o[1] for o in outcomes), \
+        f"the reset was never seen in the cycle of the discontinuity: {outcomes}"
+    assert any(o[2] is not None and o[2] + 1 < o[1] for o in outcomes), \
+        f"the discontinuity never came first: {outcomes}"
+
+
 @cocotb.test()
 async def test_discontinuity_outside_capture(dut):
     """A discontinuity with no capture requested, or after a capture's last input sample, ends
