@@ -56,7 +56,8 @@ Unit tests
      - Correlator dumps and measurements bit-exact against the channel model: every spacing, BOC,
        secondary codes, multi-period dumps, updates inside a dump, two updates that reach one
        boundary with their fields merged, an update written in the cycle of its boundary's apply,
-       loop rate writes, secondary phase writes, stop and restart with a refill in flight, a stop
+       loop rate writes, secondary phase writes (also one of a stopped or restarted channel, and one
+       cleared by a stop), stop and restart with a refill in flight, a stop
        just after a boundary, the same stop with the next start right behind it, epochs, late start,
        full dump FIFOs, a smoke test at 8 slices of 13 contexts, and one 20 ms dump of full-scale
        input whose sums must be exact
@@ -70,7 +71,8 @@ Unit tests
        ``MEAS_LOST_COUNT``, and a later group counts exactly
    * - ``host``, ``host_nb1``
      - Register reset values and access types, strobes, latching reads, counters with a clearing
-       read in the same cycle, a slice's measurement-loss overflow, W1C against a new set,
+       read in the same cycle, a read and a write of one register offered at offsets of up to three
+       cycles, a slice's measurement-loss overflow, W1C against a new set,
        interrupts, the command FIFO, write address and data offered independently, each ring's
        ``RING_DROP_COUNT`` with drops on one ring at a time, every dispatcher check and rejection
        against stubbed units, and the first sample of ``EPOCH`` and ``PPS`` at every slot phase and
@@ -85,7 +87,8 @@ Unit tests
        order under backpressure, 8 writes outstanding, 4 KB boundaries, coalescing (with a record
        published in the cycle in which the timeout fires), the read path, lost events (a storm of
        more than 1,000 counted in full), the block's own ring errors lost at a full events ring,
-       throughput at 25% write-ready, reset in mid-burst, disabled rings
+       throughput at 25% write-ready, reset in mid-burst, disabled rings, and a read index written
+       at each cycle around the publication that fills a ring
    * - ``model``
      - The model against galois, Golomb's properties, Gold correlation, Legendre symbols, Weil
        windows at the insertion and the Legendre wrap, the bit-sync worked sequence, the all-ones
@@ -136,7 +139,8 @@ Unit tests
    * - ``bsync_directed``, ``bsync_model``
      - The worked sequence, constant streams undecided, the trellis against exhaustive search for up
        to 10 bits, seeded 27 dB-Hz trials bit-exact against the model (all 500 under ``make
-       bsync-trials``), stops (also in each cycle around a decision and while a phase write waits),
+       bsync-trials``), stops, and bit syncs and searches of the next run, in each cycle around
+       a decision, a stop while a phase write waits,
        sequence gaps (also after the sums that decide or end the run), the 32 slots, the first-dump
        rule, the secondary search and its apply, the search's first-dump and sequence rules, its
        event held by the receiver and a stop during its pass, a dump every cycle, and reset in
@@ -144,12 +148,15 @@ Unit tests
    * - ``host_units``, ``host_units_nb1``
      - The dispatcher's loop, code RAM, acquisition and bit-sync commands against testbench models
        of the units: checks in order, waits, slot in use, the remainder check of ACQ, commands right
-       behind a stop or a start that the correlator shows late, and a reset in mid-command
+       behind a stop or a start that the correlator shows late (a secondary search and a secondary
+       load among them, with the rejection events compared with the block model's dispatcher), and
+       a reset in mid-command
    * - ``fe_capture``
      - The snapshot capture bit-exact against the model from the next sample, a future start, a past
        start, two requests back to back, a reset in mid-capture, front-end resets and sample
        discontinuities (FIFO empty and FIFO full) in mid-capture and while a request waits,
-       discontinuities outside a capture, and a request taken in the last core cycle that sees a
+       discontinuities outside a capture, a front-end reset asserted at each cycle around a
+       discontinuity in one capture, and a request taken in the last core cycle that sees a
        front-end reset, which must end with a reset abort (test_request_in_last_reset_cycle, which
        fails, ``dv/known_issues.txt``)
 
@@ -423,6 +430,102 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        ``CHAN_UPDATE`` with loop settings and a loop-enabled ``CHAN_START`` get the model's cause,
        ``UNIT_ABSENT`` without az_loop. It runs in row ``noloop_firmware`` and, with the loops
        not enabled, on the full build
+
+Requests that meet
+==================
+
+The table below names, for every row of the interface specification's table of requests that
+meet, the tests that drive the two requests to meet and check the stated outcome. A cover point
+alone does not count. Level says whether the meeting is placed in a unit's testbench or at the top
+level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 55 15
+
+   * - Case
+     - Tests
+     - Level
+   * - ``CHAN_UPDATE`` and a loop rate write before one boundary
+     - ``corr_2x2`` ``test_update_and_loop_rates``
+     - unit
+   * - A pending write and the boundary's apply in one cycle
+     - ``corr_2x2`` ``test_update_meets_apply``
+     - unit
+   * - ``EPOCH`` and an epoch of the old schedule on one sample
+     - ``time_schedules`` ``test_epoch_replaced_next_to_old_epoch``
+     - unit
+   * - ``PPS`` and a pulse in progress
+     - ``time_schedules`` ``test_pps_command_cuts_pulse``
+     - unit
+   * - ``CHAN_UPDATE``, a short-cycle restart, a secondary wrap and an epoch on one sample
+     - ``test_top_track`` ``UpdateOnCoincidence``; ``test_top_loop`` ``LoopUpdateAtCoincidence``;
+       ``test_top_loop_updates`` ``UpdatesWhileTracking``
+     - top
+   * - ``CHAN_STOP`` then ``CHAN_START`` with results in flight
+     - ``corr_2x2`` ``test_restart_with_refill_in_flight`` and ``test_restart_after_boundary``;
+       ``codeng`` ``test_setup_teardown_in_flight``; ``weil``
+       ``test_restart_with_weil_refill_in_flight``; ``loop_directed`` ``generation_discard``
+     - unit
+   * - ``CHAN_STOP`` and the next command right behind it
+     - ``host_units`` ``test_commands_behind_stop`` and ``test_secondary_commands_behind_stop``;
+       ``test_top_host`` ``StopThenStart``
+     - unit, top for ``CHAN_START``
+   * - ``CODE_LOAD`` or ``LEGENDRE_BUILD`` and a refill on the code RAM
+     - ``weil`` ``test_full_load_with_build_and_load``; ``host_units`` ``test_slot_in_use``;
+       ``test_top_refill`` ``RefillMaxUnderLoad``; ``test_top_acq`` ``AcqBand0Session``
+     - unit and top
+   * - ``SECONDARY_LOAD`` and a secondary fetch on one slot
+     - ``host`` ``test_secondary_load``; ``test_top_secondary`` ``ApplyCountsFromTheSearch``
+     - unit and top
+   * - Two rings on the AXI master
+     - ``dma`` ``test_publication_order_under_backpressure``; ``test_top_host`` ``WriteIndexOrder``
+     - unit and top
+   * - An AXI4-Lite read and write in the same cycle
+     - ``host`` ``test_read_meets_write``; ``test_top_host`` ``RegisterResetAndAccess``
+     - unit, top without a forced meeting
+   * - A disable of a ring and its queued or issued records
+     - ``dma`` ``test_disabled_ring_discards`` and ``test_disable_*``; ``test_top_rings``
+       ``DisableOneCycle``, ``DisableFewCycles`` and ``DisableManyCycles``
+     - unit and top
+   * - A write of ``RING_READ_INDEX`` and a record publication
+     - ``dma`` ``test_read_index_meets_publication``
+     - unit
+   * - A W1C write and a new status event on one bit
+     - ``host`` ``test_w1c_meets_set``
+     - unit
+   * - A front-end reset and an acquisition capture
+     - ``fe_capture`` ``test_front_end_reset_mid_capture``; ``acq_directed``
+       ``front_end_reset_in_capture``; ``test_top_acq`` ``AcqBand0Session``;
+       ``test_top_acq_time`` ``AcqBand1Session``
+     - unit and top
+   * - A sample discontinuity and an acquisition capture
+     - ``fe_capture`` ``test_discontinuity_mid_capture`` and
+       ``test_discontinuity_outside_capture``; ``acq_directed`` ``discontinuity_in_capture``;
+       ``test_top_acq`` ``AcqBand0Session``
+     - unit and top
+   * - A front-end reset and a sample discontinuity in one capture
+     - ``fe_capture`` ``test_reset_meets_discontinuity``
+     - unit
+   * - Two channels' dumps on the collector
+     - ``test_top_load`` ``FullLoad`` and ``SpreadLoad``
+     - top
+   * - A stop or a new generation and a bit-sync slot's deciding step
+     - ``bsync_directed`` ``stop_meets_decision`` and ``new_generation_meets_decision``
+     - unit
+   * - A sequence gap and the bit-sync steps still to run
+     - ``bsync_directed`` ``gap_after_formed_sums``
+     - unit
+   * - A ``STOP`` and a secondary search's phase write
+     - ``bsync_directed`` ``stop_meets_phase_write``; ``corr_2x2`` ``test_phase_write_of_old_run``
+     - unit
+
+The read index test writes the index at each cycle from three before to three after the
+publication that fills the ring, as the ring's status port shows it. Where the write comes at least
+one cycle before that publication, the ring must never read full, and where it comes two or more
+cycles after, the ring must raise one more ``RING_FULL``. At the two offsets in between it only
+records the outcome, because the ports of az_dma do not show in which cycle the new index reaches
+the fullness check. At every offset the full flag must rise once for each ``RING_FULL`` event.
 
 Cover points
 ============
