@@ -238,10 +238,12 @@ class Bench:
         """Let firmware's W1C write of ERR_STATUS[4] land in the first cycle of a slot."""
         self.at(count, lambda: self.err_clears.add(self.cycle))
 
-    def phase_write(self, channel, count, sec_index):
+    def phase_write(self, channel, count, sec_index, gen=None):
         run = self.runs[channel][-1]
-        run.events.append(("phase", count, sec_index))
-        word = PHASE.pack(channel=channel, gen=self.gen[channel], sec_index=sec_index)
+        gen = self.gen[channel] if gen is None else gen
+        if gen == self.gen[channel]:
+            run.events.append(("phase", count, sec_index))
+        word = PHASE.pack(channel=channel, gen=gen, sec_index=sec_index)
         self.at(count - 1, lambda: self.phase_queue.append(word))
 
     # Expected results
