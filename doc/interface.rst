@@ -2466,11 +2466,14 @@ Requests that meet
    * - Two rings on the AXI master
      - The order between rings is free. Records of one ring are written and published in order.
    * - An AXI4-Lite read and write in the same cycle
-     - Both proceed. A read of a register written in the same cycle returns the old value.
+     - Both proceed. A read of a register written in the same cycle returns the old value, and a
+       read taken in the next cycle returns the new one.
    * - A disable of a ring and its queued or issued records
      - Issued records publish, queued ones are dropped and counted, as "Disabling a ring" states.
    * - A firmware write of ``RING_READ_INDEX`` and a record publication
-     - Both take effect. Fullness uses the new read index from the next cycle.
+     - Both take effect. Fullness uses the new read index from the next cycle. The ring reads full
+       from the cycle after the write index and the read index show it, so a read index written in
+       that cycle keeps the ring from reading full and raises no ``RING_FULL``.
    * - A W1C write and a new status event on the same bit
      - The bit stays set.
    * - A front-end reset and an acquisition capture
@@ -2480,7 +2483,9 @@ Requests that meet
      - The job ends with status 3 if the event is raised before the capture has taken its last
        input sample, and is not affected otherwise.
    * - A front-end reset and a sample discontinuity in one capture
-     - The first to end the capture sets the status. In the same cycle the reset wins (status 2).
+     - The first to end the capture sets the status. A reset counts as seen in the core cycle in
+       which its synchronized level goes low, and a discontinuity in the cycle in which its event is
+       raised. In the same cycle the reset wins (status 2).
    * - Two channels' dumps on the collector
      - Round robin between slices, so the order between channels is free. One channel's dumps stay
        in order.
