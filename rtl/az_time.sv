@@ -320,7 +320,11 @@ module az_time
   logic [SLOT_PHASE_W-1:0] mark_phase_q;
   logic mark_capture_q;
 
-  az_sync u_mark_sync (
+  // Start the synchronizer and the edge register at 1, so that a mark still high from the reset
+  // is not taken for a rising edge. A mark must be seen low after the reset before it can rise.
+  az_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_mark_sync (
       .clk_i (core_clk_i),
       .rst_ni(core_rst_ni),
       .d_i   (time_mark_i),
@@ -331,7 +335,7 @@ module az_time
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
-      mark_seen_q    <= 1'b0;
+      mark_seen_q    <= 1'b1;
       mark_count_q   <= '0;
       mark_phase_q   <= '0;
       mark_capture_q <= 1'b0;

@@ -12,6 +12,10 @@ MARK_IN_RESET = 6
 MARK_AFTER_RELEASE = 40
 SETTLE_CYCLES = 20
 
+# Interface specification, Time base: the mark is first sampled at the third core clock edge after
+# the release of core_rst_ni
+FIRST_MARK_EDGE = 3
+
 
 @pyuvm.test(timeout_time=2000, timeout_unit="us")
 class TimeMarkAcrossCoreReset(AzTest):
@@ -54,4 +58,41 @@ class TimeMarkAcrossCoreReset(AzTest):
         irq = await self.axil.read(regs.IRQ_STATUS)
         if not irq >> regs.IRQ_TIME_MARK & 1:
             wrong.append(f"IRQ_STATUS 0x{irq:x} misses a mark that rose after the release")
+        assert not wrong, "; ".join(wrong)
+
+
+@pyuvm.test(timeout_time=2000, timeout_unit="us")
+class TimeMarkRightAfterCoreReset(AzTest):
+    """time_mark_i is low through a core reset and rises just after the release. A mark that is
+    already high at the edge where the time base first samples it counts as risen in the reset
+    and must leave IRQ_STATUS[6] clear. A mark that rises one edge later is the first rising
+    edge after the reset and must be captured."""
+
+    async def body(self):
+        await self.bring_up()
+        dut = self.dut
+        wrong = []
+        for high_at_edge, captured in ((FIRST_MARK_EDGE, False), (FIRST_MARK_EDGE + 1, True)):
+            # Release a core reset with the mark low, then raise it before the chosen edge
+            await FallingEdge(dut.core_clk)
+            dut.core_rst_n.value = 0
+            await ClockCycles(dut.core_clk, RESET_CYCLES)
+            await FallingEdge(dut.core_clk)
+            dut.core_rst_n.value = 1
+            self.axil.forget()
+            for _ in range(high_at_edge - 1):
+                await FallingEdge(dut.core_clk)
+            dut.time_mark.value = 1
+            await ClockCycles(dut.core_clk, MARK_AFTER_RELEASE)
+            dut.time_mark.value = 0
+            await ClockCycles(dut.core_clk, SETTLE_CYCLES)
+
+            # Compare the status bit with the rule
+            irq = await self.axil.read(regs.IRQ_STATUS)
+            seen = bool(irq >> regs.IRQ_TIME_MARK & 1)
+            self.progress("mark first high at core edge %d after the release: IRQ_STATUS 0x%x",
+                          high_at_edge, irq)
+            if seen != captured:
+                wrong.append(f"mark first high at edge {high_at_edge}: IRQ_STATUS 0x{irq:x}, "
+                             f"expected the time-mark bit {'set' if captured else 'clear'}")
         assert not wrong, "; ".join(wrong)
