@@ -433,6 +433,7 @@ module az_fe
   // been taken. The discontinuity raised as the front end leaves reset is left out, because every
   // capture pending during the reset has already ended.
   logic capture_pending;
+  logic capture_taken;
   logic reset_abort;
   logic discontinuity_abort;
   logic capture_abort;
@@ -440,7 +441,11 @@ module az_fe
   logic discontinuity_abort_q;
 
   assign capture_pending = (capture_state_q != CAPTURE_IDLE);
-  assign reset_abort = fe_in_reset_o && capture_pending;
+  assign capture_taken = capture_valid_i && capture_ready_o;
+
+  // Abort a request taken while the reset is seen in that same cycle, because the reset can end
+  // there, before the armed capture would see it
+  assign reset_abort = fe_in_reset_o && (capture_pending || capture_taken);
   assign discontinuity_abort = discontinuity_q
       && (discontinuity_cause_q[CAUSE_FULL:CAUSE_EMPTY] != '0) && capture_pending;
   assign capture_abort = reset_abort || discontinuity_abort;
@@ -536,7 +541,7 @@ module az_fe
       capture_abort_q <= capture_abort;
       discontinuity_abort_q <= discontinuity_abort && !reset_abort;
       s3_valid_q <= take;
-      if (capture_valid_i && capture_ready_o) begin
+      if (capture_taken) begin
         capture_state_q <= CAPTURE_ARMED;
         request_q <= capture_i;
         inputs_left_q <= INPUTS_W'(capture_i.ms) * INPUTS_W'(MS_INPUTS);
