@@ -150,11 +150,16 @@ class AzTest(uvm_test):
             raise AssertionError(f"sample count {count} lags the front end by {lag} samples, "
                                  "expected about 3 (FE_TO_SLOT plus the read)")
 
-    async def fe_reset_and_recalibrate(self, hold_cycles=4, during=None):
-        """Reset the front end alone with the player stopped, then number the new play."""
+    async def fe_reset_and_recalibrate(self, hold_cycles=4, during=None, at_cycle=None):
+        """Reset the front end alone with the player stopped, then number the new play. With
+        at_cycle the reset asserts at the first falling core clock edge from that core cycle on."""
         h = self.harness
         await self.axil.read(regs.SAMPLE_GAP_COUNT)
-        await FallingEdge(self.dut.fe_clk)
+        if at_cycle is None:
+            await FallingEdge(self.dut.fe_clk)
+        else:
+            while int(self.dut.core_cycles.value) < at_cycle:
+                await FallingEdge(self.dut.core_clk)
         self.dut.fe_rst_n.value = 0
         await ClockCycles(self.dut.core_clk, 8)
         self.dut.player_enable.value = 0

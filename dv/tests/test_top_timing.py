@@ -32,6 +32,12 @@ AFTER_CUT_SAMPLES = 200
 AFTER_RECALIBRATION_SAMPLES = 450
 CHANNELS = (3, 45, 100)
 
+# A PPS edge well ahead of the count, the slot phase that the reset cuts in and the samples that
+# the reset lasts
+PPS_LEAD = 64
+CUT_PHASE = 5
+RESET_SAMPLES = 8
+
 
 class TimingTest(AzTest):
     async def pps_delay(self, phase, ahead=64, period=0, width=2):
@@ -152,6 +158,70 @@ class TimeMarks(TimingTest):
         assert after == before, "a time mark was captured during a front-end reset"
         assert not irq >> regs.IRQ_TIME_MARK & 1, f"IRQ_STATUS 0x{irq:x} after a mark in reset"
         assert not marks, f"TIME_MARK events for a mark in reset: {[r.fields() for r in marks]}"
+
+
+@pyuvm.test(timeout_time=20000, timeout_unit="us")
+class PpsAcrossFrontEndReset(TimingTest):
+    """The PPS schedule counts samples, so it stops with the time base in a front-end reset and
+    pps_o keeps its level. An edge due later in the slot in which the reset is seen comes at its
+    phase in the first slot after the realignment, and a pulse in progress stays high through the
+    reset and falls on its own sample."""
+
+    async def body(self):
+        await self.bring_up()
+        dut = self.dut
+        slot_delay = frontend.slot_start_edges(self.harness.phase_ps)
+
+        def slot_start(sample):
+            return self.harness.fe_edge_cycle(self.harness.sample_edge(sample)) + slot_delay
+
+        # Cut the slot of sample P with the reset before its phase comes
+        phi = 12
+        rises = int(dut.pps_rises.value)
+        sample = await self.sample_count() + PPS_LEAD
+        await self.command(commands.pps(sample, phi, 0, 2))
+        due = slot_start(sample) + phi + 1
+
+        async def no_edge_in_reset():
+            await self.wait_samples(RESET_SAMPLES)
+            assert int(dut.pps_rises.value) == rises, "PPS rose during the front-end reset"
+
+        frozen = await self.fe_reset_and_recalibrate(during=no_edge_in_reset,
+                                                     at_cycle=due - phi + CUT_PHASE)
+        assert frozen == sample, f"reset seen after sample {frozen}, expected in the slot of {sample}"
+        await self.wait_count(sample + 8)
+        assert int(dut.pps_rises.value) == rises + 1, \
+            f"{int(dut.pps_rises.value) - rises} PPS edges for sample {sample}"
+        rise = int(dut.pps_rise_cycle.value)
+        want = slot_start(frozen + 1) + phi + 1
+        self.progress("edge of sample %d due at cycle %d, cut by the reset, rose at %d",
+                      sample, due, rise)
+        assert rise == want, f"PPS rose at cycle {rise}, expected {want}, phase {phi} of the " \
+            f"first slot after the realignment"
+
+        # Hold a pulse in progress high through a reset longer than its width
+        phi, width = 3, 40
+        rises = int(dut.pps_rises.value)
+        sample = await self.sample_count() + PPS_LEAD
+        await self.command(commands.pps(sample, phi, 0, width))
+        await self.wait_count(sample + 8)
+        assert int(dut.pps_rises.value) == rises + 1, f"no PPS edge for sample {sample}"
+        fall_before = int(dut.pps_fall_cycle.value)
+
+        async def still_high():
+            await self.wait_samples(2 * width)
+            assert int(dut.pps.value) == 1, "PPS fell during the front-end reset"
+            assert int(dut.pps_fall_cycle.value) == fall_before, "PPS fell during the reset"
+
+        frozen = await self.fe_reset_and_recalibrate(during=still_high)
+        assert frozen < sample + width, f"reset after sample {frozen}, past the pulse"
+        await self.wait_count(sample + width + 8)
+        fall = int(dut.pps_fall_cycle.value)
+        want = slot_start(sample + width) + phi + 1
+        self.progress("pulse of sample %d, width %d, held across a reset after sample %d, fell "
+                      "at cycle %d", sample, width, frozen, fall)
+        assert fall == want, f"PPS fell at cycle {fall}, expected {want}"
+        assert int(dut.pps_rises.value) == rises + 1, "PPS rose again"
 
 
 @pyuvm.test(timeout_time=20000, timeout_unit="us")
