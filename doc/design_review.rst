@@ -14,7 +14,8 @@ KI-3 come from the known issues of the finished block, and each held against the
 stood. Rows TR-1 to TR-12 and HR-1 to HR-3 come from a review of the block before tape-out. Each
 of them held against the RTL as it then stood, except TR-9, which did not, and TR-11, which held
 at the code RAM's ports but cannot be reached in the block, because the code engine leaves reset
-in the same cycle.
+in the same cycle. Rows CR-19 to CR-21 come from a cross-unit review of the reset edges. CR-19 and
+CR-20 held against the RTL as it then stood, and CR-21 was a gap in the specification.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -352,6 +353,38 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        test_top_full and test_top_loop_updates; ``make lint``; ``make elab``; ``make synth-unit
        UNIT=az_loop`` (the same cells and slacks as before); ``make pnr UNIT=az_loop`` now fails
        with 3 router DRC violations at one register file (see the layout document)
+   * - CR-19
+     - ``time_mark_i`` rises while the core is in reset and is still high at the release. The mark
+       synchronizer and the edge register both restarted at 0, so the time base took the level
+       for a rising edge and set ``IRQ_STATUS[6]`` with no edge after the reset.
+     - low
+     - The synchronizer and the edge register reset to 1, so a mark must be seen low after the
+       reset before a rise is captured. The specification's Time base section gives the edge at
+       which the mark is first sampled, the third after ``core_rst_ni`` rises.
+     - ``test_top_reset_edges`` TimeMarkAcrossCoreReset (failed on the former RTL),
+       TimeMarkRightAfterCoreReset (a mark first high at the third edge is not captured, and one
+       first high at the fourth edge is)
+   * - CR-20
+     - A capture request is taken in the last core cycle in which the front-end reset is seen. The
+       abort looked only at a capture already armed, and the reset was gone in the next cycle, so
+       the job captured after the reset instead of ending with status 2.
+     - low
+     - A request taken while the reset is seen is aborted in the cycle it is taken, with the same
+       abort pulse as an armed capture.
+     - ``fe_capture`` test_request_in_last_reset_cycle (failed on the former RTL),
+       test_front_end_held_in_reset
+   * - CR-21
+     - A front-end reset while a PPS edge waits for its phase, or while a pulse is high. The
+       sequencer holds the slot phase at 0 in reset, so the waiting edge came after the
+       realignment and the pulse stayed high through the reset, and the specification did not say
+       what happens. An edge of phase 0 never waits, because it changes the output in the cycle
+       in which its sample is taken.
+     - low
+     - None in the RTL. The behaviour follows from a time base that stops in the reset, and the
+       specification's PPS section now states it.
+     - ``test_top_timing`` PpsAcrossFrontEndReset (an edge of phase 12 cut five cycles into its
+       slot rises at phase 12 of the first slot after the realignment, and a pulse of 40 samples
+       stays high through a reset of over 80 samples and falls on its own sample)
    * - KI-1
      - A capture that met a sample discontinuity (the front-end FIFO empty at a slot or full at a
        push) joined the samples from both sides of the gap into one snapshot, and the job searched

@@ -1033,6 +1033,15 @@ A ``PPS`` command, a stop included, replaces the running schedule when it reache
 pulse in progress ends there (``pps_o`` falls in the next core cycle), and an edge of the old
 schedule that has not risen yet never rises. After a stop ``pps_o`` stays low.
 
+The schedule counts samples, so it stops with the time base while the front end is in reset
+(`Clocks and resets`_). Until the slot sequencer has realigned, ``pps_o`` keeps its level unless a
+``PPS`` command reaches the time base. A pulse in progress stays high through the reset and falls
+on its own sample after it. An edge that is due later in the slot in which the reset is first seen
+comes phi + 1 core cycles after the start of the first slot after the realignment, which is the
+slot of the next sample. Every later edge is late against real time by the samples that were not
+counted in the reset, so you should program the PPS again after the ``SAMPLE_DISCONTINUITY`` event
+of a front-end reset.
+
 Tracking channels
 *****************
 
@@ -2155,6 +2164,10 @@ rising edge of ``time_mark_i`` is synchronized into the core clock and recorded 
 the current slot and the core cycle within it (0 to 12) in which the synchronized edge is seen. That
 cycle begins at the second core clock edge after the input edge. The capture goes to the ``TIME_MARK`` registers and a
 ``TIME_MARK`` event. A mark is ignored while the front end is in reset.
+
+After a core reset the time base first samples ``time_mark_i`` at the third core clock edge after
+``core_rst_ni`` rises. A mark that is already high at that edge counts as risen during the reset and
+is not captured, so it must be seen low before a rising edge is captured.
 
 Rings
 *****

@@ -150,8 +150,7 @@ Unit tests
        start, two requests back to back, a reset in mid-capture, front-end resets and sample
        discontinuities (FIFO empty and FIFO full) in mid-capture and while a request waits,
        discontinuities outside a capture, and a request taken in the last core cycle that sees a
-       front-end reset, which must end with a reset abort (test_request_in_last_reset_cycle, which
-       fails, ``dv/known_issues.txt``)
+       front-end reset, which must end with a reset abort
 
 The two assertions that guard the trellis state of az_bsync_trellis were each seen to fire in row
 ``bsync_directed`` on a copy of the RTL with a planted fault, while the unchanged RTL passes.
@@ -223,7 +222,11 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        plus 42 core cycles, which the phases of 20 ps and 1,860 ps put 42.99 and 42.01 cycles
        after that edge. It also checks period, width and stop. ``TimeMarks`` checks time-mark
        capture to one core cycle, and that a mark during a front-end reset changes neither the
-       ``TIME_MARK`` registers nor ``IRQ_STATUS[6]`` and raises no event. ``SampleGaps`` checks
+       ``TIME_MARK`` registers nor ``IRQ_STATUS[6]`` and raises no event.
+       ``PpsAcrossFrontEndReset`` cuts the slot of a PPS edge of phase 12 with a front-end reset
+       five cycles after the slot starts. The edge must not rise in the reset and must rise at
+       phase 12 of the first slot after the realignment. A pulse of 40 samples must then stay high
+       through a reset of over 80 samples and fall on its own sample. ``SampleGaps`` checks
        invalid samples without a change of delay.
        ``CoreClockPaused`` stops the core clock for 24 front-end periods while the front end
        runs, with channels on both bands and a capture running. The full sample FIFO must give
@@ -354,8 +357,10 @@ than for a fixed time, and fails when they have not arrived within a set limit.
    * - ``test_top_reset_edges``
      - ``TimeMarkAcrossCoreReset`` raises ``time_mark_i`` six cycles before a core reset ends
        and holds it for 40 cycles after the release. ``IRQ_STATUS`` and the ``TIME_MARK``
-       registers must keep their reset values, and a mark that rises later must be captured. The
-       test fails (``dv/known_issues.txt``)
+       registers must keep their reset values, and a mark that rises later must be captured.
+       ``TimeMarkRightAfterCoreReset`` raises the mark after the release, first high at the third
+       core clock edge, where the time base first samples it, and then at the fourth. Only the
+       second must set ``IRQ_STATUS[6]``
    * - ``test_top_refill``
      - ``CODE_REFILL_MAX`` equals the longest refill that the testbench times at the slice ports
        over the same interval, with 104 channels on Weil codes at 10.23 Mcps and a code load
