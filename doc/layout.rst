@@ -153,19 +153,19 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - proved, 59 s
      - 231 s
    * - ``make pnr UNIT=az_fe PNR_CORES=2``
-     - 4,625
-     - 5,682 (0)
-     - +303.8, +674.5
-     - +28.5, +14.3
-     - proved, 15 s
-     - 231 s
+     - 4,618
+     - 5,717 (0)
+     - +286.7, +650.3
+     - +26.8, +15.1
+     - proved, 3 s
+     - 70 s
    * - ``make pnr UNIT=az_time PNR_CORES=2``
      - 3,529
-     - 4,728 (0)
-     - +116.1, +852.1
-     - +25.6, +15.7
-     - proved, 10 s
-     - 196 s
+     - 4,688 (0)
+     - +95.3, +857.3
+     - +25.6, +16.2
+     - proved, 2 s
+     - 71 s
    * - ``make pnr UNIT=az_dma``
      - 44,478
      - 67,569 (0)
@@ -279,8 +279,8 @@ pointer bits below one read period, and it makes a word settle before the write 
 it has passed the two synchronizer stages. Both reset ports (``fe_rst_ni`` and ``core_port_rst_ni``)
 reach the reset synchronizers of both sides of the sample FIFO, and only those paths are cut. The
 timer finds no constraint gap. The worst crossing into the core clock is the FIFO word into the DC
-removal accumulator, with 567.7 ps to spare at the slow corner and 1,237.6 ps at the fast corner,
-and the worst into the front-end clock is a read pointer bit, with 24,311.1 ps and 24,381.5 ps
+removal accumulator, with 602.5 ps to spare at the slow corner and 1,255.3 ps at the fast corner,
+and the worst into the front-end clock is a read pointer bit, with 24,308.8 ps and 24,380.3 ps
 (``make pnr UNIT=az_fe PNR_CORES=2``).
 
 The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373

@@ -107,8 +107,8 @@ macros, and counters that synthesis merged across pipeline stages.
 The ``az_acq`` row is from the current RTL, with the product's 18-bit parts. Its worst path before
 repair is a twiddle multiply in stage 6 of the forward transform.
 
-The front end meets the clock in the netlist before repair by 24 ps (``make synth-unit UNIT=az_fe``,
-4,625 cells). The dispatcher, with the parameters of the full build, misses it before repair by 116 ps
+The front end meets the clock in the netlist before repair by 85 ps (``make synth-unit UNIT=az_fe``,
+4,618 cells). The dispatcher, with the parameters of the full build, misses it before repair by 116 ps
 and meets it by 12 ps after the estimated repair (``make synth-unit UNIT=az_dispatch
 PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1"``, 22,579 cells). Its layout meets the clock
 with 254.0 ps to spare (``make pnr UNIT=az_dispatch PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1
