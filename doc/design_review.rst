@@ -10,12 +10,14 @@ review of the feature-complete block, and each of them held against the RTL as i
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
 transforms, and both held. Rows CR-13 to CR-17 come from a code review of the loop engine and
 the bit synchronizer before layout, and each held against the RTL as it then stood. Row CR-18
-comes from a reading of the correlator's RTL against the event record, and it held. Rows KI-1 to
-KI-5 come from the known issues of the finished block, and each held against the RTL as it then
-stood. KI-5 is specified behaviour, which the specification now states in full. Rows TR-1 to TR-12
-and HR-1 to HR-3 come from a review of the block before tape-out. Each of them held against the RTL
-as it then stood, except TR-9, which did not, and TR-11, which held at the code RAM's ports but
-cannot be reached in the block, because the code engine leaves reset in the same cycle.
+comes from a reading of the correlator's RTL against the event record, and it held. Rows CR-19 to
+CR-21 come from a cross-unit review of the reset edges. CR-19 and CR-20 held against the RTL as it
+then stood, and CR-21 was a gap in the specification. Rows KI-1 to KI-5 come from the known issues
+of the finished block, and each held against the RTL as it then stood. KI-5 is specified
+behaviour, which the specification now states in full. Rows TR-1 to TR-12 and HR-1 to HR-3 come
+from a review of the block before tape-out. Each of them held against the RTL as it then stood,
+except TR-9, which did not, and TR-11, which held at the code RAM's ports but cannot be reached in
+the block, because the code engine leaves reset in the same cycle.
 
 Unit tests are named by their row in ``dv/tests.txt`` and their test, top-level tests by module and
 test. A test listed in ``dv/known_issues.txt`` is named as failing.
@@ -369,6 +371,38 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        test_dump_fifo_full; ``host`` test_counters_and_sticky_bits; ``model``
        test_dump_lost_event_on_rise, test_loss_events_once_per_error_bit; ``test_top_dump_loss``
        DumpLossEvents (a second stall 68,900 cycles after the first loss, with the bit still set)
+   * - CR-19
+     - ``time_mark_i`` rises while the core is in reset and is still high at the release. The mark
+       synchronizer and the edge register both restarted at 0, so the time base took the level
+       for a rising edge and set ``IRQ_STATUS[6]`` with no edge after the reset.
+     - low
+     - The synchronizer and the edge register reset to 1, so a mark must be seen low after the
+       reset before a rise is captured. The specification's Time base section gives the edge at
+       which the mark is first sampled, the third after ``core_rst_ni`` rises.
+     - ``test_top_reset_edges`` TimeMarkAcrossCoreReset (failed on the former RTL),
+       TimeMarkRightAfterCoreReset (a mark first high at the third edge is not captured, and one
+       first high at the fourth edge is)
+   * - CR-20
+     - A capture request is taken in the last core cycle in which the front-end reset is seen. The
+       abort looked only at a capture already armed, and the reset was gone in the next cycle, so
+       the job captured after the reset instead of ending with status 2.
+     - low
+     - A request taken while the reset is seen is aborted in the cycle it is taken, with the same
+       abort pulse as an armed capture.
+     - ``fe_capture`` test_request_in_last_reset_cycle (failed on the former RTL),
+       test_front_end_held_in_reset
+   * - CR-21
+     - A front-end reset while a PPS edge waits for its phase, or while a pulse is high. The
+       sequencer holds the slot phase at 0 in reset, so the waiting edge came after the
+       realignment and the pulse stayed high through the reset, and the specification did not say
+       what happens. An edge of phase 0 never waits, because it changes the output in the cycle
+       in which its sample is taken.
+     - low
+     - None in the RTL. The behaviour follows from a time base that stops in the reset, and the
+       specification's PPS section now states it.
+     - ``test_top_timing`` PpsAcrossFrontEndReset (an edge of phase 12 cut five cycles into its
+       slot rises at phase 12 of the first slot after the realignment, and a pulse of 40 samples
+       stays high through a reset of over 80 samples and falls on its own sample)
    * - KI-1
      - A capture that met a sample discontinuity (the front-end FIFO empty at a slot or full at a
        push) joined the samples from both sides of the gap into one snapshot, and the job searched
