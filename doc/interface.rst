@@ -1282,8 +1282,10 @@ start count or already capturing:
   job as soon as it requests its capture.
 - a sample discontinuity of the FIFO (`Slot sequencer`_), empty at a slot start or full at a push,
   which gives status 3. The job ends if the ``SAMPLE_DISCONTINUITY`` event with word 1 bit 1 or 2
-  set is raised in a cycle in which the capture request has been taken and its last input sample
-  has not. The samples on both sides of the gap never enter one snapshot.
+  set is raised in a cycle after the one in which the capture request was taken and before its
+  last input sample has been taken. A request taken in the cycle of the event is not ended, and
+  its capture takes only samples after the gap. The samples on both sides of the gap never enter
+  one snapshot.
 
 The job is not searched. Its record has status 2 or 3, and its peaks, noise floor, first sample
 count and words 12 and 13 are 0. It raises ``ACQ_DONE`` with that status like any other record, and
