@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import bsync, codes, commands, loop, records
+from .errors import ERR_DUMP_COPY_LOST, ERR_DUMP_LOST, next_status
 from .channel import Channel
 from .commands import (OP_ACQ, OP_BITSYNC, OP_CHAN_CODE, OP_CHAN_LOOP, OP_CHAN_START,
                        OP_CHAN_STOP, OP_CHAN_UPDATE, OP_CODE_LOAD, OP_EPOCH,
@@ -22,8 +23,6 @@ BITSYNC_SLOTS = 32
 SECONDARY_MAX_CHIPS = 2048
 ERR_CMD_REJECTED = 1
 ERR_SAMPLE_GAP = 3
-ERR_DUMP_LOST = 4
-ERR_DUMP_COPY_LOST = 5
 ERR_LATE_START = 12
 LOSS_COUNT_MAX = 0xFFFF
 LOOP_WRITE_DELAY = 1
@@ -211,12 +210,12 @@ class Block:
     def _report_loss(self, ch, gen, count, half, bit, event_type):
         counts = self.loss_counts[ch]
         counts[half] = min(counts[half] + 1, LOSS_COUNT_MAX)
-        if not self.err_status >> bit & 1:
+        self.err_status, rose = next_status(self.err_status, 1 << bit)
+        if rose:
             self.events.append(records.EventRecord(0, event_type, ch, gen & 0xF, count))
-        self.err_status |= 1 << bit
 
     def write_err_status(self, value):
-        self.err_status &= ~value & 0xFFFF_FFFF
+        self.err_status, _ = next_status(self.err_status, 0, value & 0xFFFF_FFFF)
 
     # IRQ_STATUS[4] follows ERR_STATUS and is cleared only there
     @property
