@@ -93,7 +93,7 @@ def run_test(folder, test, hook, timeout):
         env.pop("COCOTB_TEST_FILTER", None)
     command = [sys.executable, os.path.join(folder, "dv", "run_tests.py"), "--hook", hook,
                "--table", table, "--known", known, "--out", os.path.join(folder, "build", "test"),
-               "--jobs", "1", "--timeout", str(timeout), table_row["name"]]
+               "--jobs", "1", "--split", "none", "--timeout", str(timeout), table_row["name"]]
     start = time.time()
     with run_tests.PRINTING:
         process = subprocess.Popen(command, cwd=folder, env=env, stdout=subprocess.PIPE,
