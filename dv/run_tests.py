@@ -27,6 +27,7 @@ SOURCE_FOLDERS = ("rtl", "dv", "tools", "formal")
 RANDOM_TOP_ROW = "full"
 RANDOM_TOP_MODULES = ("test_top_smoke", "test_top_host", "test_top_reset")
 COCOTB = {}
+LISTED = {}
 PRINTING = threading.Lock()
 RUNNING_GROUPS = set()
 CPU_SECONDS = threading.local()
@@ -110,15 +111,18 @@ def save_times(path, times, jobs):
 
 
 def source_digest():
-    """Hash every file the tests read, so that a later run can tell it tests the same tree."""
+    """Hash every file the tests read, so that a later run can tell it tests the same tree.
+
+    The timing table only orders the jobs, so a run that records its times into it still
+    matches the tree that it tested."""
     digest = hashlib.sha256()
     for folder in SOURCE_FOLDERS:
         for base, folders, files in sorted(os.walk(os.path.join(ROOT, folder))):
             folders[:] = sorted(f for f in folders if f != "__pycache__")
             for name in sorted(files):
-                if name.endswith(".pyc"):
-                    continue
                 path = os.path.join(base, name)
+                if name.endswith(".pyc") or path == TIMES:
+                    continue
                 digest.update(os.path.relpath(path, ROOT).encode() + b"\0")
                 with open(path, "rb") as data:
                     digest.update(data.read())
@@ -269,7 +273,19 @@ def read_results(results):
 
 
 def list_tests(module):
-    """Return (full name, name, skip) of each test that cocotb finds in a module, or None."""
+    """Return (full name, name, skip) of each test that cocotb finds in a module, or None.
+
+    A module that several rows run is listed once, because the listing imports the module and
+    its model, which takes seconds of processor time."""
+    with PRINTING:
+        entry = LISTED.setdefault(module, {"lock": threading.Lock()})
+    with entry["lock"]:
+        if "tests" not in entry:
+            entry["tests"] = _list_tests(module)
+        return entry["tests"]
+
+
+def _list_tests(module):
     env = dict(os.environ)
     env["PYTHONPATH"] = python_path(module, env)
     try:
@@ -359,10 +375,15 @@ def build_row(row, hook, args):
     say(" ".join([f"[{row['name']}] building {row['top']}"]
                  + [f"{k}={v}" for k, v in row["params"].items()]))
     log_path = os.path.join(build_dir, "build.log")
-    command = hook.build(row["top"], sources, row["params"], build_dir, **hook_options(row))
+    extra = {"run_seconds": row["run_seconds"]} if "run_seconds" in row else {}
+    command = hook.build(row["top"], sources, row["params"], build_dir, **hook_options(row),
+                         **extra)
+    start = time.time()
+    CPU_SECONDS.value = 0.0
     code = run_logged(command, build_dir, dict(os.environ), log_path, args.timeout)
     if code != 0:
         return None, f"build failed, see {os.path.relpath(log_path, ROOT)}"
+    say(f"[{row['name']}] built in {time.time() - start:.0f} s (CPU {CPU_SECONDS.value:.0f} s)")
     return sources, None
 
 
@@ -438,6 +459,7 @@ class Run:
         self.measured = {}
         self.results = {}
         self.rows = []
+        self.coverage = {}
 
     def hook_for(self, row):
         return self.row_hooks.get(row["name"], self.hook)
@@ -480,6 +502,9 @@ class Run:
     def add_row(self, row, modules):
         name = row["name"]
         self.rows.append(name)
+        counts = getattr(self.hook_for(row), "counts_coverage", None)
+        if counts is not None:
+            self.coverage[name] = counts(row["top"])
         longest = max(self.module_estimate(name, module_name(m)) for m in modules)
         build_estimate = UNKNOWN_BUILD_SECONDS
         sources = {}
@@ -708,6 +733,25 @@ def random_rows(rows, random_hook_rows=()):
            for row in top]
 
 
+def share_run_seconds(rows, hook_of, times):
+    """Give each row the processor time that the timing table expects of all the rows that run
+    the same design in the same hook, or None when one of them has no entry. A hook can then build
+    that design the same way for each of them, so that they still share one model."""
+    groups = {}
+    for row in rows:
+        if row["top"] == "-" or "run_seconds" not in inspect.signature(
+                hook_of(row).build).parameters:
+            continue
+        key = (os.path.realpath(hook_of(row).__file__), row["top"], tuple(row["sources"]),
+               tuple(sorted(row["params"].items())))
+        groups.setdefault(key, []).append(row)
+    for members in groups.values():
+        spent = [[s for (r, _), s in times.items() if r == row["name"]] for row in members]
+        total = None if any(not s for s in spent) else sum(map(sum, spent))
+        for row in members:
+            row["run_seconds"] = total
+
+
 def main():
     parser = argparse.ArgumentParser(description="Build and run the registered tests.")
     parser.add_argument("only", nargs="*", help="table rows or test modules to run (default all)")
@@ -786,6 +830,7 @@ def main():
                     | {shortest_job(row["name"], times)} - {None}
         rows += copies
     registered = {m for row in rows for m in row_modules(row)}
+    share_run_seconds(rows, lambda row: row_hooks.get(row["name"], hook), times)
     if args.only_hook:
         wanted = os.path.realpath(args.only_hook)
         rows = [row for row in rows
@@ -832,6 +877,7 @@ def main():
         json.dump({"sources": digest, "seed": args.seed, "hook": os.path.abspath(args.hook),
                    "timeout": args.timeout, "filter": run.user_filter, "only": args.only,
                    "rows": {row: run.hook_for({"name": row}).NAME for row in run.rows},
+                   "coverage": run.coverage,
                    "summary": summary, "tests": run.results}, listing, indent=1)
     if args.record_times:
         record_times(args.times, run, not args.only and run.user_filter is None,

@@ -18,6 +18,11 @@ INITIAL_STATES = {"random": "2", "zero": "0"}
 # Count line, branch and cover-point coverage unless told not to
 COVERAGE = os.environ.get("VERILATOR_COVERAGE", "1") == "1"
 
+# Build the full top level without coverage, because coverage makes its long tests about a third
+# slower and its build half as long again, while the unit rows alone reach the target and hit
+# every cover point
+UNCOVERED_TOPS = ("az_tb",)
+
 # Verilator prints each $error, $fatal and failed assertion with a % tag
 ERROR_LINE = re.compile(r"%(Error|Fatal)\b")
 
@@ -25,7 +30,8 @@ VERILATOR_FLAGS = [
     "--timescale", "1ns/1ps", "--timing", "--assert",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-] + (["--coverage-line", "--coverage-user"] if COVERAGE else [])
+]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # Signals that unit tests force, by top level. Verilator refuses a VPI force on a signal that is
 # not marked forceable, and cocotb drops that error, so the force would silently do nothing
@@ -63,6 +69,26 @@ ALL_PUBLIC = ("az_ram_1p", "az_ram_1r1w")
 # for no faster run, and leave the run-once initialization code unoptimized
 CXX_OPTIMIZATION = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 
+# Compile a model whose tests run only briefly unoptimized and as one file, which takes about a
+# third of the processor time of the split -O1 build and no precompiled header. The run-time
+# library keeps its -O1 objects
+LIGHT_RUN_SECONDS = 60
+LIGHT_OPTIMIZATION = ["OPT_FAST=-O0", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0", "VM_PARALLEL_BUILDS=0"]
+
+
+def counts_coverage(top):
+    """Whether the model of a top level counts coverage, so that its jobs leave data."""
+    return COVERAGE and top not in UNCOVERED_TOPS
+
+
+def _flags(top):
+    return VERILATOR_FLAGS + (COVERAGE_FLAGS if counts_coverage(top) else [])
+
+
+def _optimization(run_seconds):
+    light = run_seconds is not None and float(run_seconds) < LIGHT_RUN_SECONDS
+    return LIGHT_OPTIMIZATION if light else CXX_OPTIMIZATION
+
 
 def _cocotb(*words):
     return subprocess.run(["cocotb-config", *words], check=True, capture_output=True,
@@ -82,12 +108,12 @@ def _source_files(sources):
     return files, includes
 
 
-def _model_key(top, sources, params):
+def _model_key(top, sources, params, optimization):
     """Hash everything that goes into a model, so that rows with the same design share it."""
     files, includes = _source_files(sources)
     digest = hashlib.sha256()
     version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
-    for word in [version, top, *VERILATOR_FLAGS, *FORCEABLE.get(top, ()),
+    for word in [version, top, *_flags(top), *optimization, *FORCEABLE.get(top, ()),
                  *(f"{m}.{v}" for m, v in PUBLIC.get(top, ())), str(top in ALL_PUBLIC),
                  *sorted(f"{k}={v}" for k, v in params.items()), *files]:
         digest.update(word.encode() + b"\0")
@@ -131,10 +157,10 @@ def _share_runtime(scratch, models):
         os.utime(copy, (made + 1, made + 1))
 
 
-def _build_model(top, sources, params, build_dir):
+def _build_model(top, sources, params, build_dir, optimization):
     """Verilate and compile as cocotb's Verilator flow does, or reuse a model already built."""
     models = os.path.join(os.path.dirname(os.path.abspath(build_dir)), "models")
-    model = os.path.join(models, f"{top}-{_model_key(top, sources, params)}")
+    model = os.path.join(models, f"{top}-{_model_key(top, sources, params, optimization)}")
     link = os.path.join(build_dir, "model")
     os.makedirs(models, exist_ok=True)
 
@@ -155,7 +181,7 @@ def _build_model(top, sources, params, build_dir):
             config = os.path.join(scratch, "config.vlt")
             with open(config, "w") as vlt:
                 vlt.write("`verilator_config\n")
-                if COVERAGE:
+                if counts_coverage(top):
                     for path in files:
                         if not path.startswith(RTL):
                             vlt.write(f'coverage_off -file "{path}"\n')
@@ -176,7 +202,7 @@ def _build_model(top, sources, params, build_dir):
             command = ["verilator", "-cc", "--exe", "-Mdir", scratch, "--top-module", top,
                        "--vpi", "--prefix", "Vtop", "-o", top,
                        "-LDFLAGS", f"-Wl,-rpath,{library} -L{library} -lcocotbvpi_verilator",
-                       *VERILATOR_FLAGS, *(["--public-flat-rw"] if top in ALL_PUBLIC else []),
+                       *_flags(top), *(["--public-flat-rw"] if top in ALL_PUBLIC else []),
                        *(f"-G{k}={v}" for k, v in params.items()),
                        config,
                        os.path.join(_cocotb("--share"), "lib", "verilator", "verilator.cpp"),
@@ -186,8 +212,9 @@ def _build_model(top, sources, params, build_dir):
 
             # Compile the model, with the run-time library that models of the same settings share
             _share_runtime(scratch, models)
+            print("compiling with " + " ".join(optimization), flush=True)
             subprocess.run(["make", "-j", MAKE_JOBS, "-C", scratch, "-f", "Vtop.mk",
-                            *CXX_OPTIMIZATION], check=True, stdout=subprocess.DEVNULL)
+                            *optimization], check=True, stdout=subprocess.DEVNULL)
             os.rename(scratch, model)
             print(f"built {os.path.relpath(model, ROOT)}", flush=True)
 
@@ -197,7 +224,7 @@ def _build_model(top, sources, params, build_dir):
     os.symlink(model, link)
 
 
-def _run_model(binary, seed, cocotb, state=None):
+def _run_model(binary, seed, cocotb, coverage, state=None):
     """Start a test, with random initial state unless told otherwise, and with a fresh coverage
     file when counting coverage."""
     env = dict(os.environ)
@@ -217,17 +244,19 @@ def _run_model(binary, seed, cocotb, state=None):
     # Keep running after an assertion fails, so that the remaining tests still run and count
     arguments = [binary, f"+verilator+rand+reset+{INITIAL_STATES[state]}",
                  f"+verilator+seed+{seed}", "+verilator+error+limit+10000"]
-    if COVERAGE:
-        if os.path.exists("coverage.dat"):
-            os.remove("coverage.dat")
+    if os.path.exists("coverage.dat"):
+        os.remove("coverage.dat")
+    if coverage:
         arguments.append(f"+verilator+coverage+file+{os.path.abspath('coverage.dat')}")
     os.execvpe(binary, arguments, env)
 
 
-def build(top, sources, params, build_dir, random_start=None):
-    """Command that builds the row's model once; the start state is chosen at each run."""
+def build(top, sources, params, build_dir, random_start=None, run_seconds=None):
+    """Command that builds the row's model once; the start state is chosen at each run.
+    run_seconds is the processor time that the tests of every row on this model are expected to
+    take, or None where that is unknown."""
     return [sys.executable, os.path.abspath(__file__), "build", top, sources, build_dir,
-            *(f"{k}={v}" for k, v in params.items())]
+            ",".join(_optimization(run_seconds)), *(f"{k}={v}" for k, v in params.items())]
 
 
 def run(top, sources, params, build_dir, seed, cocotb, random_start=None):
@@ -237,14 +266,17 @@ def run(top, sources, params, build_dir, seed, cocotb, random_start=None):
     binary = os.path.join(os.path.dirname(sources), "model", top)
     state = ["random"] if random_start else []
     return [sys.executable, os.path.abspath(__file__), "run", binary,
-            str(random_start[1] if random_start else seed), "1" if cocotb else "0", *state]
+            str(random_start[1] if random_start else seed), "1" if cocotb else "0",
+            "1" if counts_coverage(top) else "0", *state]
 
 
 if __name__ == "__main__":
     if sys.argv[1] == "build":
         _build_model(sys.argv[2], sys.argv[3],
-                     dict(word.split("=", 1) for word in sys.argv[5:]), sys.argv[4])
+                     dict(word.split("=", 1) for word in sys.argv[6:]), sys.argv[4],
+                     sys.argv[5].split(","))
     elif sys.argv[1] == "run":
-        _run_model(sys.argv[2], int(sys.argv[3]), sys.argv[4] == "1", *sys.argv[5:6])
+        _run_model(sys.argv[2], int(sys.argv[3]), sys.argv[4] == "1", sys.argv[5] == "1",
+                   *sys.argv[6:7])
     else:
         sys.exit(f"unknown step {sys.argv[1]}")

@@ -152,13 +152,14 @@ def excluded_lines(exclusions, files):
 
 
 def read_results(path):
-    """Return the Verilator tests of a test-runner run, and the data file of each of its jobs.
+    """Return the Verilator rows of a test-runner run, their tests, the data file of each job of
+    a row that counts coverage, and the rows built without coverage.
 
-    Every job of a row that ran in Verilator must have left its data. A row that ran no job, a
+    Every job of a row that counts coverage must have left its data. A row that ran no job, a
     build that failed for one, leaves no results and counts as missing too."""
     with open(path) as listing:
         run = json.load(listing)
-    for key in ("rows", "tests"):
+    for key in ("rows", "tests", "coverage"):
         if key not in run:
             raise ReportError(f"{path}: no '{key}' in the results of the test runner")
     problems = []
@@ -166,9 +167,15 @@ def read_results(path):
         problems.append(f"{relative(path)} holds a run of part of the rows "
                         f"({' '.join(run.get('only') or [])} {run.get('filter') or ''})")
     rows = sorted(row for row, hook in run["rows"].items() if hook == HOOK)
+    unknown = [row for row in rows if row not in run["coverage"]]
+    if unknown:
+        raise ReportError(f"{path}: no coverage setting for the rows {' '.join(unknown)}")
+    uncounted = [row for row in rows if not run["coverage"][row]]
     tests = {name: result for name, result in run["tests"].items() if result.get("hook") == HOOK}
     data = []
     for row in rows:
+        if row in uncounted:
+            continue
         logs = sorted({r["log"] for name, r in tests.items() if name.split(" ", 1)[0] == row})
         if not logs:
             problems.append(f"row {row} ran in Verilator and left no result")
@@ -178,7 +185,7 @@ def read_results(path):
                 data.append(found)
             else:
                 problems.append(f"no coverage data {relative(found)}")
-    return rows, tests, data, problems
+    return rows, tests, data, problems, uncounted
 
 
 def unit_of_files():
@@ -226,7 +233,7 @@ def main():
 
 def list_data(args):
     """Print the data files to merge, or the reasons why some are missing."""
-    _, _, data, problems = read_results(args.results)
+    _, _, data, problems, _ = read_results(args.results)
     for problem in problems:
         print(f"FAIL {problem}", file=sys.stderr)
     print("\n".join(data))
@@ -238,7 +245,7 @@ def report(args):
     problems = []
 
     # Read the inputs
-    rows, tests, _, missing = read_results(args.results)
+    rows, tests, _, missing, uncounted = read_results(args.results)
     problems += missing
     lines = {k: v for k, v in read_lines(args.info).items() if in_rtl(k[0])}
     points = [p for p in read_points(args.data) if in_rtl(relative(p["f"]))]
@@ -250,6 +257,9 @@ def report(args):
              if result["passed"] is False and result.get("known")]
     print(f"tests under Verilator in {len(rows)} rows: {passed} passed, {len(failed)} failed, "
           f"{len(known)} known failures")
+    if uncounted:
+        print(f"rows built without coverage, whose tests count above but leave no data: "
+              f"{' '.join(uncounted)}")
     for name in failed:
         print(f"  failed: {name}: {tests[name]['detail']}")
         problems.append(f"test failed under Verilator: {name}")
