@@ -656,8 +656,12 @@ class Run:
 
 
 def record_times(path, run, every_row, partial=()):
-    """Merge the jobs just measured into the timing table."""
-    times = {} if every_row else dict(run.times)
+    """Merge the jobs just measured into the timing table.
+
+    A partial row keeps the entries of the jobs that it did not run, because its shortest job is
+    chosen among them."""
+    times = {key: seconds for key, seconds in run.times.items()
+             if not every_row or key[0] in partial}
     for row, job in run.measured:
         module = job.split("::")[0]
         for key in list(times):
@@ -704,9 +708,11 @@ def catching_jobs(path=MUTANTS):
     return jobs
 
 
-def shortest_job(row, times):
-    """The job of a row that the timing table gives as its shortest, or None."""
-    jobs = [(seconds, job) for (name, job), seconds in times.items() if name == row]
+def shortest_job(row, times, taken=()):
+    """The job of a row that the timing table gives as its shortest, other than the jobs already
+    taken, or None."""
+    jobs = [(seconds, job) for (name, job), seconds in times.items()
+            if name == row and job not in taken]
     return min(jobs)[1] if jobs else None
 
 
@@ -826,8 +832,8 @@ def main():
         caught = catching_jobs()
         for row in rows:
             if row["name"] in partial and row["name"] in copied:
-                row["keep_jobs"] = {job for name, job in caught if name == row["name"]} \
-                    | {shortest_job(row["name"], times)} - {None}
+                kept = {job for name, job in caught if name == row["name"]}
+                row["keep_jobs"] = kept | {shortest_job(row["name"], times, kept)} - {None}
         rows += copies
     registered = {m for row in rows for m in row_modules(row)}
     share_run_seconds(rows, lambda row: row_hooks.get(row["name"], hook), times)
