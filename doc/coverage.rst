@@ -2,10 +2,11 @@ Code coverage
 #############
 
 Line and branch coverage of the RTL, and the hit count of every ``AZ_COVER`` cover point, are
-measured in Verilator, because the simulator counts no coverage. Every row that ``make test`` runs
-in Verilator counts coverage as it tests, so one simulation serves both, and the coverage stage of
-``make ci`` only merges and reports the data that those runs left. The target is 90% of the lines
-and of the branches in ``rtl/``, every exclusion with a reason, and every cover point hit.
+measured in Verilator, because the simulator counts no coverage. Every unit row that ``make test``
+runs in Verilator counts coverage as it tests, so one simulation serves both, and the coverage
+stage of ``make ci`` only merges and reports the data that those runs left. The full top level's
+Verilator model is built without coverage (see Full top level). The target is 90% of the lines and
+of the branches in ``rtl/``, every exclusion with a reason, and every cover point hit.
 
 What runs where
 ===============
@@ -20,7 +21,7 @@ Verilator.
 
    * - Rows
      - Simulator
-     - Verilator, with coverage
+     - Verilator
    * - every other unit row (``wrap_*``, ``fe_*``, ``host*``, ``codeng_stages``, ``corr_full``,
        ``corr_refill_max``, ``corr_fullscale``, ``corr_meas_loss``, ``acqfft_*``, ``bsync_*``,
        ``saturate``, ``time_*``, ``acq_directed_budget``, ``loop_directed``)
@@ -33,11 +34,14 @@ Verilator.
    * - ``full``
      - every module from X
      - ``test_top_smoke``, ``test_top_host`` and ``test_top_reset`` as ``full:rand``, from random
-       values (seed 1), on the model of ``full_verilator``
+       values (seed 1), on the model of ``full_verilator``, without coverage
    * - ``nb1``, ``noweil``, ``noloop``, ``noweil_codes``, ``noloop_firmware``
      - the whole row from X
      -
-   * - ``full_verilator``, ``host_verilator``
+   * - ``full_verilator``
+     -
+     - the whole row, from random values (seed 1), without coverage
+   * - ``host_verilator``
      -
      - the whole row, from random values (seed 1)
    * - ``fe_phase0_verilator``, ``wrap_async_fifo_verilator``
@@ -65,7 +69,8 @@ report fails when:
 - total line or branch coverage is under 90%,
 - a cover point is never hit or is in no model that ran,
 - a test failed under Verilator, other than one listed in ``dv/known_issues.txt``,
-- a Verilator row left no result, or one of its jobs left no data (a failed build among them),
+- a Verilator row left no result, or a job of a row whose model counts coverage left no data (a
+  failed build among them),
 - the run named only some rows or tests,
 - an exclusion matches nothing or has no reason, or an input cannot be read.
 
@@ -100,7 +105,8 @@ You can set these variables on the command line:
 
 The hook ``dv/verilator.py`` builds each model the way cocotb's Verilator flow does, with
 cocotb's main loop and VPI library, and adds ``--timing``, ``--assert``, ``--coverage-line`` and
-``--coverage-user``. Testbench files are compiled without coverage. Only the top level's own
+``--coverage-user``, the last two for every top level but ``az_tb`` (``UNCOVERED_TOPS``).
+Testbench files are compiled without coverage. Only the top level's own
 signals are open to the tests, which lets Verilator inline the design. A signal inside the design
 that a test reads is opened by name (``PUBLIC``), and one that a test forces is marked forceable
 (``FORCEABLE``), because Verilator refuses a force on any other signal and cocotb does not report
@@ -112,6 +118,13 @@ and options, so that rows with the same design share it and a second run builds 
 changed. A row whose model is being built by another row waits for that build. Verilator's
 run-time objects are compiled once for each set of model settings and copied into every later
 model, which saves about 45 CPU seconds a model.
+
+A model is compiled at ``-O1`` in split C++ files, unless the timing table gives every row that runs
+it less than 60 CPU seconds in all (``LIGHT_RUN_SECONDS``). Such a model is compiled at ``-O0`` as
+one C++ file, with the run-time objects still at ``-O1``. The test runner adds up the table's
+entries of all the rows of one design in one hook, so that they still share one model. A design
+that one of its rows has no entry for is compiled at ``-O1``, so the first run of a new row builds
+the slower way until ``make test-times`` records it.
 
 .. list-table:: Files in ``build/coverage/``
    :header-rows: 1
@@ -175,9 +188,9 @@ shape the ring queues of ``az_dma.sv``.
 Results
 =======
 
-These figures come from the coverage stage of one ``make ci`` run of ``.ci/run`` on a clean clone
-with 8 jobs, which passed every test (684 passed, 1 skipped). Each unit is the file list in ``rtl/``
-that names its files.
+These figures come from the coverage stage of one ``make ci JOBS=3`` run from an empty ``build/``,
+which passed every test (684 passed, 1 skipped), with the full top level built without coverage.
+Each unit is the file list in ``rtl/`` that names its files.
 
 .. list-table:: Coverage per unit
    :header-rows: 1
@@ -188,16 +201,16 @@ that names its files.
      - Branches
    * - ``az_acq``
      - 830 of 859 (96.6%)
-     - 294 of 323 (91.0%)
+     - 293 of 323 (90.7%)
    * - ``az_acqfft``
      - 1,223 of 1,223 (100%)
      - 1,154 of 1,154 (100%)
    * - ``az_bsync``
-     - 642 of 646 (99.4%)
-     - 276 of 280 (98.6%)
+     - 641 of 646 (99.2%)
+     - 275 of 280 (98.2%)
    * - ``az_codeng``
-     - 350 of 350 (100%)
-     - 133 of 133 (100%)
+     - 349 of 350 (99.7%)
+     - 132 of 133 (99.2%)
    * - ``az_corr``
      - 805 of 805 (100%)
      - 336 of 337 (99.7%)
@@ -208,11 +221,11 @@ that names its files.
      - 344 of 349 (98.6%)
      - 103 of 109 (94.5%)
    * - ``az_fe`` (with az_time)
-     - 452 of 459 (98.5%)
-     - 153 of 158 (96.8%)
+     - 450 of 459 (98.0%)
+     - 150 of 158 (94.9%)
    * - ``az_loop``
      - 773 of 776 (99.6%)
-     - 276 of 280 (98.6%)
+     - 275 of 280 (98.2%)
    * - ``az_macros_sim`` (RAM models)
      - 43 of 43 (100%)
      - 32 of 32 (100%)
@@ -226,12 +239,16 @@ that names its files.
      - 154 of 154 (100%)
      - 72 of 72 (100%)
    * - Total
-     - 6,909 of 6,967 (99.2%)
-     - 3,428 of 3,492 (98.2%)
+     - 6,905 of 6,967 (99.1%)
+     - 3,421 of 3,492 (98.0%)
 
 The transform's twiddle table (``az_acqfft_twiddle.sv``, generated) holds 1,028 of the lines and
-1,026 of the branches, all covered. Without it the totals are 5,881 of 5,939 lines (99.0%) and
-2,402 of 2,466 branches (97.4%).
+1,026 of the branches, all covered. Without it the totals are 5,877 of 5,939 lines (99.0%) and
+2,395 of 2,466 branches (97.1%).
+
+Against the earlier CI run, in which the full top level's rows counted coverage, 4 lines and 7
+branches are no longer covered, in ``az_bsync``, ``az_codeng``, ``az_fe`` (with az_time),
+``az_acq`` and ``az_loop``. No cover point depends on those rows.
 
 The package functions ``carrier_cos`` and ``carrier_sin`` of ``az_pkg.sv``, ``lowest_slot`` of
 ``az_bsync_pkg.sv`` and ``context_entries`` of ``az_corr_pkg.sv`` carry no points in these models
@@ -240,7 +257,7 @@ The package functions ``carrier_cos`` and ``carrier_sin`` of ``az_pkg.sv``, ``lo
 branches of ``lowest_slot``. The exclusion of ``context_entries`` is therefore reported as not
 applied, because no model that ran holds a point in its file.
 
-The RTL carries 100 cover points, and every one was hit. The test plan names seven of them:
+The RTL carries 109 cover points, and every one was hit. The test plan names seven of them:
 
 .. list-table::
    :header-rows: 1
@@ -251,10 +268,10 @@ The RTL carries 100 cover points, and every one was hit. The test plan names sev
      - Hits
    * - A sample discontinuity
      - ``discontinuity_seen`` in ``az_fe.sv``
-     - 20
+     - 10
    * - A full asynchronous FIFO
      - ``write_side_full`` in ``az_async_fifo.sv``
-     - 37,800
+     - 37,789
    * - A push into a full command FIFO
      - ``push_refused_seen`` in ``az_regs.sv``
      - 4
@@ -266,10 +283,10 @@ The RTL carries 100 cover points, and every one was hit. The test plan names sev
      - 2
    * - An epoch token
      - ``epoch_marked`` in ``az_time.sv``
-     - 110
+     - 45
    * - A PPS edge
      - ``pps_edge`` in ``az_time.sv``
-     - 37
+     - 132
 
 Four cover points are reached by one test each, written for the purpose:
 
@@ -312,8 +329,9 @@ transform leaves each frame with the exponent that it was given (Azurite-GNSS in
 specification, sections Replica and spectrum, Conjugate multiply, and Exponent and output words).
 Every segment therefore has x = 14 + 13 + 7 - 26 = 8, and t = max(E, x) always equals E.
 
-The 68 uncovered lines and 75 uncovered branches are listed in ``build/coverage/uncovered.txt``.
-Of these, 50 lines and 45 branches lie in functions. All but one are arms whose body is a
+The 62 uncovered lines and 71 uncovered branches are listed in ``build/coverage/uncovered.txt``.
+The breakdown below was made on an earlier run, which counted 68 lines and 75 branches there and
+included the full top level's rows. Of those, 50 lines and 45 branches lie in functions. All but one are arms whose body is a
 ``return``, which Verilator does not count (see What is counted), and the last is an arm of a
 ``?:`` inside a ``return``. They are ``quarter_sine`` in ``az_acq_feed.sv``, ``record_bytes_log2`` in ``az_dma.sv``, the
 saturating functions of ``az_fe.sv``, ``az_acq_accum.sv``, ``az_acq_product.sv`` and
@@ -391,12 +409,12 @@ from a random value (``+verilator+rand+reset+2``, seed 1). ``full:rand`` runs on
 Verilator builds for ``full_verilator``, so it needs no build of its own. Verilator's random start
 replaced the simulator's two-state start, first for the unit rows, because it found the former reset
 wiring of the sample FIFO (below), which the simulator's did not, and then for ``full:rand``, where
-it takes about a third of the simulator's processor time and counts coverage as well.
+it takes about a third of the simulator's processor time. The full top level's model no longer
+counts coverage (Full top level).
 
-In the run of the Results section, the 39 ``:rand`` unit rows passed 256 tests in 1,993 CPU
-seconds of their jobs, and ``full:rand`` passed 15 tests in 524 CPU seconds. The machine was
-shared with other work at a load of 10 to 22 on 8 cores, which raised the processor time of the
-simulator's unchanged jobs by about 44% against the timing table before it.
+In the run of the Results section, the 41 ``:rand`` unit rows passed 284 tests in 2,259 CPU
+seconds of their jobs, and ``full:rand`` passed 16 tests in 108 CPU seconds. The machine was
+shared with other work at a load of 7 to 16 on 8 cores.
 
 Earlier runs, some of them with every unit row from a random start, gave these results:
 
@@ -487,6 +505,59 @@ Not run from a random start in ``make test``: ``test_top_refill`` of ``full`` an
 reduced builds (``nb1``, ``noweil``, ``noloop``, ``noweil_codes`` and ``noloop_firmware``), and
 every row on a seed other than 1.
 
+Full top level
+==============
+
+The full top level's Verilator model (``full_verilator`` and ``full:rand``) is built without
+coverage, and its jobs leave no data. The test runner records, in ``results.json``, which rows
+count coverage (the hook's ``counts_coverage``), and the report expects data only from those. It
+names the other Verilator rows in its first lines, and their test results still count.
+
+In the run of the Results section, the full top level's model took 343 CPU seconds to build,
+``full_verilator`` took 1,333 CPU seconds and ``full:rand`` 108. Without their data the merge
+reached the figures above, 4 lines and 7 branches below the earlier CI run that counted them, with
+every cover point hit. Built by hand on a loaded machine, the model took 489 CPU seconds to
+verilate and compile with coverage and 303 without, the run-time objects apart, and
+``test_top_loop`` took 56.6 CPU seconds on the model with coverage and 42.2 without.
+
+Model builds
+============
+
+The lightly run models of ``LIGHT_RUN_SECONDS`` are the wrapper rows, the front-end and time-base
+rows, ``saturate``, ``acqfft_*``, ``corr_full``, ``corr_refill_max``, ``corr_meas_loss`` and the
+``tb_host`` rows. Built by hand on a loaded machine, with the run-time objects apart:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Model
+     - ``-O1``, split files
+     - ``-O0``, one file
+   * - ``az_dma``
+     - 37.4 CPU seconds
+     - 9.7 CPU seconds
+   * - ``tb_host``
+     - 22.4 CPU seconds
+     - 8.1 CPU seconds
+   * - ``az_corr_tb``, 2 slices by 2 contexts
+     - 53.6 CPU seconds
+     - 16.4 CPU seconds
+   * - ``az_corr_tb``, 8 slices by 13 contexts
+     - 285.5 CPU seconds
+     - 108.4 CPU seconds
+
+At ``-O0`` the tests ran slower: 18% on a ``az_dma`` test, 40% on a ``az_corr_tb`` test, and
+``bsync_model:rand`` with ``bsync_directed:rand`` took 97 CPU seconds against 35 at ``-O1``, so a
+row whose tests do more than wait on the testbench keeps ``-O1``. ``-O1`` in one file was no
+cheaper for the larger units (61.0 CPU seconds for the 2-by-2 correlator), and an earlier
+``make coverage`` run that compiled every unit model as one file was stopped once the builds of
+``az_acq`` and ``az_acq_directed_tb`` had each run past 14 CPU minutes in one compiler process.
+
+The timing table records each job as it ran, so a row timed on an ``-O0`` model can cross
+``LIGHT_RUN_SECONDS`` and be compiled at ``-O1`` in the next run that records times, and the
+reverse. The bit-sync rows do so, because they took 97 CPU seconds at ``-O0``.
+
 What was run
 ============
 
@@ -497,43 +568,24 @@ What was run
    * - Run
      - Result
      - Wall and CPU time
-   * - ``.ci/run`` on a clean clone, 8 jobs, test stage
-     - 684 passed, 0 failed, 1 skipped
-     - 1,316 s, 10,255 CPU seconds, of which the jobs took 7,950
+   * - ``make ci JOBS=3`` from an empty ``build/``, test stage, on the current scheme
+     - 684 passed, 0 failed, 1 skipped, in 304 jobs, the 8 proofs passed
+     - 2,775 s, 7,736 CPU seconds
    * - the coverage stage of that run, the figures above
-     - passed: 99.2% of lines, 98.2% of branches, all 100 cover points hit
-     - 11 s, 11 CPU seconds
-   * - the same report on that run's data without ``full_verilator`` and ``full:rand``
-     - passed: 99.1% of lines, 98.0% of branches, all 100 cover points hit
-     - run by hand, not a make target
-   * - ``make test-times JOBS=4``, which wrote ``dv/test_times.txt``
-     - 677 passed, 0 failed, 1 skipped, in 323 jobs
-     - 57 minutes, 9,920 CPU seconds, of which the jobs took 7,968
-   * - ``make coverage`` on the unit rows, with every model but the full top level's written as
-       one C++ file
-     - stopped after 4 jobs, while the builds of ``az_acq`` and ``az_acq_directed_tb`` were each
-       past 14 CPU minutes in one compiler process
-     - 19 minutes
+     - passed: 99.1% of lines, 98.0% of branches, all 109 cover points hit
+     - 5 s, 4 CPU seconds
+   * - the whole of that ``make ci`` run
+     - passed, 28 of 30 planted faults killed and 2 waived
+     - 50 minutes, 8,449 CPU seconds
+   * - ``.ci/run`` on a clean clone, 8 jobs, before the current scheme
+     - 684 passed, 0 failed, 1 skipped, coverage 99.2% of lines and 98.2% of branches with the
+       full top level's rows
+     - 26 minutes, 11,213 CPU seconds, of which the test stage took 10,255
+   * - models of single units built by hand in the hook's way, on a loaded machine
+     - the figures of Full top level and Model builds below
+     - not a make target
 
-In the CI run the jobs of ``full_verilator`` took 1,985 CPU seconds, the ``:rand`` rows 2,728, and
-the simulator's rows with the proofs 3,237, and the builds, mostly Verilator's, took most of the
-other 2,305.
-The full top level's rows add almost no coverage, so counting none there would save about 1,000
-CPU seconds (the README's known issues give the CI budget). The jobs of the ``make test-times`` run took these CPU seconds, as the timing table records them: 1,781 for
-``full_verilator`` (953 without coverage in the table before), 1,993 for the ``:rand`` unit rows in
-Verilator, 524 for ``full:rand``, 433 for the parts of the three partial rows (2,100 for the whole
-rows before), and 3,243 for the other rows in the simulator (2,252 before). ``test_top_track``
-alone took 102 CPU seconds with coverage and 63 without it, where the earlier coverage run, with
-every signal open, took 183. On one loaded machine the full top level's model took about 530 CPU
-seconds to build with coverage and 325 without it.
-
-The build of ``az_codeng`` took 36.6 CPU seconds with split C++ files and 19.7 with one file, with
-the run-time objects shared, but the large units compiled far longer as one file, so every model
-keeps split files. The run-time objects take about 45 CPU seconds a model when each model compiles
-its own.
-
-Not run: ``make ci`` with this scheme, so the processor time of a whole CI run was not measured
-(see the Known issues of the README), ``make coverage`` of every Verilator row, ``AcqTime41Bins`` (the skipped
+Not run: ``.ci/run`` on a clean clone with this scheme, ``make coverage`` of every Verilator row, ``AcqTime41Bins`` (the skipped
 test), which ``make acq-time`` runs, the 500 bit-sync trials of ``make bsync-trials`` (the
 32-trial subset in ``bsync_model`` ran), and the ``model`` row in Verilator, which has no RTL. Only
 seed 1 was run.
