@@ -60,11 +60,11 @@ lint-docs: $(DESIGN) $(MACROS)
 	@echo "lint: reference documents"
 	$(PYTHON) dv/check_docs.py --build build/check_docs
 
-# Rows that run in Verilator, which counts their line, branch and cover-point coverage: the long
-# top-level tests, because the simulator takes about six times as long on the full top level
-# (tools/README.rst); the register tests whose assertions sit in generate loops, so that both
-# simulators check them; and a front-end and a sample FIFO test, which stand for the random-start
-# copies of their rows
+# Rows that run in Verilator: the long top-level tests, because the simulator takes about six
+# times as long on the full top level (tools/README.rst), on a model built without coverage; the
+# register tests whose assertions sit in generate loops, so that both simulators check them; and a
+# front-end and a sample FIFO test, which stand for the random-start copies of their rows. Verilator
+# counts the line, branch and cover-point coverage of every unit model
 VERILATOR_HOOK := dv/verilator.py
 VERILATOR_ROWS := full_verilator host_verilator fe_phase0_verilator wrap_async_fifo_verilator
 ROW_HOOKS := $(foreach r,$(VERILATOR_ROWS),--row-hook $(r)=$(VERILATOR_HOOK))
