@@ -109,6 +109,9 @@ module az_corr_fv_env
       .ev_valid_o        (),
       .ev_o              (),
       .ev_ready_i        (ev_ready_i),
+      .start_ev_valid_o  (),
+      .start_ev_o        (),
+      .start_ev_ready_i  (ev_ready_i),
       .late_start_o      ()
   );
 

@@ -15,6 +15,10 @@ module az_bsync
     output logic       slots_full_o,
     output logic       search_busy_o,
 
+    input logic                 late_valid_i,
+    input logic [CHANNEL_W-1:0] late_channel_i,
+    input logic [    GEN_W-1:0] late_gen_i,
+
     input  logic  dump_valid_i,
     input  dump_t dump_i,
     output logic  dump_ready_o,
@@ -377,11 +381,13 @@ module az_bsync
   logic                          cmd_start;
   logic                          cmd_search;
   logic                          cmd_stop;
+  logic                          cmd_late;
   logic        [BSYNC_SLOTS-1:0] free;
   logic        [     SLOT_W-1:0] free_slot;
   logic        [BSYNC_SLOTS-1:0] abort_slots;
   logic                          search_abort;
   logic                          search_start;
+  logic                          search_late_q;
   search_cmd_t                   search_cmd;
 
   assign cmd_take   = cmd_valid_i && cmd_ready_o;
@@ -392,14 +398,75 @@ module az_bsync
 
   assign free_slot  = lowest_slot(free);
 
-  // A stop ends every slot of its channel, a new run ends the slots of an older one
-  for (genvar s = 0; s < BSYNC_SLOTS; s++) begin : gen_abort
-    assign abort_slots[s] = live_q[s] && channel_q[s] == cmd_i.channel
-        && (cmd_stop || (cmd_start || cmd_search) && gen_q[s] != cmd_i.gen);
+  // Register each late start of the correlator
+  logic                 late_valid_q;
+  logic [CHANNEL_W-1:0] late_channel_q;
+  logic [    GEN_W-1:0] late_gen_q;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      late_valid_q <= 1'b0;
+    end else begin
+      late_valid_q <= late_valid_i;
+    end
   end
 
-  assign search_abort = search_busy && search_channel == cmd_i.channel
-      && (cmd_stop || cmd_start && search_gen != cmd_i.gen);
+  always_ff @(posedge core_clk_i) begin
+    late_channel_q <= late_channel_i;
+    late_gen_q <= late_gen_i;
+  end
+
+  // Keep the generation of each channel's last late start until a stop of the channel. A
+  // command that the dispatcher checked before the late start can arrive after it, and such a
+  // command of that generation must end at once because its run never began.
+  logic [NUM_CHANNELS-1:0] late_seen_q;
+  logic [       GEN_W-1:0] late_seen_gen_q   [NUM_CHANNELS];
+  logic                    cmd_channel_valid;
+
+  assign cmd_channel_valid = 32'(cmd_i.channel) < NUM_CHANNELS;
+
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      late_seen_q <= '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        late_seen_gen_q[c] <= '0;
+      end
+    end else begin
+      if (late_valid_q && 32'(late_channel_q) < NUM_CHANNELS) begin
+        late_seen_q[late_channel_q] <= 1'b1;
+        late_seen_gen_q[late_channel_q] <= late_gen_q;
+      end
+      if (cmd_stop && cmd_channel_valid) begin
+        late_seen_q[cmd_i.channel] <= 1'b0;
+      end
+    end
+  end
+
+  assign cmd_late = (cmd_channel_valid && late_seen_q[cmd_i.channel]
+                     && late_seen_gen_q[cmd_i.channel] == cmd_i.gen)
+      || (late_valid_q && late_channel_q == cmd_i.channel && late_gen_q == cmd_i.gen);
+
+  // A stop ends every slot of its channel, a new run ends the slots of an older one, and a late
+  // start ends the slots of its own run
+  for (genvar s = 0; s < BSYNC_SLOTS; s++) begin : gen_abort
+    assign abort_slots[s] = live_q[s] && (channel_q[s] == cmd_i.channel
+        && (cmd_stop || (cmd_start || cmd_search) && gen_q[s] != cmd_i.gen)
+        || late_valid_q && channel_q[s] == late_channel_q && gen_q[s] == late_gen_q);
+  end
+
+  // End a search taken behind its late start in the next cycle, once it runs
+  always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      search_late_q <= 1'b0;
+    end else begin
+      search_late_q <= search_start && cmd_late;
+    end
+  end
+
+  assign search_abort = search_busy && (search_channel == cmd_i.channel
+      && (cmd_stop || cmd_start && search_gen != cmd_i.gen)
+      || late_valid_q && search_channel == late_channel_q && search_gen == late_gen_q
+      || search_late_q);
   assign search_start = cmd_search && !search_busy;
   assign search_cmd = '{
           channel: cmd_i.channel,
@@ -580,13 +647,13 @@ module az_bsync
         end
       end
 
-      // Start a slot
+      // Start a slot, ended at once behind its late start
       if (cmd_start && |free) begin
         busy_q[free_slot] <= 1'b1;
-        live_q[free_slot] <= 1'b1;
+        live_q[free_slot] <= !cmd_late;
         scale_ready_q[free_slot] <= 1'b0;
         gap_q[free_slot] <= 1'b0;
-        status_q[free_slot] <= STATUS_NONE;
+        status_q[free_slot] <= cmd_late ? STATUS_ABORTED : STATUS_NONE;
         channel_q[free_slot] <= cmd_i.channel;
         gen_q[free_slot] <= cmd_i.gen;
         tint3_q[free_slot] <= cmd_i.tint3;
@@ -708,7 +775,7 @@ module az_bsync
   `AZ_ASSERT(dump_ready_stays, core_clk_i, core_rst_ni, dump_ready_o |=> dump_ready_o)
 
   `AZ_ASSERT(known_handshakes, core_clk_i, core_rst_ni, !$isunknown
-             ({cmd_valid_i, dump_valid_i, ev_ready_i, sec_phase_ready_i}))
+             ({cmd_valid_i, dump_valid_i, late_valid_i, ev_ready_i, sec_phase_ready_i}))
 
   `AZ_COVER(input_lost, core_clk_i, core_rst_ni, input_lost_o)
 
@@ -719,6 +786,11 @@ module az_bsync
   `AZ_COVER(gap_after_min_sums, core_clk_i, core_rst_ni, p1_live && p1_gap && !p1_early_gap)
 
   `AZ_COVER(stop_meets_result, core_clk_i, core_rst_ni, result_live && abort_slots[result.slot])
+
+  `AZ_COVER(late_start_ends_slot, core_clk_i, core_rst_ni, late_valid_q && |abort_slots)
+
+  `AZ_COVER(command_behind_late_start, core_clk_i, core_rst_ni,
+            (cmd_start || cmd_search) && cmd_late)
 
   `AZ_COVER(buffer_overflow, core_clk_i, core_rst_ni, p1_live && p1_add && p1_full)
 

@@ -66,6 +66,9 @@ module az_corr
     output logic   ev_valid_o,
     output event_t ev_o,
     input  logic   ev_ready_i,
+    output logic   start_ev_valid_o,
+    output event_t start_ev_o,
+    input  logic   start_ev_ready_i,
     output logic   late_start_o
 );
   /* verilator lint_on VARHIDDEN */
@@ -383,22 +386,26 @@ module az_corr
     end
   end
 
-  // Merge events into the events queue, which cannot be waited for
+  // Pass on the dump-lost event, which cannot wait
   assign event_valid[NUM_SLICES] = dump_lost_valid_q;
   assign event_data[NUM_SLICES]  = dump_lost_q;
+  assign event_ready[NUM_SLICES] = 1'b1;
+  assign ev_valid_o              = event_valid[NUM_SLICES];
+  assign ev_o                    = event_data[NUM_SLICES];
 
+  // Merge the late starts, which wait for the events queue while each slice holds its decision
   az_corr_merge #(
-      .COUNT(EVENT_SOURCES),
+      .COUNT(NUM_SLICES),
       .WIDTH($bits(event_t))
-  ) u_event_merge (
+  ) u_start_merge (
       .clk_i      (core_clk_i),
       .rst_ni     (core_rst_ni),
-      .in_valid_i (event_valid),
-      .in_ready_o (event_ready),
-      .in_data_i  (event_data),
-      .out_valid_o(ev_valid_o),
-      .out_ready_i(1'b1),
-      .out_data_o (ev_o)
+      .in_valid_i (event_valid[NUM_SLICES-1:0]),
+      .in_ready_o (event_ready[NUM_SLICES-1:0]),
+      .in_data_i  (event_data[NUM_SLICES-1:0]),
+      .out_valid_o(start_ev_valid_o),
+      .out_ready_i(start_ev_ready_i),
+      .out_data_o (start_ev_o)
   );
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
@@ -418,7 +425,7 @@ module az_corr
     end
   end
 
-  // An event offered while the queue is full is lost there and counted by the queue
+  // A dump-lost event offered while the queue is full is lost there and counted by the queue
   logic unused_event_ready;
   assign unused_event_ready = ev_ready_i;
 

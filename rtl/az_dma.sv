@@ -6,7 +6,7 @@ module az_dma
   import az_pkg::*;
 #(
     parameter logic [NUM_EVENT_SOURCES-1:0] CAN_WAIT = NUM_EVENT_SOURCES'(
-        (1 << EVSRC_DISPATCH) | (1 << EVSRC_BSYNC) | (1 << EVSRC_ACQ)),
+        (1 << EVSRC_DISPATCH) | (1 << EVSRC_BSYNC) | (1 << EVSRC_ACQ) | (1 << EVSRC_START)),
     parameter int unsigned DUMP_QUEUE_DEPTH = 8,
     parameter int unsigned MEAS_QUEUE_DEPTH = 8,
     parameter int unsigned ACQ_QUEUE_DEPTH = 2,

@@ -490,9 +490,10 @@ package az_pkg;
     EVSRC_TIME     = 3'd3,
     EVSRC_LOOP     = 3'd4,
     EVSRC_BSYNC    = 3'd5,
-    EVSRC_ACQ      = 3'd6
+    EVSRC_ACQ      = 3'd6,
+    EVSRC_START    = 3'd7
   } event_source_e;
-  localparam int unsigned NUM_EVENT_SOURCES = 7;
+  localparam int unsigned NUM_EVENT_SOURCES = 8;
 
   // Commands
   typedef enum logic [7:0] {

@@ -283,6 +283,9 @@ module az_top
       .ev_valid_o        (ev_valid[EVSRC_CORR]),
       .ev_o              (ev[EVSRC_CORR]),
       .ev_ready_i        (ev_ready[EVSRC_CORR]),
+      .start_ev_valid_o  (ev_valid[EVSRC_START]),
+      .start_ev_o        (ev[EVSRC_START]),
+      .start_ev_ready_i  (ev_ready[EVSRC_START]),
       .late_start_o      (late_start)
   );
 
@@ -493,6 +496,10 @@ module az_top
   logic bsync_search_busy;
   logic [NUM_CHANNELS-1:0] bsync_running;
   logic bsync_input_lost;
+  logic bsync_late_valid;
+
+  // End the bit syncs and the search of a late start once its event is taken
+  assign bsync_late_valid = ev_valid[EVSRC_START] && ev_ready[EVSRC_START];
 
   az_bsync u_bsync (
       .core_clk_i       (core_clk_i),
@@ -502,6 +509,9 @@ module az_top
       .cmd_ready_o      (bsync_cmd_ready),
       .slots_full_o     (bsync_slots_full),
       .search_busy_o    (bsync_search_busy),
+      .late_valid_i     (bsync_late_valid),
+      .late_channel_i   (ev[EVSRC_START].channel),
+      .late_gen_i       (ev[EVSRC_START].word1[GEN_W-1:0]),
       .dump_valid_i     (bsync_dump_valid),
       .dump_i           (dump),
       .dump_ready_o     (bsync_dump_ready),

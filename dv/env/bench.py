@@ -212,9 +212,9 @@ class BsyncBench(Bench):
 
     def idle(self):
         dut = self.dut
-        for name in ("cmd_valid_i", "cmd_i", "dump_valid_i", "dump_i", "sec_wr_valid_i",
-                     "sec_wr_slot_i", "sec_wr_word_i", "sec_wr_data_i", "sec_phase_ready_i",
-                     "ev_ready_i"):
+        for name in ("cmd_valid_i", "cmd_i", "late_valid_i", "late_channel_i", "late_gen_i",
+                     "dump_valid_i", "dump_i", "sec_wr_valid_i", "sec_wr_slot_i", "sec_wr_word_i",
+                     "sec_wr_data_i", "sec_phase_ready_i", "ev_ready_i"):
             getattr(dut, name).value = 0
 
     async def send_command(self, word):

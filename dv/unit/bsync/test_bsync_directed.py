@@ -81,6 +81,17 @@ class Bench(BsyncBench):
         await self.cycles(gap)
         return seq
 
+    # Report a late start of the correlator in one cycle, or in the cycle of a command
+    def late_start(self, channel, gen):
+        self.dut.late_valid_i.value = 1
+        self.dut.late_channel_i.value = channel
+        self.dut.late_gen_i.value = gen
+
+    async def late_start_pulse(self, channel, gen):
+        self.late_start(channel, gen)
+        await self.cycles(1)
+        self.dut.late_valid_i.value = 0
+
     # Drive inputs only just after a falling edge, so that the next rising edge samples them
     async def cycles(self, count):
         for _ in range(count):
@@ -225,6 +236,66 @@ async def stop_aborts(dut):
     assert bench.bitsync_events(21)[0]["status"] == ABORTED
     assert int(dut.running_o.value) >> 21 & 1, "the new slot of channel 21 is not running"
     dut._log.info("new generation: %s", bench.bitsync_events(21))
+
+
+@cocotb.test()
+async def late_start_aborts(dut):
+    """A late start ends the slots and the search of its own channel and generation, whether it
+    arrives after their command, before it or in its cycle, until a stop of the channel"""
+    bench = Bench(dut, 12)
+    await bench.start()
+    chips = [bench.rng.randrange(2) for _ in range(63)]
+    await bench.load_secondary(2, chips)
+
+    async def search(channel, gen):
+        await bench.command(op=BSYNC_OP_SEARCH, channel=channel, gen=gen, sample_count=0,
+                            apply=0, periods=8, sec_slot=2, sec_length_m1=len(chips) - 1)
+
+    # After the command: only the slot and the search of that run end
+    await bench.start_bitsync(20, 1, min_sums=50, max_sums=500)
+    await bench.start_bitsync(21, 3, min_sums=50, max_sums=500)
+    await search(20, 1)
+    for _ in range(3):
+        await bench.dump(20, 1, 5000, gap=2)
+        await bench.dump(21, 3, -5000, gap=2)
+    await bench.late_start_pulse(20, 2)
+    await bench.late_start_pulse(21, 2)
+    await bench.cycles(200)
+    assert not bench.events, f"a late start of another run ended {bench.events}"
+    await bench.late_start_pulse(20, 1)
+    assert await bench.wait_for(
+        lambda: bench.bitsync_events(20) and bench.secondary_events(), 500), \
+        f"events after the late start: {bench.events}"
+    assert bench.bitsync_events(20)[0]["status"] == ABORTED
+    assert bench.secondary_events()[0]["status"] == ABORTED
+    assert not bench.bitsync_events(21), "the late start ended a slot of another channel"
+    dut._log.info("late start after the commands: %s", bench.events)
+    bench.events.clear()
+
+    # Before the command and in its cycle: the run never began, so its commands end at once
+    await bench.late_start_pulse(30, 5)
+    await bench.cycles(3)
+    await bench.start_bitsync(30, 5, min_sums=50, max_sums=500)
+    await search(30, 5)
+    bench.late_start(31, 6)
+    await bench.start_bitsync(31, 6, min_sums=50, max_sums=500)
+    dut.late_valid_i.value = 0
+    assert await bench.wait_for(
+        lambda: len(bench.bitsync_events()) == 2 and bench.secondary_events(), 500), \
+        f"events of commands behind a late start: {bench.events}"
+    assert all(e["status"] == ABORTED for e in bench.bitsync_events() + bench.secondary_events())
+    dut._log.info("commands behind a late start: %s", bench.events)
+    bench.events.clear()
+
+    # A new run, and a run after a stop, are followed as usual
+    await bench.start_bitsync(30, 6, min_sums=50, max_sums=500)
+    await bench.command(op=BSYNC_OP_STOP, channel=31, gen=6)
+    await bench.start_bitsync(31, 6, min_sums=50, max_sums=500)
+    await bench.cycles(200)
+    assert not bench.events, f"a new run was ended: {bench.events}"
+    running = int(dut.running_o.value)
+    assert running >> 30 & 1 and running >> 31 & 1, f"running_o {running:x}"
+    assert int(dut.running_o.value) >> 21 & 1
 
 
 @cocotb.test()

@@ -46,6 +46,8 @@ module az_corr_fullscale_tb;
   loss_t loss;
   logic ev_valid;
   event_t ev;
+  logic start_ev_valid;
+  event_t start_ev;
   logic late_start;
   logic rate_write_ready;
   logic sec_phase_ready;
@@ -99,6 +101,9 @@ module az_corr_fullscale_tb;
       .ev_valid_o        (ev_valid),
       .ev_o              (ev),
       .ev_ready_i        (1'b1),
+      .start_ev_valid_o  (start_ev_valid),
+      .start_ev_o        (start_ev),
+      .start_ev_ready_i  (1'b1),
       .late_start_o      (late_start)
   );
 

@@ -53,6 +53,9 @@ module az_corr_tb
     output logic                                     ev_valid_o,
     output logic [               $bits(event_t)-1:0] ev_o,
     input  logic                                     ev_ready_i,
+    output logic                                     start_ev_valid_o,
+    output logic [               $bits(event_t)-1:0] start_ev_o,
+    input  logic                                     start_ev_ready_i,
     output logic                                     late_start_o
 );
 
@@ -106,6 +109,9 @@ module az_corr_tb
       .ev_valid_o        (ev_valid_o),
       .ev_o              (ev_o),
       .ev_ready_i        (ev_ready_i),
+      .start_ev_valid_o  (start_ev_valid_o),
+      .start_ev_o        (start_ev_o),
+      .start_ev_ready_i  (start_ev_ready_i),
       .late_start_o      (late_start_o)
   );
 

@@ -134,6 +134,7 @@ class Bench:
         self.rises = []
         self.slot_count = 0
         self.late_pulses = 0
+        self.start_ready = True
         self.runs = {}
         self.refills = 0
         self.stale_refills = 0
@@ -159,6 +160,7 @@ class Bench:
                      "sec_phase_i", "refill_rsp_i", "sec_rsp_i"):
             getattr(dut, name).value = 0
         dut.ev_ready_i.value = 1
+        dut.start_ev_ready_i.value = 1
         dut.core_rst_ni.value = 0
         await ClockCycles(dut.core_clk_i, 4)
         dut.core_rst_ni.value = 1
@@ -401,6 +403,7 @@ class Bench:
             dut.meas_ready_i.value = ready["meas"]
             dut.refill_req_ready_i.value = ready["refill"]
             dut.sec_req_ready_i.value = ready["sec"]
+            dut.start_ev_ready_i.value = int(self.start_ready)
 
             await ReadOnly()
             if self.cmd_current is not None and dut.chan_cmd_ready_o.value:
@@ -421,6 +424,8 @@ class Bench:
             self._err_status(dut)
             if dut.ev_valid_o.value:
                 self.events.append(EVENT.unpack(int(dut.ev_o.value)))
+            if self.start_ready and dut.start_ev_valid_o.value:
+                self.events.append(EVENT.unpack(int(dut.start_ev_o.value)))
             if dut.late_start_o.value:
                 self.late_pulses += 1
             self.cycle += 1

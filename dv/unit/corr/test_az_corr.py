@@ -426,6 +426,37 @@ def stop_after_boundaries(bench, channels, first, gap):
     return closing
 
 
+@cocotb.test()
+async def test_late_starts_held(dut):
+    """Late starts wait while their event output is held. A slice whose event FIFO is full holds
+    the decision, so the channel stays armed, and every LATE_START arrives once the output is
+    free again"""
+    bench = make_bench(dut, 23, 1100)
+    await bench.reset()
+    bench.start_ready = False
+    chips = m_sequence(5, [3])
+    expected = []
+    for first in (200, 400):
+        for c in channel_list(bench):
+            late = bench.start(c, chips, first + 3 * c, lead=1)
+            bench.runs[c].remove(late)
+            expected.append((c, bench.gen[c]))
+
+    # Look at the channels while the output is held, then free it
+    held = {}
+    bench.at(700, lambda: held.update({c: bench.status(c)["active"] for c in channel_list(bench)}))
+    bench.at(800, lambda: setattr(bench, "start_ready", True))
+    await bench.run()
+
+    late = [(e["channel"], e["word1"] & 0xF) for e in bench.events
+            if e["event_type"] == EV_LATE_START]
+    dut._log.info(f"channels armed while held: {sorted(c for c, a in held.items() if a)}, "
+                  f"{len(late)} LATE_START events after the release")
+    assert sorted(late) == sorted(expected)
+    assert any(held.values()), "no late start waited for the event output"
+    assert all(bench.status(c)["active"] == 0 for c in channel_list(bench))
+
+
 def check_stopped(bench, closing):
     """Every channel delivers the dump closed at its last boundary and ends idle."""
     bench.check_branches()

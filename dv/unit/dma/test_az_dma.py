@@ -9,8 +9,8 @@ from dma_env import (ACQ, CAN_WAIT, DECERR, DUMP, EV_CMD_REJECTED, EV_DUMP_COPY_
                      EV_LOCK, EV_RING_DISABLED, EV_RING_ERROR, EV_RING_FULL, EVENTS,
                      LOSS_RING_COPY, MEAS, NUM_SOURCES, QUEUE_DEPTH, RECORD_BYTES, SLVERR,
                      SOURCE_ACQ, SOURCE_BSYNC, SOURCE_CORR, SOURCE_DISPATCH, SOURCE_FE,
-                     SOURCE_LOOP, SOURCE_TIME, Bits, expected_words, DmaEnv, random_acq,
-                     random_dump, random_event, random_meas)
+                     SOURCE_LOOP, SOURCE_START, SOURCE_TIME, Bits, expected_words, DmaEnv,
+                     random_acq, random_dump, random_event, random_meas)
 
 CYCLES_PER_100_US = 53196
 
@@ -770,7 +770,7 @@ async def test_events_lost_and_waiting_sources(dut):
     await env.enable(EVENTS, size_log2=2)
     rng = random.Random(21)
     waiting = {s: [random_event(rng, EV_CMD_REJECTED) for _ in range(6)]
-               for s in (SOURCE_DISPATCH, SOURCE_BSYNC, SOURCE_ACQ)}
+               for s in (SOURCE_DISPATCH, SOURCE_BSYNC, SOURCE_ACQ, SOURCE_START)}
     pulsed = {s: [random_event(rng, EV_LOCK) for _ in range(10)]
               for s in (SOURCE_CORR, SOURCE_FE, SOURCE_TIME, SOURCE_LOOP)}
     for source, items in list(waiting.items()) + list(pulsed.items()):
