@@ -12,9 +12,11 @@ transforms, and both held. Rows CR-13 to CR-17 come from a code review of the lo
 the bit synchronizer before layout, and each held against the RTL as it then stood. Row CR-18
 comes from a reading of the correlator's RTL against the event record, and it held. Rows CR-19 to
 CR-21 come from a cross-unit review of the reset edges. CR-19 and CR-20 held against the RTL as it
-then stood, and CR-21 was a gap in the specification. Rows KI-1 to KI-5 come from the known issues
-of the finished block, and each held against the RTL as it then stood. KI-5 is specified
-behaviour, which the specification now states in full. Rows TR-1 to TR-12 and HR-1 to HR-3 come
+then stood, and CR-21 was a gap in the specification. Rows CR-22 and CR-23 come from a cross-unit
+review of late starts, and both held against the RTL as it then stood. Rows KI-1 to KI-5 come from
+the known issues of the finished block, and each held against the RTL as it then stood. KI-5 is
+specified behaviour, which the specification now states in full. Rows TR-1 to TR-12 and HR-1 to
+HR-3 come
 from a review of the block before tape-out. Each of them held against the RTL as it then stood,
 except TR-9, which did not, and TR-11, which held at the code RAM's ports but cannot be reached in
 the block, because the code engine leaves reset in the same cycle.
@@ -403,6 +405,37 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - ``test_top_timing`` PpsAcrossFrontEndReset (an edge of phase 12 cut five cycles into its
        slot rises at phase 12 of the first slot after the realignment, and a pulse of 40 samples
        stays high through a reset of over 80 samples and falls on its own sample)
+   * - CR-22
+     - ``CHAN_START`` of channel 5 with sample ``S`` already past, and ``BITSYNC`` of it right
+       behind. The dispatcher counts the channel as active until the late start, so it took the
+       bit sync, but the late start cleared only the correlator's armed flag. The slot waited for
+       dumps that never came and kept ``CHAN_STATUS[7]`` set on the stopped channel, and a
+       ``SECONDARY_SEARCH`` taken the same way held the single search, so every later search of
+       any channel was rejected with ``QUEUE_FULL``. A ``CHAN_UPDATE`` or ``CHAN_LOOP`` taken the
+       same way had no effect, which the specification did not say.
+     - high
+     - The late start reaches the bit synchronizer as a stop of its channel and generation when
+       its event enters the events path. The bit synchronizer keeps the generation of each
+       channel's last late start until a stop of the channel, so a bit sync or search of that run
+       that arrives after the late start ends at once with status aborted. The specification
+       states both, and that an update or loop setting of such a run has no effect.
+     - ``test_top_late_start`` BitsyncBehindLateStart, SearchBehindLateStart; ``bsync_directed``
+       late_start_aborts (a late start after the commands, before them and in their cycle, one of
+       another run, and a run after a stop)
+   * - CR-23
+     - The events ring is full while channels 0 to 4 start late. ``LATE_START`` came from the
+       correlator, whose events cannot wait, so the third and later ones were lost and only
+       counted in ``EVENTS_LOST_COUNT``, although the specification names late starts neither
+       among the events that cannot wait nor as lost. Firmware then never learns that those
+       starts failed.
+     - medium
+     - Late starts are a source that waits, like the dispatcher's events, because each one names
+       a command. The correlator sends them on an event output of their own, and a slice holds
+       its decision while its event FIFO is full, so the channel stays active until the event can
+       be queued. Dump losses keep their output, which cannot wait.
+     - ``test_top_late_start`` LateStartsWithEventsHeld; ``corr_2x2`` test_late_starts_held (8
+       late starts with the output held, armed channels while held, all 8 events after release);
+       ``dma`` test_events_lost_and_waiting_sources
    * - KI-1
      - A capture that met a sample discontinuity (the front-end FIFO empty at a slot or full at a
        push) joined the samples from both sides of the gap into one snapshot, and the job searched

@@ -740,6 +740,13 @@ in time. The dispatcher takes the next command only once the correlator holds th
 dump periods out of range, or a secondary index not below the slot's length), ``UNIT_ABSENT``
 (band or loop), ``CHANNEL_BUSY``, ``NO_CODE``.
 
+The channel counts as active until the late start, so the dispatcher can take further commands for
+it in the meantime. Such commands belong to a run that never began. A ``BITSYNC`` or
+``SECONDARY_SEARCH`` ends with status aborted (`Slots and commands`_). A ``CHAN_UPDATE`` or
+``CHAN_LOOP`` has no effect and raises no event of its own, because the ``LATE_START`` event
+already tells you that the channel is stopped. You can start the channel again once
+``CHAN_STATUS[0]`` is clear.
+
 CHAN_STOP
 =========
 
@@ -2119,6 +2126,13 @@ search likewise. Each aborted slot raises its own event. az_bsync takes a comman
 A slot can be aborted until its deciding trellis step has finished. A command that aborts it in the
 cycle in which that step finishes wins, and the event reports aborted with edge 0 and sign word 0.
 
+A late start ends every slot and the search that follow its channel and generation, as a ``STOP``
+does, when its ``LATE_START`` event enters the events path (`Event record (ring 3, 16 bytes)`_).
+A ``BITSYNC`` or ``SECONDARY_SEARCH`` of that channel and generation can still arrive after it,
+because the dispatcher checked the command while the channel waited for sample ``S``. Such a
+command ends at once with status aborted. az_bsync keeps the generation of each channel's last
+late start for this until a ``STOP`` of the channel.
+
 az_bsync accepts a dump in every cycle and keeps a 32-entry input queue for the dumps that a slot or
 the search follows. A dump that finds the queue full is lost, and ``input_lost_o`` pulses for it.
 Dumps that no slot follows are dropped without a count. The engine hands one queued dump to one slot
@@ -2424,9 +2438,11 @@ hold the sample count of the slot in which the event was raised, unless the type
      - ``TIME_MARK``
      - [3:0] slot phase; words 2 and 3: sample count
 
-Sources that can wait (the dispatcher, acquisition, bit sync) stall until their event is accepted.
-The acquisition engine starts no further job until the ``ACQ_DONE`` event of its last record is
-accepted.
+Sources that can wait (the dispatcher, the correlator's late starts, acquisition, bit sync) stall
+until their event is accepted. The acquisition engine starts no further job until the ``ACQ_DONE``
+event of its last record is accepted. The correlator queues a few late starts, and once that queue
+is full, a channel that misses its start stays active (``CHAN_STATUS[0]`` set) until its event can
+be queued. A ``CHAN_STOP`` in that time stops the channel, and no ``LATE_START`` is raised for it.
 Each source enters the events queue through a buffer of two events of its own. Sources that cannot
 wait (sample discontinuities, dump losses, lock changes, epochs and time marks) lose an event that
 finds that buffer full, count it in ``EVENTS_LOST_COUNT`` and set ``ERR_STATUS[6]``. The ring
@@ -2508,6 +2524,10 @@ Requests that meet
        slot's deciding trellis step
      - The command wins up to and including the cycle in which the step finishes. The event then
        reports aborted with edge 0 and sign word 0, never a decided edge with an aborted status.
+   * - ``BITSYNC``, ``SECONDARY_SEARCH``, ``CHAN_UPDATE`` or ``CHAN_LOOP`` taken between a
+       ``CHAN_START`` and its ``LATE_START``
+     - The bit sync or search ends with status aborted, whether it reaches az_bsync before or after
+       the late start. The update or loop setting has no effect (`CHAN_START`_).
    * - A sequence gap and the bit-sync steps still to run for earlier sums
      - The earlier sums still run. The slot reports decided if one of them decides, and aborted
        otherwise (`Sums`_).

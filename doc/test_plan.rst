@@ -59,10 +59,11 @@ Unit tests
        loop rate writes, secondary phase writes (also one of a stopped or restarted channel, and one
        cleared by a stop), stop and restart with a refill in flight, a stop
        just after a boundary, the same stop with the next start right behind it, epochs, late start,
-       full dump FIFOs, ``DUMP_LOST`` once per rise of ``ERR_STATUS[4]`` (two losses in consecutive
-       cycles, clears between losses and one in the cycle of a loss, with the bit modeled as the
-       register file sets and clears it), a smoke test at 8 slices of 13 contexts, and one 20 ms
-       dump of full-scale input whose sums must be exact
+       late starts held while their event output is held (the channel stays armed and no event is
+       lost), full dump FIFOs, ``DUMP_LOST`` once per rise of ``ERR_STATUS[4]`` (two losses in
+       consecutive cycles, clears between losses and one in the cycle of a loss, with the bit
+       modeled as the register file sets and clears it), a smoke test at 8 slices of 13 contexts,
+       and one 20 ms dump of full-scale input whose sums must be exact
    * - ``corr_refill_max``
      - The correlator's refill maximum at the limits of its field: a refill that wraps the slice's
        cycle count and one that saturates at 0xFFFF
@@ -89,9 +90,10 @@ Unit tests
        start, SLVERR and DECERR in mid-record, the events ring failing without an event, publication
        order under backpressure, 8 writes outstanding, 4 KB boundaries, coalescing (with a record
        published in the cycle in which the timeout fires), the read path, lost events (a storm of
-       more than 1,000 counted in full), the block's own ring errors lost at a full events ring,
-       throughput at 25% write-ready, reset in mid-burst, disabled rings, and a read index written
-       at each cycle around the publication that fills a ring
+       more than 1,000 counted in full) while the sources that wait, late starts among them, hold
+       theirs, the block's own ring errors lost at a full events ring, throughput at 25%
+       write-ready, reset in mid-burst, disabled rings, and a read index written at each cycle
+       around the publication that fills a ring
    * - ``model``
      - The model against galois, Golomb's properties, Gold correlation, Legendre symbols, Weil
        windows at the insertion and the Legendre wrap, the bit-sync worked sequence, the all-ones
@@ -146,8 +148,9 @@ Unit tests
        a decision, a stop while a phase write waits,
        sequence gaps (also after the sums that decide or end the run), the 32 slots, the first-dump
        rule, the secondary search and its apply, the search's first-dump and sequence rules, its
-       event held by the receiver and a stop during its pass, a dump every cycle, and reset in
-       traffic
+       event held by the receiver and a stop during its pass, a late start that reaches the slots
+       and the search after their command, before it and in its cycle, and one of another run, a
+       dump every cycle, and reset in traffic
    * - ``host_units``, ``host_units_nb1``
      - The dispatcher's loop, code RAM, acquisition and bit-sync commands against testbench models
        of the units: checks in order, waits, slot in use, the remainder check of ACQ, commands right
@@ -400,7 +403,7 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        running in ``CHAN_STATUS``, and the search on the running channel must be taken.
        ``LateStartsWithEventsHeld`` holds a two-record events ring full while epochs fill the
        events queue and its buffers, then starts channels 0 to 4 late, and every ``LATE_START``
-       must arrive once the ring drains. All three tests fail (``dv/known_issues.txt``)
+       must arrive once the ring drains
    * - ``test_top_reset_edges``
      - ``TimeMarkAcrossCoreReset`` raises ``time_mark_i`` six cycles before a core reset ends
        and holds it for 40 cycles after the release. ``IRQ_STATUS`` and the ``TIME_MARK``
