@@ -524,6 +524,10 @@ level.
    * - A stop or a new generation and a bit-sync slot's deciding step
      - ``bsync_directed`` ``stop_meets_decision`` and ``new_generation_meets_decision``
      - unit
+   * - A command taken between a ``CHAN_START`` and its ``LATE_START``
+     - ``bsync_directed`` ``late_start_aborts``; ``test_top_late_start``
+       ``BitsyncBehindLateStart`` and ``SearchBehindLateStart``
+     - unit and top, with no ``CHAN_UPDATE`` or ``CHAN_LOOP`` checked
    * - A sequence gap and the bit-sync steps still to run
      - ``bsync_directed`` ``gap_after_formed_sums``
      - unit

@@ -136,6 +136,72 @@ class SearchBehindLateStart(AzTest):
         assert not wrong, "; ".join(wrong)
 
 
+# Loop coefficient words of a CHAN_LOOP that must leave no trace, and the wait for the boundary at
+# which a restarted channel's update applies (a 31-chip code takes about 78 samples a period)
+LOOP_WORDS = (1, 2, 3, 4, 5, 6)
+CHANNEL_EVENTS = (records.EV_DUMP_LOST, records.EV_DUMP_COPY_LOST, records.EV_LOCK,
+                  records.EV_BITSYNC, records.EV_SECONDARY)
+UPDATE_WAIT = 400
+STATUS_TAG_SHIFT = 8
+
+
+@pyuvm.test(timeout_time=3000, timeout_unit="us")
+class UpdateBehindLateStart(AzTest):
+    """Each of channels 0 to 12 gets a late CHAN_START and a CHAN_UPDATE right behind it, and a
+    CHAN_LOOP too where the build has the loop engine. The model rejects both with CHANNEL_IDLE.
+    One that is taken instead must have no effect: it raises no event of its own, the channel
+    stays stopped, and channel 0, started again in time, counts its update tags from 0."""
+
+    async def body(self):
+        await self.bring_up()
+        await self.wait_count(PAST_START + 256)
+        number = (await self.axil.read(regs.CMD_STATUS)) >> 16
+        behind = {}
+        for channel in CHANNELS:
+            await self.command(commands.chan_code(channel, SHORT_CODE))
+            await self.command(commands.chan_start(channel, 0, 0, FAST_RATE, 0, 0, PAST_START))
+            await self.command(commands.chan_update(channel, dump_periods=2))
+            behind[number + 2] = channel
+            number += 3
+            if self.has_loop:
+                await self.command(commands.chan_loop(channel, LOOP_WORDS))
+                behind[number] = channel
+                number += 1
+        await self.axil.wait_dispatcher_idle()
+        await self.events.drain()
+
+        # Check the rejections and that every late channel stays stopped
+        events = self.events.records
+        rejected = {r.fields()["number"]: r.fields()["cause"] for r in events
+                    if r.event_type == records.EV_CMD_REJECTED}
+        wrong = [f"command #{n} of channel {c} rejected with cause {rejected[n]}"
+                 for n, c in behind.items()
+                 if rejected.get(n, regs.CHANNEL_IDLE) != regs.CHANNEL_IDLE]
+        others = [r for r in events if r.event_type in CHANNEL_EVENTS]
+        if others:
+            wrong.append(f"channel events behind the late starts: {others}")
+        for channel in CHANNELS:
+            status = await self.axil.read(regs.chan_status(channel))
+            if status & STATUS_ACTIVE:
+                wrong.append(f"channel {channel}: CHAN_STATUS 0x{status:08x} after its late start")
+        taken = [n for n in behind if n not in rejected]
+        self.progress("%d of %d updates and loop settings taken behind a late start", len(taken),
+                      len(behind))
+
+        # Start channel 0 in time and update it once
+        now = await self.sample_count()
+        await self.command(commands.chan_start(0, 0, 0, FAST_RATE, 0, 0, now + START_LEAD))
+        await self.wait_count(now + START_LEAD + 64)
+        await self.command(commands.chan_update(0, dump_periods=1))
+        await self.wait_samples(UPDATE_WAIT)
+        status = await self.axil.read(regs.chan_status(0))
+        tag = status >> STATUS_TAG_SHIFT & 0xFF
+        self.progress("channel 0 started again: CHAN_STATUS 0x%08x, update tag %d", status, tag)
+        if not status & STATUS_ACTIVE or tag != 1:
+            wrong.append(f"channel 0 after its restart and one update: CHAN_STATUS 0x{status:08x}")
+        assert not wrong, "; ".join(wrong)
+
+
 # Epochs every 4 samples fill a two-record events ring, its queue and the buffers in front of it
 EPOCH_PERIOD = 4
 EPOCH_LEAD = 64
