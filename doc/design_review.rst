@@ -419,7 +419,8 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        channel's last late start until a stop of the channel, so a bit sync or search of that run
        that arrives after the late start ends at once with status aborted. The specification
        states both, and that an update or loop setting of such a run has no effect.
-     - ``test_top_late_start`` BitsyncBehindLateStart, SearchBehindLateStart; ``bsync_directed``
+     - ``test_top_late_start`` BitsyncBehindLateStart, SearchBehindLateStart,
+       UpdateBehindLateStart; ``bsync_directed``
        late_start_aborts (a late start after the commands, before them and in their cycle, one of
        another run, and a run after a stop)
    * - CR-23

@@ -401,6 +401,9 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        time. The model rejects each command behind a late start with ``CHANNEL_IDLE``. A command
        that is taken instead must end with an aborted event, no late channel may show its bit sync
        running in ``CHAN_STATUS``, and the search on the running channel must be taken.
+       ``UpdateBehindLateStart`` pushes a ``CHAN_UPDATE`` and a ``CHAN_LOOP`` behind each start.
+       One that is taken must raise no event, leave the channel stopped, and leave a later run of
+       channel 0 counting its update tags from 0.
        ``LateStartsWithEventsHeld`` holds a two-record events ring full while epochs fill the
        events queue and its buffers, then starts channels 0 to 4 late, and every ``LATE_START``
        must arrive once the ring drains
@@ -526,8 +529,8 @@ level.
      - unit
    * - A command taken between a ``CHAN_START`` and its ``LATE_START``
      - ``bsync_directed`` ``late_start_aborts``; ``test_top_late_start``
-       ``BitsyncBehindLateStart`` and ``SearchBehindLateStart``
-     - unit and top, with no ``CHAN_UPDATE`` or ``CHAN_LOOP`` checked
+       ``BitsyncBehindLateStart``, ``SearchBehindLateStart`` and ``UpdateBehindLateStart``
+     - unit and top
    * - A sequence gap and the bit-sync steps still to run
      - ``bsync_directed`` ``gap_after_formed_sums``
      - unit
