@@ -418,9 +418,13 @@ module az_bsync
 
   // Keep the generation of each channel's last late start until a stop of the channel. A
   // command that the dispatcher checked before the late start can arrive after it, and such a
-  // command of that generation must end at once because its run never began.
-  logic [NUM_CHANNELS-1:0] late_seen_q;
-  logic [       GEN_W-1:0] late_seen_gen_q   [NUM_CHANNELS];
+  // command of that generation must end at once because its run never began. The table has an
+  // entry for every channel number, so that no command reads past its end, and the entries past
+  // the last channel stay 0.
+  localparam int unsigned LATE_ENTRIES = 2 ** CHANNEL_W;
+
+  logic [LATE_ENTRIES-1:0] late_seen_q;
+  logic [       GEN_W-1:0] late_seen_gen_q   [LATE_ENTRIES];
   logic                    cmd_channel_valid;
 
   assign cmd_channel_valid = 32'(cmd_i.channel) < NUM_CHANNELS;
@@ -428,7 +432,7 @@ module az_bsync
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
       late_seen_q <= '0;
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int c = 0; c < LATE_ENTRIES; c++) begin
         late_seen_gen_q[c] <= '0;
       end
     end else begin
@@ -442,8 +446,7 @@ module az_bsync
     end
   end
 
-  assign cmd_late = (cmd_channel_valid && late_seen_q[cmd_i.channel]
-                     && late_seen_gen_q[cmd_i.channel] == cmd_i.gen)
+  assign cmd_late = (late_seen_q[cmd_i.channel] && late_seen_gen_q[cmd_i.channel] == cmd_i.gen)
       || (late_valid_q && late_channel_q == cmd_i.channel && late_gen_q == cmd_i.gen);
 
   // A stop ends every slot of its channel, a new run ends the slots of an older one, and a late
