@@ -167,12 +167,12 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - proved, 2 s
      - 71 s
    * - ``make pnr UNIT=az_dma``
-     - 44,478
-     - 67,569 (0)
-     - +210.2, +528.4
-     - +49.9, +18.5
-     - proved, 110 s
-     - 649 s
+     - 45,349
+     - 67,399 (0)
+     - +235.7, +544.6
+     - +48.7, +19.9
+     - proved, 30 s
+     - 188 s
    * - ``make pnr UNIT=az_regs PARAMS="HAS_WEIL=1 HAS_LOOP=1"``
      - 26,297
      - 35,287 (7)
@@ -238,12 +238,12 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - proved, 18 s
      - 153 s
    * - ``make pnr UNIT=az_bsync``
-     - 144,093
-     - 172,425 (126)
-     - +159.4, +784.0
-     - +45.1, +15.8
-     - proved, 408 s
-     - 2,460 s
+     - 145,724
+     - 175,167 (126)
+     - +162.5, +761.5
+     - +38.9, +17.0
+     - proved, 82 s
+     - 550 s
    * - ``make pnr UNIT=az_weil``
      - 27,260
      - 34,665 (64)
@@ -373,10 +373,10 @@ Hold is checked with 10 ps of clock uncertainty and repaired to a slack of 20 ps
 global-route estimate and the extracted layout. At the fast corner a register's clock-to-output
 delay is about 40 ps, so register-to-register paths with little logic between them still start
 short of that aim, and the repair adds buffers to each. In ``az_dma`` (``make pnr UNIT=az_dma``)
-9,716 endpoints start short, and the repair after the clock tree adds 13,691 hold buffers, most of
-the growth from 44,478 to 67,569 cells. Under the former constraints, with 40 ps of uncertainty on hold as well as
+9,033 endpoints start short, and the repair after the clock tree adds 14,827 hold buffers, most of
+the growth from 45,349 to 67,399 cells. Under the former constraints, with 40 ps of uncertainty on hold as well as
 setup, and the former RTL, the unit grew from 42,326 to 85,186 cells with 36,735 hold buffers. The
-flow's own hold repair stops at 20% more instances (10,617 buffers in ``az_dma``), so
+flow's own hold repair stops at 20% more instances (10,830 buffers in ``az_dma``), so
 ``pnr/hold.tcl`` repeats the repair with a larger budget after the clock tree, and the flow repairs
 again after global routing. The extracted slack at the fast corner still ends below 20 ps in most
 units, down to 10.3 ps in the inverse transform, but none is negative.
@@ -385,7 +385,7 @@ Large units
 ===========
 
 Every unit past 40,000 cells but ``az_acq`` was laid out whole, because the flow took each of
-them in 2,460 s at most (``az_bsync``). A slice can also go at a reduced size. With 5 contexts it
+them in 1,116 s at most (the forward ``az_acqfft``). A slice can also go at a reduced size. With 5 contexts it
 synthesized to 37,948 cells and passed under the former constraints and an earlier RTL (``make pnr
 UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=5 NUM_BANDS=2"``, setup +170.7 ps and +768.7 ps,
 hold +37.2 ps and +12.0 ps).

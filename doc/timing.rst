@@ -100,9 +100,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - 70,678 (22,042)
    * - ``az_bsync``
      - ``make synth-unit UNIT=az_bsync``
-     - -943 ps
-     - +15 ps
-     - 144,093 (35,443)
+     - -931 ps
+     - +51 ps
+     - 145,724 (35,975)
 
 The ``az_acq`` row is from the current RTL, with the product's 18-bit parts. Its worst path before
 repair is a twiddle multiply in stage 6 of the forward transform.
