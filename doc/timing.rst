@@ -152,31 +152,29 @@ timed at 1,880 ps. ``tools/README.rst`` gives the settings. The figures come fro
    * - Figure (``make synth``)
      - Value
    * - Cells (registers)
-     - 961,793 (281,369)
+     - 957,880 (282,031)
    * - Period reached by the layout estimate
      - 1,880 ps
    * - Worst setup slack, netlist before repair
-     - -990 ps, total negative slack -3,781,326 ps
+     - -778 ps, total negative slack -3,272,185 ps
    * - Worst setup slack, layout estimate after repair
-     - +16 ps
+     - +71 ps
    * - Wall time
-     - 11 minutes 18 seconds (550 processor-seconds)
+     - 5 minutes 2 seconds (processor time not recorded)
    * - Peak memory
      - 3.4 GB
 
 The full build therefore meets the core clock by the layout estimate of synthesis. Its worst path
 after the estimated repair is the carrier cycle step of a correlator slice
-(``u_datapath.p4_cycle_step_q`` into ``p5_state_q``, +16 ps). The next paths are a twiddle
-rotation in stage 6 of the inverse transform (+29 ps).
+(``u_datapath.p4_cycle_step_q`` into ``p5_state_q``, +71 ps). The next paths have +98 ps and more.
 
-Before repair the netlist is 990 ps short, where the bit synchronizer's secondary search drives the
-row select of its folded code memory from ``u_bsync.u_search.fold_q`` through unbuffered fanout of 38
-and 31 pins. Next, at 866 ps short, the read pointer of the code RAM's write queue
+Before repair the netlist is 778 ps short, where the read pointer of the code RAM's write queue
 (``gen_weil.u_weil.u_writes.read_pointer_q``) selects the write data of the 64 macros of a bank
 without buffers (``build/synth/endpoints.txt``). Synthesis leaves such trees to the repair, and the
-estimate counts them as built. The RTL before the dispatcher's last change gave 960,222 cells, 763
-ps short before repair at the code RAM's write data and +31 ps after it, although that change
-touched only the dispatcher and the code engine. An RTL before the last review fixes gave 960,136
+estimate counts them as built. The RTL before the late-start and reset-edge fixes gave 961,793
+cells, 990 ps short before repair at the bit synchronizer's secondary search and +16 ps after it,
+and the RTL before the dispatcher's last change gave 960,222 cells, 763 ps short before repair at
+the code RAM's write data and +31 ps after it. An RTL before the last review fixes gave 960,136
 cells, 1,004 ps short before repair at the bit synchronizer's secondary search and +40 ps after
 it.
 
