@@ -84,10 +84,10 @@ asserted, which fired on every one of the 90 address transfers of the smoke test
 Results
 =======
 
-The figures come from one run of ``make gates`` on an 8-core machine shared with other jobs. The
-synthesis used two threads and the simulation one. The netlist is the one that ``make synth``
-gives, with the period aimed at the core clock (``doc/timing.rst``), and in this run the two were
-the same byte for byte.
+The figures come from one run of ``make gates`` on the current RTL, on an 8-core machine that also
+ran ``make synth`` and unit tests during the synthesis. The synthesis used two threads and the
+simulation one. The netlist is synthesized as ``make synth`` does, with the period aimed at the core
+clock (``doc/timing.rst``), and in this run both gave 957,880 cells.
 
 .. list-table::
    :header-rows: 1
@@ -98,15 +98,15 @@ the same byte for byte.
      - Wall time
      - Peak memory
    * - Synthesis of the full build (``make gates``)
-     - 960,136 cells, 281,157 registers
-     - 6 minutes
-     - 3.5 GB
+     - 957,880 cells, 282,031 registers, 484 processor-seconds
+     - 5.5 minutes
+     - 3.4 GB
    * - ``RegisterResetAndAccess`` on the netlist (``make gates``)
-     - passed, 500 cycles checked, no unknown output
-     - 7 minutes
-     - 15.6 GB
+     - passed, 500 cycles checked, no unknown output, 710 processor-seconds
+     - 8 minutes
+     - 15.5 GB
 
-The simulation's wall time covers the build of the netlist and the test. The test itself took 395
+The simulation's wall time covers the build of the netlist and the test. The test itself took 456
 seconds for 963 ns of simulated time, about 512 core cycles.
 
 An earlier netlist of 1,133,626 cells, synthesized at the given clock before the write path gated
