@@ -188,8 +188,9 @@ shape the ring queues of ``az_dma.sv``.
 Results
 =======
 
-These figures come from the coverage stage of one ``make ci JOBS=3`` run from an empty ``build/``,
-which passed every test (684 passed, 1 skipped), with the full top level built without coverage.
+These figures come from the coverage stage of one run of ``.ci/run`` on a clean clone with an empty
+``HOME`` and 8 jobs, which passed every test (727 passed, 1 skipped), with the full top level built
+without coverage.
 Each unit is the file list in ``rtl/`` that names its files.
 
 .. list-table:: Coverage per unit
@@ -206,17 +207,17 @@ Each unit is the file list in ``rtl/`` that names its files.
      - 1,223 of 1,223 (100%)
      - 1,154 of 1,154 (100%)
    * - ``az_bsync``
-     - 641 of 646 (99.2%)
-     - 275 of 280 (98.2%)
+     - 665 of 670 (99.3%)
+     - 287 of 292 (98.3%)
    * - ``az_codeng``
-     - 349 of 350 (99.7%)
+     - 350 of 351 (99.7%)
      - 132 of 133 (99.2%)
    * - ``az_corr``
-     - 805 of 805 (100%)
-     - 336 of 337 (99.7%)
+     - 799 of 799 (100%)
+     - 330 of 333 (99.1%)
    * - ``az_dispatch``
-     - 616 of 616 (100%)
-     - 294 of 298 (98.7%)
+     - 621 of 621 (100%)
+     - 298 of 302 (98.7%)
    * - ``az_dma``
      - 344 of 349 (98.6%)
      - 103 of 109 (94.5%)
@@ -239,12 +240,12 @@ Each unit is the file list in ``rtl/`` that names its files.
      - 154 of 154 (100%)
      - 72 of 72 (100%)
    * - Total
-     - 6,905 of 6,967 (99.1%)
-     - 3,421 of 3,492 (98.0%)
+     - 6,929 of 6,991 (99.1%)
+     - 3,431 of 3,504 (97.9%)
 
 The transform's twiddle table (``az_acqfft_twiddle.sv``, generated) holds 1,028 of the lines and
-1,026 of the branches, all covered. Without it the totals are 5,877 of 5,939 lines (99.0%) and
-2,395 of 2,466 branches (97.1%).
+1,026 of the branches, all covered. Without it the totals are 5,901 of 5,963 lines (99.0%) and
+2,405 of 2,478 branches (97.1%).
 
 Against the earlier CI run, in which the full top level's rows counted coverage, 4 lines and 7
 branches are no longer covered, in ``az_bsync``, ``az_codeng``, ``az_fe`` (with az_time),
@@ -257,7 +258,7 @@ The package functions ``carrier_cos`` and ``carrier_sin`` of ``az_pkg.sv``, ``lo
 branches of ``lowest_slot``. The exclusion of ``context_entries`` is therefore reported as not
 applied, because no model that ran holds a point in its file.
 
-The RTL carries 109 cover points, and every one was hit. The test plan names seven of them:
+The RTL carries 112 cover points, and every one was hit. The test plan names seven of them:
 
 .. list-table::
    :header-rows: 1
@@ -568,14 +569,17 @@ What was run
    * - Run
      - Result
      - Wall and CPU time
-   * - ``make ci JOBS=3`` from an empty ``build/``, test stage, on the current scheme
-     - 684 passed, 0 failed, 1 skipped, in 304 jobs, the 8 proofs passed
-     - 2,775 s, 7,736 CPU seconds
+   * - ``.ci/run`` on a clean clone with an empty ``HOME``, 8 jobs, test stage
+     - 727 passed, 0 failed, 1 skipped, in 305 jobs, the 8 proofs passed
+     - 884 s, 6,940 CPU seconds
    * - the coverage stage of that run, the figures above
-     - passed: 99.1% of lines, 98.0% of branches, all 109 cover points hit
-     - 5 s, 4 CPU seconds
-   * - the whole of that ``make ci`` run
+     - passed: 99.1% of lines, 97.9% of branches, all 112 cover points hit
+     - 5 s, 5 CPU seconds
+   * - the whole of that run
      - passed, 28 of 30 planted faults killed and 2 waived
+     - 17 minutes 26 seconds, 7,617 CPU seconds
+   * - ``make ci JOBS=3`` from an empty ``build/``, on fewer tests, on a shared machine
+     - 684 passed, 0 failed, 1 skipped, coverage 99.1% of lines and 98.0% of branches
      - 50 minutes, 8,449 CPU seconds
    * - ``.ci/run`` on a clean clone, 8 jobs, before the current scheme
      - 684 passed, 0 failed, 1 skipped, coverage 99.2% of lines and 98.2% of branches with the
@@ -585,7 +589,7 @@ What was run
      - the figures of Full top level and Model builds below
      - not a make target
 
-Not run: ``.ci/run`` on a clean clone with this scheme, ``make coverage`` of every Verilator row, ``AcqTime41Bins`` (the skipped
+Not run: ``make coverage`` of every Verilator row, ``AcqTime41Bins`` (the skipped
 test), which ``make acq-time`` runs, the 500 bit-sync trials of ``make bsync-trials`` (the
 32-trial subset in ``bsync_model`` ran), and the ``model`` row in Verilator, which has no RTL. Only
 seed 1 was run.
