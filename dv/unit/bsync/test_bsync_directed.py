@@ -57,6 +57,23 @@ class Bench(BsyncBench):
     async def command(self, **fields):
         await self.send_command(pack(BSYNC_CMD_FIELDS, fields))
 
+    async def worked_decision(self, channel, interrupt_after=None, interrupt=None):
+        """Run the worked bit sync on a channel and, when interrupt_after is given, call interrupt
+        that many cycles after its last dump unless its event came first. Return the cycles
+        waited once its event has arrived."""
+        await self.start_bitsync(channel, 1, margin=256, min_sums=13, max_sums=13)
+        await self.dump(channel, 1, 0)
+        for value in worked_prompts(12_000):
+            await self.dump(channel, 1, value)
+        waited = 0
+        while not int(self.dut.ev_valid_o.value) and waited != interrupt_after and waited < 2000:
+            await self.cycles(1)
+            waited += 1
+        if interrupt_after is not None:
+            await interrupt()
+        assert await self.wait_for(lambda: self.bitsync_events(channel), 2000), "no event"
+        return waited
+
     async def start_bitsync(self, channel, gen, tint=3, ppb=20, margin=0, min_sums=1,
                             max_sums=1000):
         now = self.boundary.get(channel, 5000 + 100 * channel) + MS_SAMPLES // 2
@@ -305,17 +322,8 @@ async def stop_meets_decision(dut):
     await bench.start()
 
     async def run(channel, stop_after=None):
-        await bench.start_bitsync(channel, 1, margin=256, min_sums=13, max_sums=13)
-        await bench.dump(channel, 1, 0)
-        for value in worked_prompts(12_000):
-            await bench.dump(channel, 1, value)
-        waited = 0
-        while not int(dut.ev_valid_o.value) and waited != stop_after and waited < 2000:
-            await bench.cycles(1)
-            waited += 1
-        if stop_after is not None:
-            await bench.command(op=BSYNC_OP_STOP, channel=channel, gen=1)
-        assert await bench.wait_for(lambda: bench.bitsync_events(channel), 2000), "no event"
+        waited = await bench.worked_decision(
+            channel, stop_after, lambda: bench.command(op=BSYNC_OP_STOP, channel=channel, gen=1))
         return waited, bench.bitsync_events(channel)[0]
 
     # Time the decision without a stop, then stop in each cycle around it
@@ -360,17 +368,7 @@ async def new_generation_meets_decision(dut):
                                 apply=0, periods=40, sec_slot=2, sec_length_m1=length - 1)
 
     async def run(channel, kind=None, after=None):
-        await bench.start_bitsync(channel, 1, margin=256, min_sums=13, max_sums=13)
-        await bench.dump(channel, 1, 0)
-        for value in worked_prompts(12_000):
-            await bench.dump(channel, 1, value)
-        waited = 0
-        while not int(dut.ev_valid_o.value) and waited != after and waited < 2000:
-            await bench.cycles(1)
-            waited += 1
-        if after is not None:
-            await next_run(channel, kind)
-        assert await bench.wait_for(lambda: bench.bitsync_events(channel), 2000), "no event"
+        waited = await bench.worked_decision(channel, after, lambda: next_run(channel, kind))
         await bench.cycles(20)
         return waited
 
