@@ -161,13 +161,7 @@ class UpdatesWhileTracking(FullTest):
             await self.compare_status(channel)
 
         # Compare everything delivered with the model
-        now = await self.sample_count()
-        for ring in (self.dumps, self.rings[regs.RING_MEAS], self.events):
-            await ring.drain()
-        drained = await self.sample_count()
-        self.compare_loop_channels(now, drained)
-        rejected = self.loop_model.event_records({records.EV_CMD_REJECTED})
-        assert not rejected, f"the model rejected {[r.fields() for r in rejected]}"
+        await self.compare_delivered()
 
         # Check that each case happened as planned
         self.check_held(STEERED, carrier_at, carrier_rate=steered_carrier)
@@ -278,6 +272,18 @@ class UpdatesWhileTracking(FullTest):
         for command in batch:
             self.loop_model.command(executed, command)
         return boundary
+
+    async def compare_delivered(self):
+        """Drain the rings, compare everything delivered with the model and return the sample
+        count at which the drain began."""
+        now = await self.sample_count()
+        for ring in (self.dumps, self.rings[regs.RING_MEAS], self.events):
+            await ring.drain()
+        drained = await self.sample_count()
+        self.compare_loop_channels(now, drained)
+        rejected = self.loop_model.event_records({records.EV_CMD_REJECTED})
+        assert not rejected, f"the model rejected {[r.fields() for r in rejected]}"
+        return now
 
     async def compare_status(self, channel):
         """CHAN_STATUS read inside a period, after the loop engine has taken the dump of its
@@ -435,13 +441,7 @@ class LoopDisabledWhileTracking(UpdatesWhileTracking):
         await self.wait_count(on_at + (window - open_count + 2) * PERIOD)
         for channel in (STEERED, GRID):
             await self.compare_status(channel)
-        now = await self.sample_count()
-        for ring in (self.dumps, self.rings[regs.RING_MEAS], self.events):
-            await ring.drain()
-        drained = await self.sample_count()
-        self.compare_loop_channels(now, drained)
-        rejected = self.loop_model.event_records({records.EV_CMD_REJECTED})
-        assert not rejected, f"the model rejected {[r.fields() for r in rejected]}"
+        now = await self.compare_delivered()
         self.check_quiet()
         self.check_disabled(off_at, on_at, open_count, window)
 
