@@ -3,12 +3,15 @@
 
 import argparse
 import os
+import re
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-from run_tests import ROOT, absolute_list, design_modules, load_table  # noqa: E402
+from run_tests import ROOT, absolute_list, load_table  # noqa: E402
 
 PREFIX = "routed_"
+MODULE = re.compile(r"^\s*module\s+(\w+)", re.MULTILINE)
+INSTANCE = re.compile(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", re.MULTILINE)
 
 
 def expand(row):
@@ -17,6 +20,19 @@ def expand(row):
     for source in row["sources"]:
         absolute_list(os.path.join(ROOT, source), words)
     return words
+
+
+def design_modules(top, sources):
+    """The top if it is a module of rtl/, else the modules of rtl/ that the testbench top holds."""
+    files = [w for w in open(sources).read().split() if not w.startswith(("+", "-"))]
+    texts = {path: open(path, errors="replace").read() for path in files if os.path.isfile(path)}
+    rtl = os.path.join(ROOT, "rtl") + os.sep
+    design = {name for path, text in texts.items() if path.startswith(rtl)
+              for name in MODULE.findall(text)}
+    if top in design:
+        return [top]
+    bench = next((t for t in texts.values() if top in MODULE.findall(t)), "")
+    return sorted({name for name in INSTANCE.findall(bench) if name in design})
 
 
 def holds_unit(row, words, unit, scratch):
