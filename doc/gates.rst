@@ -206,11 +206,13 @@ the unit's RTL are not part of the netlist and do not run.
 Results of the routed units
 ---------------------------
 
-The figures come from one run of each command on an 8-core machine shared with other jobs, with
-the layouts of ``make pnr UNIT=az_fe PNR_CORES=2`` (5,739 cells, 111 s) and ``make pnr
-UNIT=az_dispatch PNR_CORES=2`` (20,555 cells and 3 macros, 241 s), both passing ``make pnr`` on the
-RTL as it then stood. The dispatcher has changed since, and its layout row in ``doc/layout.rst`` is
-of the full build's parameters, so the dispatcher's run below has not been repeated on either. Each command ran on one job (``JOBS=1``).
+The front end's figures come from runs on its current layout (``make pnr UNIT=az_fe
+PNR_CORES=2``, 5,717 cells, 60 s), but for ``test_capture_next_sample``, which ran on its layout
+before the capture-abort fix (5,739 cells). The dispatcher's run is on a layout of its reduced
+parameters and of the RTL before its last changes (``make pnr UNIT=az_dispatch PNR_CORES=2``,
+20,555 cells and 3 macros), so it does not stand for its current layout row in
+``doc/layout.rst``, which is of the full build's parameters. Every command ran on an 8-core machine
+shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -219,14 +221,23 @@ of the full build's parameters, so the dispatcher's run below has not been repea
    * - Command
      - Tests
      - Result
-   * - ``make gates-routed UNIT=az_fe`` with ``COCOTB_TEST_FILTER`` naming the three cocotb tests
-       of the next column
-     - rows ``fe_phase0``, ``fe_phase_mid``, ``fe_phase_end`` and ``fe_jitter`` whole,
-       ``test_agc_windows`` of ``fe_agc``, ``test_capture_next_sample`` and
-       ``test_discontinuity_fifo_full`` of ``fe_capture``
-     - 7 passed, 0 failed in 4,089 s, from 21,265 to 536,000 cycles checked a test
+   * - ``make gates-routed UNIT=az_fe ROUTED_ROWS="fe_phase0 fe_phase_mid fe_phase_end
+       fe_jitter"``
+     - those rows whole
+     - 4 passed, 0 failed in 3 s, 40,284 to 40,297 cycles checked a test
+   * - ``make gates-routed UNIT=az_fe ROUTED_ROWS=fe_agc COCOTB_TEST_FILTER=test_agc_windows``
+     - ``test_agc_windows`` of ``fe_agc``
+     - passed in 44 s, 21,265 cycles checked
+   * - ``make gates-routed UNIT=az_fe ROUTED_ROWS=fe_capture
+       COCOTB_TEST_FILTER=test_discontinuity_fifo_full``
+     - ``test_discontinuity_fifo_full`` of ``fe_capture``
+     - passed in 72 s, 33,499 cycles checked
+   * - ``make gates-routed UNIT=az_fe`` on the former layout, ``COCOTB_TEST_FILTER`` naming
+       ``test_capture_next_sample``
+     - ``test_capture_next_sample`` of ``fe_capture``
+     - passed in 3,687 s, 536,000 cycles checked
    * - ``make gates-routed UNIT=az_dispatch``
-     - row ``host`` whole, 34 tests
+     - row ``host`` whole, 34 tests, ``JOBS=1``
      - 33 passed, 1 failed in 3,686 s, from 18 to 4,802 cycles checked a test. The failure was
        ``test_first_access_after_reset``, below the former minimum of 50 checked cycles. With the
        minimum at 10 it passed alone, with ``COCOTB_TEST_FILTER=test_first_access_after_reset``,
