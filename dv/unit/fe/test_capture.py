@@ -63,6 +63,11 @@ class CaptureBench:
             await ClockCycles(dut.core_clk, 100)
         dut._log.info("samples flowing, count %d", self.last_count)
 
+    async def wait_new_count(self, count):
+        """Wait, a slot at a time, until a sample count other than count arrives."""
+        while self.last_count == count:
+            await ClockCycles(self.dut.core_clk, 13)
+
     async def reset(self, core=True, fe=False, cycles=20):
         dut = self.dut
         await FallingEdge(dut.core_clk)
@@ -268,9 +273,7 @@ async def front_end_reset(bench, hold_cycles):
     await ClockCycles(dut.core_clk, hold_cycles)
     await FallingEdge(dut.core_clk)
     dut.fe_rst_n.value = 1
-    resumed = bench.last_count
-    while bench.last_count == resumed:
-        await ClockCycles(dut.core_clk, 13)
+    await bench.wait_new_count(bench.last_count)
 
 
 async def expect_one_abort(bench, snaps_before, discontinuity=False):
@@ -305,8 +308,7 @@ async def test_front_end_reset_mid_capture(dut):
     frozen = bench.last_count
     await FallingEdge(dut.core_clk)
     dut.fe_rst_n.value = 1
-    while bench.last_count == frozen:
-        await ClockCycles(dut.core_clk, 13)
+    await bench.wait_new_count(frozen)
     await ClockCycles(dut.core_clk, 13 * 3)
     bench.snaps.clear()
     taken = await bench.request(band=1, lo_rate=0x1111_0000, start=0, ms=1)
@@ -332,8 +334,7 @@ async def test_front_end_held_in_reset(dut):
     frozen = bench.last_count
     await FallingEdge(dut.core_clk)
     dut.fe_rst_n.value = 1
-    while bench.last_count == frozen:
-        await ClockCycles(dut.core_clk, 13)
+    await bench.wait_new_count(frozen)
     await ClockCycles(dut.core_clk, 13 * 30)
 
     # A short reset while a request waits for a start count still ahead
@@ -397,9 +398,7 @@ async def disturb_front_end(bench, stop_periods=0, fast_periods=0):
     await FallingEdge(dut.core_clk)
     dut.fe_stop.value = 0
     dut.fe_fast.value = 0
-    resumed = bench.last_count
-    while bench.last_count == resumed:
-        await ClockCycles(dut.core_clk, 13)
+    await bench.wait_new_count(bench.last_count)
 
 
 def check_cut(bench, cause):
@@ -480,9 +479,7 @@ async def cut_capture(bench, reset_at, cycles=120):
     await FallingEdge(dut.core_clk)
     dut.fe_stop.value = 0
     dut.fe_rst_n.value = 1
-    frozen = bench.last_count
-    while bench.last_count == frozen:
-        await ClockCycles(dut.core_clk, 13)
+    await bench.wait_new_count(bench.last_count)
     await ClockCycles(dut.core_clk, 13 * 10)
     return seen, len(bench.aborts)
 
