@@ -1,8 +1,8 @@
 Azurite-GNSS interface specification
 ####################################
 
-Azurite-GNSS is a dual-band GNSS acquisition and tracking baseband. Two front ends deliver complex
-4-bit samples at 40.92 MS/s in their own clock. The samples cross into the core clock (531.96 MHz,
+Azurite-GNSS is a multi-band GNSS acquisition and tracking baseband. Up to three front ends deliver
+complex 4-bit samples at 40.92 MS/s in one clock of their own. The samples cross into the core clock (531.96 MHz,
 exactly 13 times the sample clock), where 104 time-shared tracking channels correlate them against
 locally generated codes and an FFT engine searches snapshots for new signals. Correlator dumps feed a
 hardware loop engine, a bit synchronizer and a ring in system memory. Firmware drives the block through
@@ -86,8 +86,11 @@ Parameters
      - Default
      - Meaning
    * - ``NUM_BANDS``
-     - 2
-     - Sample ports (1 or 2). With 1, band 1 does not exist and a command naming it is rejected.
+     - 3
+     - Sample ports (1, 2 or 3). A band at or above ``NUM_BANDS`` does not exist, and a command
+       naming it is rejected with ``UNIT_ABSENT``. The two-band build has the ports, register map
+       and command encodings of the two-band release, and its firmware runs unchanged on the
+       three-band build.
    * - ``HAS_WEIL``
      - 1
      - Builds az_weil (Legendre tables, Weil codes, the 512-kbit code RAM). Without it, Weil and
@@ -144,8 +147,9 @@ Sample path
 Front-end FIFO
 ==============
 
-In every front-end cycle out of reset, one entry is pushed into a 16-deep asynchronous FIFO: both
-bands' samples and the ``fe_valid_i`` bit. A cycle with ``fe_valid_i`` low pushes an entry marked
+In every front-end cycle out of reset, one entry is pushed into a 16-deep asynchronous FIFO: every
+band's sample and the ``fe_valid_i`` bit. All bands share the front-end clock, its reset and
+``fe_valid_i``, so one sample count and one epoch cover every band. A cycle with ``fe_valid_i`` low pushes an entry marked
 invalid, whose samples are taken as zero. An invalid sample is counted and processed exactly like a
 valid one (the NCOs advance, the sample counter counts it), so the mapping from sample count to sample
 time never slips. Invalid samples are counted in ``SAMPLE_GAP_COUNT``.
@@ -238,8 +242,9 @@ Global registers
      - ``FE_CTRL``
      - RW
      - 0x0000_0C00
-     - [0] DC removal band 0, [1] DC removal band 1, [11:8] AGC_LOG2 (8 to 15, default 12; 0 to 7
-       are accepted and not specified)
+     - [0] DC removal band 0, [1] DC removal band 1, [2] DC removal band 2, [11:8] AGC_LOG2 (8 to
+       15, default 12; 0 to 7 are accepted and not specified). The bit of a band that the build
+       lacks reads 0.
    * - 0x00C
      - ``STATUS``
      - RO
@@ -365,17 +370,17 @@ Global registers
        the maximum four cycles after its response, and a read that meets a new value returns the old
        maximum and keeps the new value.
    * - 0x080 + 16b
-     - ``FE_AGC_MAG`` (band b)
+     - ``FE_AGC_MAG`` (band b, 0 or 1)
      - RO
      - 0
      - Sum of magnitudes of the last AGC window
    * - 0x084 + 16b
-     - ``FE_AGC_SAT`` (band b)
+     - ``FE_AGC_SAT`` (band b, 0 or 1)
      - RO
      - 0
      - Saturated components of the last AGC window
    * - 0x088 + 16b
-     - ``FE_DC`` (band b)
+     - ``FE_DC`` (band b, 0 or 1)
      - RO
      - 0
      - [7:0] DC estimate d of I, [15:8] of Q, two's complement
@@ -385,6 +390,24 @@ Global registers
      - 0
      - Records of ring r dropped because the ring was disabled (saturates at 0xFFFF_FFFF). See
        "Disabling a ring".
+   * - 0x180
+     - ``FE_AGC_MAG_B2``
+     - RO
+     - 0
+     - ``FE_AGC_MAG`` of band 2
+   * - 0x184
+     - ``FE_AGC_SAT_B2``
+     - RO
+     - 0
+     - ``FE_AGC_SAT`` of band 2
+   * - 0x188
+     - ``FE_DC_B2``
+     - RO
+     - 0
+     - ``FE_DC`` of band 2
+
+The band registers of a band that the build lacks read 0. Band 2 has addresses of its own, because
+0x080 + 16 x 2 holds the ring drop counts, which a read clears.
 
 Ring registers
 ==============
@@ -693,7 +716,10 @@ update tag, dump sequence number and period counter restart at 0, and its first 
      - channel c (0 to 103)
    * - ARG0
      - [8]
-     - band (0 or 1)
+     - band, low bit
+   * - ARG0
+     - [14]
+     - band, high bit (the band is {ARG0[14], ARG0[8]}, 0 to 2)
    * - ARG0
      - [12:9]
      - spacing minus one, in sixteenths of a chip (0 is 1/16 chip, 15 is 1 chip)
@@ -927,10 +953,13 @@ Queues an acquisition job (8 entries) for the code staged for pseudo-channel 104
      - Field
    * - ARG0
      - [0]
-     - band
+     - band, low bit
    * - ARG0
      - [1]
      - capture a new snapshot first (else search the snapshot held)
+   * - ARG0
+     - [2]
+     - band, high bit (the band is {ARG0[2], ARG0[0]}, 0 to 2)
    * - ARG0
      - [7:4]
      - coherent milliseconds minus one, ``coh`` - 1 (``coh`` from 1 to 16)
@@ -969,7 +998,7 @@ number names it. The checks, in this order, are:
    * - Cause
      - Condition
    * - ``UNIT_ABSENT``
-     - The build has no acquisition engine, or the band is 1 in a one-band build
+     - The build has no acquisition engine, or the build lacks the band (band 3 always)
    * - ``BAD_ARGUMENT``
      - ``noncoh`` is 0 or above 16, ``coh`` x ``noncoh`` is above 16, bins is 0 or above 64, or
        chips per millisecond is below 256
@@ -1230,7 +1259,7 @@ Jobs run one at a time in queue order. A job with the capture bit first captures
 milliseconds of its band into the snapshot and then searches it. A job without it searches the
 snapshot held. The held snapshot keeps its band, its first sample count and its length in
 milliseconds until the next capture or a core reset. A job that finds no snapshot held, a held
-snapshot of the other band or fewer captured milliseconds than ``coh`` x ``noncoh`` is not searched.
+snapshot of another band or fewer captured milliseconds than ``coh`` x ``noncoh`` is not searched.
 Its record reports status 1 (rejected at start) with the peaks and noise floor 0. Each record
 raises one ``ACQ_DONE`` event, which names its job, status and ring sequence. ``STATUS[12]`` is
 set while a job is queued or running, and ``CHAN_CODE`` of pseudo-channel 104 is rejected with
