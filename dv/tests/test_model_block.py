@@ -137,7 +137,7 @@ def test_events_and_registers():
     status = block.register(0x400)
     assert status & 1 and (status >> 1) & 0xF == 1 and (status >> 8) & 0xFF == 1
     assert block.register(0x400 + 4 * 5) & 1 == 0
-    assert block.register(0x004) == 2 | 4 | 8 | (104 << 8) | (7 << 16) | (13 << 20)
+    assert block.register(0x004) == 3 | 4 | 8 | (104 << 8) | (7 << 16) | (13 << 20)
     _, _, band0, band1, _, _ = scenario()
     last = slice(11 * 4096, 12 * 4096)
     assert block.register(0x090) == int(np.abs(band1[0][last]).sum() + np.abs(band1[1][last]).sum())
@@ -155,6 +155,78 @@ def test_chunking_does_not_change_results():
             [r.key() for r in second.measurement_records(ch)]
     assert [e.key() for e in first.events] == [e.key() for e in second.events]
     print("results do not depend on how the samples are fed")
+
+
+# Third band
+
+def band_block(num_bands):
+    rng = np.random.default_rng(23)
+    n = 6000
+    bands = [frontend.noise(rng, n) for _ in range(3)]
+    bands[2] = (np.clip(bands[2][0] + 3, -8, 7), np.clip(bands[2][1] - 2, -8, 7))
+    block = Block(num_bands=num_bands)
+    return block, bands
+
+
+def test_band_two_channel_and_registers():
+    block, bands = band_block(3)
+    plan = [(0, commands.chan_code(1, GOLD31)),
+            (0, commands.chan_start(1, 2, 1_000_000, RATE, 0, 3, 2500, spacing=1)),
+            (0, commands.chan_code(2, GOLD31)),
+            (0, commands.chan_start(2, 0, 1_000_000, RATE, 0, 3, 2500, spacing=1))]
+    for at, cmd in plan:
+        block.command(at, cmd)
+    block.set_fe_ctrl(0x0804)
+    block.run(*bands[0], *bands[1], i2=bands[2][0], q2=bands[2][1])
+
+    # Correlate each channel on its own band only, band 2 after its DC removal
+    i2, q2 = (frontend.dc_remove(x)[0] for x in bands[2])
+    inputs = {0: bands[0], 2: (i2, q2)}
+    for ch, band in ((1, 2), (2, 0)):
+        single = Channel(ch)
+        single.start(GOLD31, 2500, chip=3, code_rate=RATE, carrier_rate=1_000_000, spacing=1,
+                     band=band)
+        dumps, _ = single.run(*inputs[band], 0)
+        assert dumps and [d.sums.tolist() for d in dumps] == \
+            [d.sums.tolist() for d in block.dumps[ch]]
+    assert block.dumps[1][0].sums.tolist() != block.dumps[2][0].sums.tolist()
+
+    # Band 2's registers and DC-removal bit, with bands 0 and 1 left alone
+    assert block.register(0x008) == 0x0804
+    windows = len(i2) // 256
+    last = slice((windows - 1) * 256, windows * 256)
+    assert block.register(0x180) == int(np.abs(i2[last]).sum() + np.abs(q2[last]).sum())
+    saturated = int(np.isin(i2[last], (-8, 7)).sum() + np.isin(q2[last], (-8, 7)).sum())
+    assert block.register(0x184) == saturated
+    dc_i, dc_q = (frontend.dc_remove(x)[1] >> frontend.DC_SHIFT for x in bands[2])
+    assert block.register(0x188) == (dc_i & 0xFF) | (dc_q & 0xFF) << 8 and dc_i > 0 > dc_q
+    assert block.register(0x088) == 0 and block.register(0x098) == 0
+    print(f"band 2: AGC 0x{block.register(0x180):x}, DC 0x{block.register(0x188):04x}")
+
+
+def test_bands_that_the_build_lacks():
+    for num_bands in (1, 2, 3):
+        block, bands = band_block(num_bands)
+        block.set_fe_ctrl(0xF807)
+        assert block.register(0x008) == 0x0800 | ((1 << num_bands) - 1)
+        block.run(*bands[0], *bands[1], i2=bands[2][0], q2=bands[2][1])
+        for band, address in ((1, 0x090), (2, 0x180), (2, 0x184), (2, 0x188)):
+            assert (block.register(address) != 0) == (band < num_bands), hex(address)
+
+        # Reject band 3 always, and every band at or above the count
+        block.command(block.count, commands.chan_code(104, GOLD31))
+        for band in range(4):
+            block.command(block.count, commands.chan_code(band, GOLD31))
+            block.command(block.count, commands.chan_start(band, band, 0, RATE, 0, 0,
+                                                           block.count + 4096))
+            block.command(block.count, commands.acq(band, 1, 1, 0, 500, 1, 1023, capture=False))
+        block.run(*[x[:1] for x in bands[0]])
+        refused = [(e.fields()["opcode"], e.fields()["cause"]) for e in block.events
+                   if e.event_type == records.EV_CMD_REJECTED]
+        want = [(op, commands.REJ_UNIT_ABSENT) for band in range(num_bands, 4)
+                for op in (commands.OP_CHAN_START, commands.OP_ACQ)]
+        assert refused == want, f"{num_bands} bands: {refused}"
+    print("band registers read 0 and commands are refused for every band a build lacks")
 
 
 # Secondary search, bit sync and loop settings on short codes

@@ -53,12 +53,18 @@ def test_agc_windows():
 
 def test_sample_file(tmp_path):
     path = tmp_path / "samples.hex"
-    frontend.write_sample_file(path, [7, -1], [-8, 0], [2, 1], [-1, 3], valid=[1, 0])
+    frontend.write_sample_file(path, [7, -1], [-8, 0], [2, 1], [-1, 3], valid=[1, 0],
+                               i2=[-3, 4], q2=[5, -6])
     lines = path.read_text().split()
-    assert lines == ["1f287", "0310f"]
-    valid, i0, q0, i1, q1 = frontend.read_sample_file(path)
+    assert lines == ["0bbf287", "148310f"]
+    valid, i0, q0, i1, q1, i2, q2 = frontend.read_sample_file(path)
     assert valid.tolist() == [1, 0] and i0.tolist() == [7, -1] and q0.tolist() == [-8, 0]
     assert i1.tolist() == [2, 1] and q1.tolist() == [-1, 3]
+    assert i2.tolist() == [-3, 4] and q2.tolist() == [5, -6]
+
+    # Keep the two-band word below bit 17
+    two_band = frontend.sample_words([7, -1], [-8, 0], [2, 1], [-1, 3], valid=[1, 0])
+    assert two_band.tolist() == [0x1F287, 0x0310F]
     print("sample file words: " + " ".join(lines))
 
 

@@ -129,6 +129,19 @@ def test_command_word_positions():
     assert update.args[3] == 9 | (2 << 8) | (3 << 16)
     code = commands.chan_code(2, codes.weil(10223, 5111, 411, insert=0b0110100))
     assert code.args[4] == 411 | (0b0110100 << 16)
+
+    # Split band fields: a two-band command keeps its word, band 2 sets the high bit alone
+    eighth = commands.chan_start(3, 0, 0, 2, 0, 0, 4096, spacing=1)
+    assert eighth.args[0] == 3 | (1 << 9)
+    assert commands.fields(eighth)["band"] == 0 and commands.fields(eighth)["spacing"] == 1
+    band2 = commands.chan_start(3, 2, 0, 2, 0, 0, 4096, spacing=1)
+    assert band2.args[0] == 3 | (1 << 9) | (1 << 14)
+    assert commands.fields(band2)["band"] == 2
+    capture0 = commands.acq(0, 1, 1, 0, 500, 1, 1023, capture=True)
+    assert capture0.args[0] & 0xF == 0b0010 and commands.fields(capture0)["band"] == 0
+    capture2 = commands.acq(2, 1, 1, 0, 500, 1, 1023, capture=True)
+    assert capture2.args[0] & 0xF == 0b0110 and commands.fields(capture2)["band"] == 2
+    assert commands.fields(commands.acq(3, 1, 1, 0, 500, 1, 1023, capture=False))["band"] == 3
     print("command words sit where the specification puts them")
 
 

@@ -25,6 +25,10 @@ ERR_CMD_REJECTED = 1
 ERR_SAMPLE_GAP = 3
 ERR_LATE_START = 12
 LOSS_COUNT_MAX = 0xFFFF
+NUM_BANDS_MAX = 3
+FE_CTRL_AGC_LOG2 = 0x0F00
+FE_BAND_BASE = 0x080
+FE_BAND2_BASE = 0x180
 LOOP_WRITE_DELAY = 1
 CYCLES_PER_SAMPLE = 13
 DUMP_BURST_CYCLES = 6660
@@ -91,7 +95,7 @@ class SecondaryJob(DumpFollower):
 
 
 class Block:
-    def __init__(self, num_bands=2, has_weil=True, has_loop=True, memory=None):
+    def __init__(self, num_bands=3, has_weil=True, has_loop=True, memory=None):
         self.num_bands = num_bands
         self.has_weil = has_weil
         self.has_loop = has_loop
@@ -110,8 +114,8 @@ class Block:
         self.secondary = {}
         self.sec_applying = set()
         self.code_ram = codes.CodeRam()
-        self.dc = [DcRemoval() for _ in range(2)]
-        self.agc = [Agc(12) for _ in range(2)]
+        self.dc = [DcRemoval() for _ in range(NUM_BANDS_MAX)]
+        self.agc = [Agc(12) for _ in range(NUM_BANDS_MAX)]
         self.fe_ctrl = 0x0C00
         self.count = 0
         self.schedule = []
@@ -142,8 +146,9 @@ class Block:
         self.schedule.sort(key=lambda item: (item[0], item[1]))
         return number
 
+    # The DC-removal bit of a band that the build lacks reads 0
     def set_fe_ctrl(self, value):
-        self.fe_ctrl = value & 0x0F03
+        self.fe_ctrl = value & (FE_CTRL_AGC_LOG2 | ((1 << self.num_bands) - 1))
         for agc in self.agc:
             agc.log2 = (value >> 8) & 0xF
 
@@ -165,17 +170,25 @@ class Block:
             return self.epoch_count & 0xFFFF_FFFF
         if address == 0x060:
             return self.gap_count
-        if 0x080 <= address < 0x0A0:
-            band, offset = divmod(address - 0x080, 16)
-            if offset == 0:
-                return self.agc[band].mag
-            if offset == 4:
-                return self.agc[band].sat
-            if offset == 8:
-                return self.dc[band].register()
+        if FE_BAND_BASE <= address < FE_BAND_BASE + 32:
+            return self.band_register(*divmod(address - FE_BAND_BASE, 16))
+        if FE_BAND2_BASE <= address < FE_BAND2_BASE + 12:
+            return self.band_register(2, address - FE_BAND2_BASE)
         if 0x400 <= address < 0x400 + 4 * NUM_CHANNELS:
             return self.chan_status(address // 4 - 0x100)
         raise KeyError(f"register 0x{address:03x} is not modeled")
+
+    # Band registers of a band that the build lacks read 0
+    def band_register(self, band, offset):
+        if band >= self.num_bands:
+            return 0
+        if offset == 0:
+            return self.agc[band].mag
+        if offset == 4:
+            return self.agc[band].sat
+        if offset == 8:
+            return self.dc[band].register()
+        return 0
 
     def chan_status(self, ch):
         channel = self.channels[ch]
@@ -229,10 +242,10 @@ class Block:
 
     # Sample side
 
-    def run(self, i0, q0, i1=None, q1=None, valid=None):
+    def run(self, i0, q0, i1=None, q1=None, valid=None, i2=None, q2=None):
         n = len(i0)
         valid = np.ones(n, dtype=bool) if valid is None else np.asarray(valid, dtype=bool)
-        bands = [(i0, q0), (i1, q1)][: self.num_bands]
+        bands = [(i0, q0), (i1, q1), (i2, q2)][: self.num_bands]
         samples = []
         for b, (i, q) in enumerate(bands):
             i = np.where(valid, np.zeros(n) if i is None else i, 0).astype(np.int64)

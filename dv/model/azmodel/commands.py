@@ -89,7 +89,7 @@ def chan_code(ch, code):
 def chan_start(ch, band, carrier_rate, code_rate, fraction, chip, start_count, carrier_phase=0,
                spacing=15, loop_enable=False, sec_index=0, dump_periods=1):
     arg0 = (ch & 0x7F) | ((band & 1) << 8) | ((spacing & 0xF) << 9) | (int(loop_enable) << 13)
-    arg0 |= (sec_index & 0x7FF) << 16
+    arg0 |= ((band >> 1 & 1) << 14) | ((sec_index & 0x7FF) << 16)
     return _command(OP_CHAN_START, arg0=arg0, arg1=carrier_rate, arg2=code_rate, arg3=fraction,
                     arg4=(chip & 0x1FFFF) | ((dump_periods & 0xFF) << 24),
                     arg5=start_count & M32, arg6=start_count >> 32, arg7=carrier_phase)
@@ -148,7 +148,8 @@ def legendre_build(slot, prime):
 
 def acq(band, coh, noncoh, first_bin_hz, step_hz, bins, chips_per_ms, job_id=0, capture=True,
         lo_rate=0, capture_count=0):
-    arg0 = (band & 1) | (int(capture) << 1) | (((coh - 1) & 0xF) << 4) | ((noncoh & 0xFF) << 8)
+    arg0 = (band & 1) | (int(capture) << 1) | ((band >> 1 & 1) << 2) | (((coh - 1) & 0xF) << 4)
+    arg0 |= (noncoh & 0xFF) << 8
     arg0 |= (job_id & 0xFF) << 16
     return _command(OP_ACQ, arg0=arg0, arg1=first_bin_hz, arg2=(step_hz & 0xFFFF) | ((bins & 0x7F) << 16),
                     arg3=chips_per_ms & 0x3FFF, arg4=lo_rate, arg5=capture_count & M32,
@@ -202,7 +203,8 @@ def fields(cmd):
             f.update(slot=_bits(a[2], 0, 7))
         return f
     if op == OP_CHAN_START:
-        return dict(ch=_bits(a[0], 0, 7), band=_bits(a[0], 8, 1), spacing=_bits(a[0], 9, 4),
+        return dict(ch=_bits(a[0], 0, 7), band=_bits(a[0], 8, 1) | _bits(a[0], 14, 1) << 1,
+                    spacing=_bits(a[0], 9, 4),
                     loop_enable=_bits(a[0], 13, 1), sec_index=_bits(a[0], 16, 11),
                     carrier_rate=a[1], code_rate=a[2], fraction=a[3], chip=_bits(a[4], 0, 17),
                     dump_periods=_bits(a[4], 24, 8), start_count=a[5] | (a[6] << 32),
@@ -232,7 +234,8 @@ def fields(cmd):
     if op == OP_LEGENDRE_BUILD:
         return dict(slot=_bits(a[0], 0, 7), prime=_bits(a[1], 0, 14))
     if op == OP_ACQ:
-        return dict(band=_bits(a[0], 0, 1), capture=_bits(a[0], 1, 1), coh=_bits(a[0], 4, 4) + 1,
+        return dict(band=_bits(a[0], 0, 1) | _bits(a[0], 2, 1) << 1, capture=_bits(a[0], 1, 1),
+                    coh=_bits(a[0], 4, 4) + 1,
                     noncoh=_bits(a[0], 8, 8), job_id=_bits(a[0], 16, 8),
                     first_bin_hz=_signed(a[1]), step_hz=_bits(a[2], 0, 16),
                     bins=_bits(a[2], 16, 7), chips_per_ms=_bits(a[3], 0, 14), lo_rate=a[4],

@@ -87,43 +87,63 @@ class Agc:
             self._i, self._q = self._i[whole:], self._q[whole:]
 
 
-# Sample files for the testbench sample player
+# Sample files for the testbench sample player. Band 2 sits above the valid bit, so that a word
+# without it is the word of a two-band build.
+NUM_BANDS_MAX = 3
+VALID_BIT = 16
+BAND_SHIFTS = (0, 8, 17)
+WORD_DIGITS = 7
+
+
 def pack_word(valid, bands):
-    word = int(valid) << 16
+    word = int(valid) << VALID_BIT
     for b, (i, q) in enumerate(bands):
-        word |= ((int(i) & 0xF) | ((int(q) & 0xF) << 4)) << (8 * b)
+        word |= ((int(i) & 0xF) | ((int(q) & 0xF) << 4)) << BAND_SHIFTS[b]
     return word
 
 
-def sample_words(i0, q0, i1=None, q1=None, valid=None):
+def sample_words(i0, q0, i1=None, q1=None, valid=None, i2=None, q2=None):
     n = len(i0)
-    i1 = np.zeros(n, dtype=np.int64) if i1 is None else np.asarray(i1, dtype=np.int64)
-    q1 = np.zeros(n, dtype=np.int64) if q1 is None else np.asarray(q1, dtype=np.int64)
     valid = np.ones(n, dtype=np.int64) if valid is None else np.asarray(valid, dtype=np.int64)
-    words = (valid & 1) << 16
-    words |= (np.asarray(q1, dtype=np.int64) & 0xF) << 12
-    words |= (np.asarray(i1, dtype=np.int64) & 0xF) << 8
-    words |= (np.asarray(q0, dtype=np.int64) & 0xF) << 4
-    words |= np.asarray(i0, dtype=np.int64) & 0xF
+    words = (valid & 1) << VALID_BIT
+    for shift, (i, q) in zip(BAND_SHIFTS, ((i0, q0), (i1, q1), (i2, q2))):
+        if i is not None:
+            words |= (np.asarray(i, dtype=np.int64) & 0xF) << shift
+        if q is not None:
+            words |= (np.asarray(q, dtype=np.int64) & 0xF) << (shift + 4)
     return words
 
 
-def write_sample_file(path, i0, q0, i1=None, q1=None, valid=None):
-    words = sample_words(i0, q0, i1, q1, valid)
+def word_valid(words):
+    return (np.asarray(words, dtype=np.int64) >> VALID_BIT) & 1
+
+
+def word_band(words, band):
+    """I and Q of one band, as signed 4-bit values whatever the valid bit."""
+    words = np.asarray(words, dtype=np.int64)
+    i = (words >> BAND_SHIFTS[band]) & 0xF
+    q = (words >> (BAND_SHIFTS[band] + 4)) & 0xF
+    return np.where(i >= 8, i - 16, i), np.where(q >= 8, q - 16, q)
+
+
+def format_words(words):
+    return "".join(f"{w:0{WORD_DIGITS}x}\n" for w in np.asarray(words, dtype=np.int64).tolist())
+
+
+def write_sample_file(path, i0, q0, i1=None, q1=None, valid=None, i2=None, q2=None):
+    words = sample_words(i0, q0, i1, q1, valid, i2, q2)
     with open(path, "w") as handle:
-        handle.write("\n".join(f"{w:05x}" for w in words.tolist()))
-        handle.write("\n")
+        handle.write(format_words(words))
     return len(words)
 
 
 def read_sample_file(path):
+    """Valid bit and I and Q of every band, band 0 first."""
     words = np.array([int(line, 16) for line in open(path) if line.strip()], dtype=np.int64)
-
-    def field(shift):
-        v = (words >> shift) & 0xF
-        return np.where(v >= 8, v - 16, v).astype(np.int8)
-
-    return (words >> 16) & 1, field(0), field(4), field(8), field(12)
+    fields = [word_valid(words)]
+    for band in range(NUM_BANDS_MAX):
+        fields += [part.astype(np.int8) for part in word_band(words, band)]
+    return tuple(fields)
 
 
 # Signal generation
