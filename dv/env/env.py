@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 from pyuvm import uvm_env, uvm_test
 
-from azmodel import codes, commands, records
+from azmodel import codes, commands, frontend, records
 from azmodel.driver import Driver
 
 from . import regs
@@ -120,9 +120,15 @@ class AzTest(uvm_test):
             await ring.setup(RING_BASES[ring.ring], size,
                              copy_offset=DUMP_COPY_OFFSET if copy else 0)
 
-    def noise_words(self, n, bands=2):
+    def noise_words(self, n, bands=3):
+        """Valid words of random samples on the first bands, zero on the others."""
         gen = self.rng
-        words = [1 << 16 | gen.getrandbits(8 * bands) for _ in range(n)]
+        words = []
+        for _ in range(n):
+            word = 1 << frontend.VALID_BIT
+            for band in range(bands):
+                word |= gen.getrandbits(8) << frontend.BAND_SHIFTS[band]
+            words.append(word)
         return words
 
     async def calibrate(self, base=0):

@@ -124,8 +124,7 @@ class Harness:
         words = np.asarray(words, dtype=np.int64)
         path = os.path.join(os.getcwd(), "player.hex")
         with open(path, "w") as handle:
-            handle.write("\n".join(f"{w:05x}" for w in words.tolist()))
-            handle.write("\n")
+            handle.write(frontend.format_words(words))
         loads = count_of(self.dut.player_loads)
         self.dut.player_load.value = 1
         await Timer(1, unit="ns")
@@ -139,8 +138,8 @@ class Harness:
         self.dut.player_start.value = start
         self.dut.player_length.value = self.player_length
 
-    async def load_samples(self, i0, q0, i1=None, q1=None, valid=None):
-        await self.load_player(frontend.sample_words(i0, q0, i1, q1, valid))
+    async def load_samples(self, i0, q0, i1=None, q1=None, valid=None, i2=None, q2=None):
+        await self.load_player(frontend.sample_words(i0, q0, i1, q1, valid, i2, q2))
 
     async def play(self, enable=True):
         await RisingEdge(self.dut.fe_clk)
@@ -186,12 +185,9 @@ class Harness:
     def samples(self, first_count, n, band):
         """I and Q of band for sample counts first_count .. first_count + n - 1."""
         words = self.words(first_count, n)
-        valid = (words >> 16) & 1
-        i = (words >> (8 * band)) & 0xF
-        q = (words >> (8 * band + 4)) & 0xF
-        i = np.where(i >= 8, i - 16, i) * valid
-        q = np.where(q >= 8, q - 16, q) * valid
-        return i.astype(np.int32), q.astype(np.int32)
+        valid = frontend.word_valid(words)
+        i, q = frontend.word_band(words, band)
+        return (i * valid).astype(np.int32), (q * valid).astype(np.int32)
 
     # Front-end edge timing
 

@@ -35,16 +35,24 @@ TIME_MARK_PHASE = 0x078
 CODE_REFILL_MAX = 0x07C
 
 
+# Band 2's registers have addresses of their own, because 0x080 + 16 x 2 holds the drop counts
+FE_BAND2 = 0x180
+
+
+def fe_band_base(band):
+    return FE_BAND2 if band == 2 else 0x080 + 16 * band
+
+
 def fe_agc_mag(band):
-    return 0x080 + 16 * band
+    return fe_band_base(band)
 
 
 def fe_agc_sat(band):
-    return 0x084 + 16 * band
+    return fe_band_base(band) + 4
 
 
 def fe_dc(band):
-    return 0x088 + 16 * band
+    return fe_band_base(band) + 8
 
 
 def ring_drop_count(ring):
@@ -84,7 +92,8 @@ RESET_VALUES = [
     (SAMPLE_COUNT_LO, 0), (SAMPLE_COUNT_HI, 0), (EPOCH_COUNT_LO, 0), (EPOCH_COUNT_HI, 0),
     (SAMPLE_GAP_COUNT, 0), (DISCONTINUITY_COUNT, 0), (EVENTS_LOST_COUNT, 0), (MEAS_LOST_COUNT, 0),
     (TIME_MARK_LO, 0), (TIME_MARK_HI, 0), (TIME_MARK_PHASE, 0), (CODE_REFILL_MAX, 0),
-] + [(CMD_ARG0 + 4 * k, 0) for k in range(8)] + [
+] + [(address(band), 0) for band in range(3) for address in (fe_agc_mag, fe_agc_sat, fe_dc)] + [
+    (CMD_ARG0 + 4 * k, 0) for k in range(8)] + [
     (ring_reg(r, o), 1 if o == RING_COALESCE else 0)
     for r in range(4) for o in range(0, 0x20, 4)
 ] + [(chan_status(c), 0) for c in (0, 1, 12, 13, 51, 103)] + [

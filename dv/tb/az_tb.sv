@@ -3,7 +3,7 @@
 module az_tb
   import az_pkg::*;
 #(
-  parameter int unsigned NUM_BANDS = 2,
+  parameter int unsigned NUM_BANDS = 3,
   parameter bit          HAS_WEIL = 1'b1,
   parameter bit          HAS_LOOP = 1'b1,
   parameter int unsigned PLAYER_ADDR_W = 20
@@ -113,11 +113,15 @@ module az_tb
 );
 
   localparam int unsigned PLAYER_DEPTH = 2 ** PLAYER_ADDR_W;
-  localparam int unsigned WORD_W = 1 + NUM_BANDS_MAX * 8;
+  localparam int unsigned PLAYER_BANDS = 3;
+  localparam int unsigned WORD_W = 1 + PLAYER_BANDS * 8;
+  localparam int unsigned VALID_BIT = 16;
 
-  // Player word: {valid, band 1 Q, band 1 I, band 0 Q, band 0 I}
+  // Player word: {band 2 Q, band 2 I, valid, band 1 Q, band 1 I, band 0 Q, band 0 I}. Band 2 sits
+  // above the valid bit, so that the low 17 bits keep the two-band layout.
   logic [WORD_W-1:0] player_memory[PLAYER_DEPTH];
   logic [WORD_W-1:0] player_word;
+  logic [PLAYER_BANDS*8-1:0] player_samples;
   logic [PLAYER_ADDR_W:0] player_offset;
   logic player_running;
   string player_file;
@@ -203,8 +207,9 @@ module az_tb
   assign cfg_has_weil = HAS_WEIL;
   assign cfg_has_loop = HAS_LOOP;
 
-  assign fe_valid = player_running && player_word[WORD_W-1];
-  assign fe_sample = player_running ? player_word[NUM_BANDS*8-1:0] : '0;
+  assign player_samples = {player_word[WORD_W-1:VALID_BIT+1], player_word[VALID_BIT-1:0]};
+  assign fe_valid = player_running && player_word[VALID_BIT];
+  assign fe_sample = player_running ? player_samples[NUM_BANDS*8-1:0] : '0;
 
   // Record PPS rising edges
   always @(posedge core_clk) begin

@@ -143,7 +143,7 @@ class AcqTopTest(AzTest):
         return the number of invalid ones."""
         n = INPUT_PER_MS * ms
         i, q = self.harness.samples(start, n, band)
-        valid = (self.harness.words(start, n) >> 16) & 1
+        valid = frontend.word_valid(self.harness.words(start, n))
         self.model.capture(band, start, i, q, lo_rate, ms, valid=valid)
         return int(n - valid.sum())
 

@@ -55,7 +55,8 @@ class RegisterResetAndAccess(HostTest):
         self.progress("%d registers hold their reset values", len(regs.RESET_VALUES) + 1)
 
         # Write and read back the read-write fields
-        checks = [(regs.FE_CTRL, 0x0000_0F03, 0x0000_0F03), (regs.IRQ_ENABLE, 0x7F, 0x7F),
+        fe_ctrl = 0x0000_0F00 | ((1 << self.num_bands) - 1)
+        checks = [(regs.FE_CTRL, 0x0000_0F07, fe_ctrl), (regs.IRQ_ENABLE, 0x7F, 0x7F),
                   (regs.CMD_ARG0 + 28, 0xDEAD_BEEF, 0xDEAD_BEEF),
                   (regs.ring_reg(0, regs.RING_BASE_LO), 0x1234_567F, 0x1234_5640),
                   (regs.ring_reg(3, regs.RING_BASE_LO), 0x1234_567F, 0x1234_5670),
@@ -75,13 +76,13 @@ class RegisterResetAndAccess(HostTest):
 
         # Ignore writes to read-only and unlisted addresses
         for address in (regs.ID, regs.CONFIG, regs.STATUS, regs.EPOCH_COUNT_LO, 0x07C, 0x0F0,
-                        0x300, 0x800, 0xFFC):
+                        regs.fe_agc_mag(2), regs.fe_dc(2), 0x300, 0x800, 0xFFC):
             before = await self.axil.read(address)
             resp = await self.axil.write(address, 0xFFFF_FFFF)
             assert resp == AxiResp.OKAY, f"write to 0x{address:03x} answered {resp}"
             after = await self.axil.read(address)
             assert after == before, f"0x{address:03x} changed from 0x{before:08x} to 0x{after:08x}"
-        for address in (0x07C, 0x0F0, 0x180, 0x300, 0x5FC, 0x800, 0xFFC):
+        for address in (0x07C, 0x0F0, 0x18C, 0x300, 0x5FC, 0x800, 0xFFC):
             assert await self.axil.read(address) == 0, f"unlisted 0x{address:03x} reads nonzero"
         self.progress("read-write, partial strobe, read-only and unlisted addresses behave")
 

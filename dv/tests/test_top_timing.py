@@ -233,7 +233,7 @@ class SampleGaps(TimingTest):
         rng = np.random.default_rng(self.seed)
         words = np.asarray(self.noise_words(n), dtype=np.int64)
         gaps = np.arange(301, n, 97)
-        words[gaps] &= 0xFFFF
+        words[gaps] &= ~(1 << frontend.VALID_BIT)
         await self.bring_up(samples=words)
         fe_to_slot, _, _ = await self.pps_delay(5)
         await self.axil.read(regs.SAMPLE_GAP_COUNT)
@@ -245,7 +245,7 @@ class SampleGaps(TimingTest):
         counted = await self.axil.read(regs.SAMPLE_GAP_COUNT)
         last = await self.sample_count()
         played = self.harness.words(first + 1, last - first)
-        expected = int(np.count_nonzero((played >> 16) == 0))
+        expected = int(np.count_nonzero(frontend.word_valid(played) == 0))
         assert abs(counted - expected) <= 1 and expected > 10, \
             f"SAMPLE_GAP_COUNT {counted}, {expected} invalid samples played"
         err = await self.axil.read(regs.ERR_STATUS)
@@ -258,7 +258,7 @@ class SampleGaps(TimingTest):
             assert delay == fe_to_slot, f"FE_TO_SLOT moved from {fe_to_slot} to {delay}"
         now = await self.sample_count()
         word = self.harness.words(now, 2 * n)
-        invalid = now + int(np.flatnonzero((word >> 16) == 0)[1])
+        invalid = now + int(np.flatnonzero(frontend.word_valid(word) == 0)[1])
         rises = int(self.dut.pps_rises.value)
         await self.command(commands.pps(invalid, 5, 0, 2))
         await self.wait_count(invalid + 8)

@@ -38,6 +38,20 @@ def dc_remove(x, enable=True, acc=0):
     return y, a
 
 
+# Remove DC and give the estimate d that follows each sample
+def dc_trace(x, acc=0):
+    x = np.asarray(x, dtype=np.int64)
+    y = np.empty_like(x)
+    d_after = np.empty_like(x)
+    a = acc
+    for n, v in enumerate(x.tolist()):
+        d = a >> DC_SHIFT
+        y[n] = min(max(v - d, SAMPLE_MIN), SAMPLE_MAX)
+        a = _wrap16(a + v - d)
+        d_after[n] = a >> DC_SHIFT
+    return y, d_after
+
+
 class DcRemoval:
     def __init__(self):
         self.acc = [0, 0]
