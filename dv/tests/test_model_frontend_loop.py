@@ -24,6 +24,13 @@ def test_dc_removal_settles_and_saturates():
     dc = frontend.DcRemoval()
     dc.run(np.full(60_000, 2), np.full(60_000, -3))
     assert dc.register() == 0x02 | (0xFD << 8)
+
+    # Trace the estimate after every sample, ending where the accumulator ends
+    x = np.random.default_rng(3).integers(-5, 8, 3000)
+    y, d_after = frontend.dc_trace(x, acc=100)
+    y_once, acc = frontend.dc_remove(x, enable=True, acc=100)
+    assert y.tolist() == y_once.tolist() and d_after[-1] == acc >> 11
+    assert d_after[0] == (100 + x[0]) >> 11 and d_after.max() >= 1
     print("DC removal settles on the input mean and saturates at -8 and 7")
 
 

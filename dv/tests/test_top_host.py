@@ -1,12 +1,14 @@
 # Top-level tests of the host path: registers, command FIFO, rings and interrupts
 
 import cocotb
+import numpy as np
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.axi import AxiResp
 
 from env import regs
-from azmodel import acq, codes, commands, records
+from azmodel import acq, codes, commands, frontend, records
+from azmodel.block import Block
 from env.env import AzTest
 
 # Commands whose unit this build leaves out
@@ -595,3 +597,246 @@ class StopThenStart(HostTest):
             assert status & 1, f"channel {channel} not active after its restart"
         self.progress("%d channels restarted right behind their stops", len(channels))
 
+
+
+# Band statistics: windows of 256 samples over a player of 256 words, so that every window holds
+# each word once whatever its alignment while DC removal is off
+STAT_LOG2 = 8
+STAT_WINDOW = 1 << STAT_LOG2
+STAT_WINDOWS_SETTLE = 3
+
+# Samples between SAMPLE_COUNT and the front end's view of a register write or read, allowed on
+# either side where a register changes as samples arrive
+REG_MARGIN = 6
+POLL_SAMPLES = 120
+
+# Drops: a dump every 8 periods of 31 chips (620 samples), an epoch every 500 samples, and register
+# reads of the drop counts at least 150 samples from every boundary and epoch
+DROP_CHANNEL = 5
+DROP_DUMP_PERIODS = 8
+DROP_START_LEAD = 300
+EPOCH_PERIOD = 500
+EPOCH_OFFSET = 250
+FIRST_READ = 1000
+SECOND_READ = 2100
+READ_CLEARANCE = 100
+SHORT_CHIPS_PER_MS = 9 * 31
+EV_RING_DISABLED = 0x25
+
+
+def band_registers(band):
+    return (regs.fe_agc_mag(band), regs.fe_agc_sat(band), regs.fe_dc(band))
+
+
+@pyuvm.test(timeout_time=3000, timeout_unit="us")
+class BandTwoRegisters(HostTest):
+    """Band 2's AGC and DC registers and its DC-removal bit against the model, polled while every
+    ring has dropped records counted, whose drop counts must read intact."""
+
+    async def body(self):
+        await self.bring_up(samples=self.statistics_words())
+        self.model = Block(num_bands=self.num_bands, has_weil=bool(self.has_weil),
+                           has_loop=bool(self.has_loop))
+        self.polls = []
+        self.jobs = []
+        await self.statistics_without_dc()
+        await self.disable_rings()
+        enable = await self.enable_band_two_dc()
+
+        # Produce drops on every ring, with the band registers polled throughout
+        start = await self.start_drops()
+        await self.poll_until(start + FIRST_READ)
+        first = await self.read_drop_counts()
+        await self.push_model(commands.Command(0xEE))
+        await self.queue_rejected_job()
+        await self.poll_until(start + SECOND_READ)
+        second = await self.read_drop_counts()
+        third = await self.read_drop_counts()
+        self.progress("drop counts %s, then %s after %d band polls, then %s", first[2], second[2],
+                      len(self.polls), third[2])
+
+        self.run_model(second[1] + 1)
+        self.check_drops(None, first, start)
+        self.check_drops(first, second, start)
+        assert third[2] == [0] * 4, f"RING_DROP_COUNT reads {third[2]} right after a read"
+        self.check_polls(enable, second[1])
+
+    def statistics_words(self):
+        """Band 0 uniform, band 1 mostly at the rails, band 2 offset by +4 and -3."""
+        rng = np.random.default_rng(self.seed)
+        n = STAT_WINDOW
+        i0, q0 = rng.integers(-8, 8, n), rng.integers(-8, 8, n)
+        i1, q1 = rng.choice([-8, 7, 0, 1], n), rng.choice([-8, 7, -1, 2], n)
+        i2 = np.clip(np.round(rng.normal(4, 2, n)), -8, 7)
+        q2 = np.clip(np.round(rng.normal(-3, 2.5, n)), -8, 7)
+        return frontend.sample_words(i0, q0, i1, q1, None, i2, q2)
+
+    async def push_model(self, command):
+        """Push a command and replay it into the model's dispatcher at the count read before."""
+        at = await self.sample_count()
+        await self.command(command)
+        self.model.command(at, command)
+
+    def run_model(self, end):
+        first = self.model.count
+        bands = [self.harness.samples(first, end - first, band) for band in range(3)]
+        self.model.run(*bands[0], *bands[1], None, *bands[2])
+
+    async def write_fe_ctrl(self, value):
+        """Write FE_CTRL and return the counts read before and after the write."""
+        before = await self.sample_count()
+        await self.axil.write_ok(regs.FE_CTRL, value)
+        after = await self.sample_count()
+        self.run_model(before)
+        self.model.set_fe_ctrl(value)
+        seen = await self.axil.read(regs.FE_CTRL)
+        want = self.model.register(regs.FE_CTRL)
+        assert seen == want, \
+            f"FE_CTRL reads 0x{seen:08x} after writing 0x{value:08x}, model 0x{want:08x}"
+        return before, after
+
+    async def statistics_without_dc(self):
+        """Every band's window sums exactly as the model gives them, with DC removal off."""
+        await self.write_fe_ctrl(STAT_LOG2 << 8)
+        now = await self.sample_count()
+        await self.wait_count(now + STAT_WINDOWS_SETTLE * STAT_WINDOW)
+        seen = {address: await self.axil.read(address)
+                for band in range(3) for address in band_registers(band)}
+        self.run_model(await self.sample_count())
+        self.statistics = {address: self.model.register(address) for address in seen}
+        wrong = [f"0x{a:03x}: 0x{v:x} (model 0x{self.statistics[a]:x})"
+                 for a, v in seen.items() if v != self.statistics[a]]
+        assert not wrong, "band registers: " + ", ".join(wrong)
+        self.progress("band statistics as the model: %s",
+                      ", ".join(f"0x{a:03x}=0x{v:x}" for a, v in seen.items()))
+        lacking = [a for band in range(self.num_bands, 3) for a in band_registers(band)]
+        assert all(seen[a] == 0 for a in lacking), "a band that the build lacks has statistics"
+        assert all(seen[regs.fe_agc_mag(band)] for band in range(self.num_bands))
+
+    async def disable_rings(self):
+        """Disable the dump, measurement and acquisition rings, then the events ring once it has
+        written their RING_DISABLED events."""
+        for ring in self.rings:
+            ring.enabled = False
+        for ring in self.rings[:3]:
+            await self.axil.write_ok(ring.reg(regs.RING_CTRL),
+                                     ring.size_log2 << 1 | ring.copy_offset << 16)
+        await self.events.drain()
+        disabled = [r for r in self.events.records if r.event_type == EV_RING_DISABLED]
+        assert len(disabled) == 3, f"{len(disabled)} RING_DISABLED events for three disables"
+        await self.axil.write_ok(self.events.reg(regs.RING_CTRL),
+                                 self.events.size_log2 << 1 | self.events.copy_offset << 16)
+
+    async def enable_band_two_dc(self):
+        window = await self.write_fe_ctrl(STAT_LOG2 << 8 | 1 << 2)
+        self.progress("DC removal of band 2 enabled between samples %d and %d", *window)
+        return window
+
+    async def start_drops(self):
+        """A channel with a dump every 620 samples, epochs, rejected commands and jobs rejected at
+        start, every record of which a disabled ring drops."""
+        start = await self.sample_count() + DROP_START_LEAD
+        await self.push_model(commands.chan_code(DROP_CHANNEL, SHORT_CODE))
+        await self.push_model(commands.chan_start(DROP_CHANNEL, 0, 0, FAST_RATE, 0, 0, start,
+                                                  dump_periods=DROP_DUMP_PERIODS))
+        await self.push_model(commands.epoch(EPOCH_PERIOD, start + EPOCH_OFFSET))
+        await self.push_model(commands.chan_code(regs.ACQ_CHANNEL, SHORT_CODE))
+        for _ in range(2):
+            await self.push_model(commands.Command(0xEE))
+            await self.queue_rejected_job()
+        return start
+
+    async def queue_rejected_job(self):
+        """A search with no snapshot held, which ends at once with status 1."""
+        self.jobs.append(await self.sample_count())
+        await self.push_model(commands.acq(0, 1, 1, 0, 500, 1, SHORT_CHIPS_PER_MS, capture=False,
+                                           job_id=len(self.jobs)))
+
+    async def poll_bands(self):
+        before = await self.sample_count()
+        values = {address: await self.axil.read(address)
+                  for band in range(3) for address in band_registers(band)}
+        after = await self.sample_count()
+        self.polls.append((before, after, values))
+
+    async def poll_until(self, target):
+        while await self.sample_count() < target:
+            await self.poll_bands()
+            await self.wait_samples(POLL_SAMPLES)
+
+    async def read_drop_counts(self):
+        before = await self.sample_count()
+        counts = [await self.axil.read(regs.ring_drop_count(ring)) for ring in range(4)]
+        after = await self.sample_count()
+        return before, after, counts
+
+    def check_drops(self, previous, current, start):
+        """Each count holds every record dropped since the previous read, as the model gives
+        them: dumps and measurements of the channel, acquisition records, and the events of
+        rejections, epochs and searches."""
+        low = previous[1] if previous else 0
+        high = current[0]
+        dumps = [d.boundary_count for d in self.model.dumps[DROP_CHANNEL]]
+        measurements = [m.count for m in self.model.measurements[DROP_CHANNEL]]
+        events = [e.sample_count for e in self.model.events]
+        epochs = [e.sample_count for e in self.model.events if e.event_type == records.EV_EPOCH]
+
+        # Keep the records that no command paces clear of the read
+        near = [c for c in dumps + measurements + epochs
+                if high - READ_CLEARANCE <= c <= current[1] + READ_CLEARANCE]
+        assert not near, f"records near the read at samples {high} to {current[1]}: {near}"
+        jobs = [c for c in self.jobs if low <= c < high]
+        want = [sum(low <= c < high for c in dumps), sum(low <= c < high for c in measurements),
+                len(jobs), sum(low <= c < high for c in events) + len(jobs)]
+        assert all(want), f"the drop plan leaves a ring without drops: {want}"
+        assert current[2] == want, \
+            f"RING_DROP_COUNT read {current[2]} at sample {high}, model {want}"
+
+    def check_polls(self, enable, end):
+        """Bands 0 and 1 keep their statistics and no DC estimate. Band 2's registers must fit
+        one sample at which DC removal took effect, with each read inside its window."""
+        for before, after, values in self.polls:
+            for band in range(2):
+                mag, sat, dc = band_registers(band)
+                seen = (values[mag], values[sat], values[dc])
+                want = (self.statistics[mag], self.statistics[sat], 0)
+                assert seen == want, f"band {band} at sample {before}: {seen}, model {want}"
+        reads = [(before, after, [values[a] for a in band_registers(2)])
+                 for before, after, values in self.polls]
+        if self.num_bands < 3:
+            assert all(v == [0, 0, 0] for _, _, v in reads), "band 2 reads nonzero"
+            return
+        first = enable[0] - REG_MARGIN - 2 * STAT_WINDOW - REG_MARGIN
+        i, q = self.harness.samples(first, end + REG_MARGIN - first, 2)
+        fitting = [e for e in range(enable[0] - REG_MARGIN, enable[1] + REG_MARGIN + 1)
+                   if self.band_two_fits(i, q, first, e, reads)]
+        dc = [v[2] for _, _, v in reads]
+        self.progress("%d polls of band 2 fit DC removal from sample %s on; FE_DC_B2 went from "
+                      "0x%04x to 0x%04x", len(reads), fitting, dc[0], dc[-1])
+        assert fitting, "no start of band 2's DC removal fits the polled registers"
+        assert dc[-1] >> 8 & 0x80 and 0 < dc[-1] & 0xFF < 0x80, \
+            f"FE_DC_B2 0x{dc[-1]:04x} shows no estimate of the offsets"
+
+    @staticmethod
+    def band_two_fits(i, q, first, enable, reads):
+        """Whether DC removal from sample enable on gives every read: the estimate after a sample
+        within the read's window, and window sums of one whose last sample lies within it."""
+        k = enable - first
+        yi, di = frontend.dc_trace(i[k:])
+        yq, dq = frontend.dc_trace(q[k:])
+        yi, yq = np.concatenate([i[:k], yi]), np.concatenate([q[:k], yq])
+        held = np.zeros(k, dtype=np.int64)
+        dc = (np.concatenate([held, di]) & 0xFF) | (np.concatenate([held, dq]) & 0xFF) << 8
+        magnitude = np.concatenate([[0], np.cumsum(np.abs(yi) + np.abs(yq))])
+        saturated = np.concatenate([[0], np.cumsum(np.isin(yi, (-8, 7)).astype(np.int64)
+                                                   + np.isin(yq, (-8, 7)))])
+        for before, after, (mag, sat, estimate) in reads:
+            low, high = before - REG_MARGIN - first, after + REG_MARGIN - first
+            if estimate not in set(dc[max(low, 0):high + 1].tolist()):
+                return False
+            ends = np.arange(max(low - STAT_WINDOW + 1, STAT_WINDOW), high + 2)
+            if mag not in set((magnitude[ends] - magnitude[ends - STAT_WINDOW]).tolist()):
+                return False
+            if sat not in set((saturated[ends] - saturated[ends - STAT_WINDOW]).tolist()):
+                return False
+        return True
