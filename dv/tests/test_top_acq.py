@@ -28,6 +28,11 @@ def lo_rate_word(hz):
     return round(hz / FS * 2**32) & M32
 
 
+def lo_hz(rate):
+    rate &= M32
+    return (rate - (1 << 32) if rate >> 31 else rate) * FS / 2**32
+
+
 def band_signal(rng, n, chips, chip_rate, doppler_hz, phase_chips, cn0_dbhz):
     return frontend.signal(rng, n, chips, fs=FS, chip_rate=chip_rate, doppler_hz=doppler_hz,
                            code_phase_chips=phase_chips, cn0_dbhz=cn0_dbhz)
@@ -54,6 +59,31 @@ def mseq(stages, exponents):
     return codes.lfsr(stages, codes.taps_from_exponents(stages, exponents), (1 << stages) - 1)
 
 
+# A code that only band 2 carries, one period a millisecond at a Doppler of whole kHz, so that a
+# player of whole milliseconds repeats it without a seam
+BAND2_CODE = mseq(10, [3])
+BAND2_CHIPS = codes.code_chips(BAND2_CODE)
+BAND2_DOPPLER = -1000.0
+BAND2_SIGNAL = (BAND2_CHIPS, 1.023e6, BAND2_DOPPLER, 412.5, 50.0)
+BAND2_STEP = 500
+BAND2_BINS = 3
+
+# A search finds a code when its strongest cell lies in the code's bin, 30 times the noise floor
+# (about 9 on noise alone and 80 on the band-2 code, in 1 ms at 50 dB-Hz)
+DETECTION_RATIO = 30
+
+
+def band_two_first_bin(lo_rate=0):
+    """First of three bins with the band-2 code in the middle one, after a capture's LO."""
+    return round(BAND2_DOPPLER - lo_hz(lo_rate)) - BAND2_STEP
+
+
+def detected(record, bin_index=1):
+    """Whether the strongest cell stands out, in the given bin or, with None, in any."""
+    peak, _, found_bin = record.peaks[0]
+    return bin_index in (None, found_bin) and peak >= DETECTION_RATIO * record.noise_floor
+
+
 class AcqTopTest(AzTest):
     """Searches through the command port, checked field by field against the model.
 
@@ -76,12 +106,13 @@ class AcqTopTest(AzTest):
         assert not self.differences, " | ".join(self.differences)
         self.drop_objection()
 
-    def player_words(self, band0, band1, periods=3):
+    def player_words(self, band0, band1, periods=3, band2=None):
         rng = np.random.default_rng(self.seed)
         n = INPUT_PER_MS * periods
         i0, q0 = band_signal(rng, n, *band0)
         i1, q1 = band_signal(rng, n, *band1) if band1 else frontend.noise(rng, n)
-        return frontend.sample_words(i0, q0, i1, q1)
+        i2, q2 = band_signal(rng, n, *band2) if band2 else frontend.noise(rng, n)
+        return frontend.sample_words(i0, q0, i1, q1, None, i2, q2)
 
     # Commands
 
@@ -164,6 +195,39 @@ class AcqTopTest(AzTest):
         if diff:
             self.logger.error("job %d: %s", got.job_id, "; ".join(diff))
             self.differences.append(f"job {got.job_id}: " + "; ".join(diff))
+
+    def band_two_probe(self, first_count, ms, lo_rate, first_bin_hz, band=2):
+        """The model's search for the band-2 code in one band's samples of a capture window,
+        which the block does not capture."""
+        n = INPUT_PER_MS * ms
+        probe = acq.AcqEngine()
+        probe.capture(band, first_count, *self.harness.samples(first_count, n, band), lo_rate, ms,
+                      valid=frontend.word_valid(self.harness.words(first_count, n)))
+        return probe.run(0, band, 1, 1, first_bin_hz, BAND2_STEP, BAND2_BINS, BAND2_CHIPS, 1023)
+
+    async def band_two_code_absent(self, band, job_id, lo_rate=0):
+        """Search the held snapshot of band 0 or 1 for the code that only band 2 carries, in the
+        bins where a capture of band 2 through the same LO finds it. The record must equal the
+        model's and find nothing, while the model finds the code in band 2's samples of the
+        same window."""
+        snapshot = self.model.snapshot
+        assert snapshot is not None and snapshot.band == band, "no snapshot of the band held"
+        first = band_two_first_bin(lo_rate)
+        earliest = await self.sample_count()
+        await self.acq(band, BAND2_CODE, 1023, first, BAND2_STEP, BAND2_BINS, job_id=job_id,
+                       capture=False)
+        got, _ = await self.wait_acq_record(job_id, (BAND2_BINS + 2) * acq.POINTS + 100_000,
+                                            poll=1024)
+        want = self.model.run(job_id, band, 1, 1, first, BAND2_STEP, BAND2_BINS, BAND2_CHIPS, 1023,
+                              len(self.done))
+        self.check_record(got, want, earliest)
+        probe = self.band_two_probe(snapshot.first_count, snapshot.ms, lo_rate, first)
+        self.progress("band-2 code in band %d's snapshot: peak %s over noise floor %d; in band 2's "
+                      "samples of the window: peak %s over %d", band, want.peaks[0],
+                      want.noise_floor, probe.peaks[0], probe.noise_floor)
+        assert detected(probe), f"the model does not find the band-2 code in band 2: {probe}"
+        assert not detected(want, None), \
+            f"the model finds the band-2 code in band {band}: {want}"
 
     def check_record(self, got, want, earliest=0):
         """Compare a record and keep the model's for the ACQ_DONE check, whose event must come
@@ -347,12 +411,14 @@ class AcqBand0Session(AcqTopTest, CodesTest):
 
     Band 0 carries a C/A code, a 31-chip m-sequence at 279 chips per ms, whose peaks need the
     suppression of 29 points, and a memory code, with invalid samples scattered through every
-    millisecond. A front-end reset first cuts a capture with a search queued behind it. Two
+    millisecond. Band 2 alone carries a 1,023-chip m-sequence. A front-end reset first cuts a
+    capture with a search queued behind it. Two
     pauses of the front-end clock then cut a capture that waits for its start count, with a
     search queued behind it, and a running capture, with the session's capture queued behind it.
     That capture runs under code loads into the code RAM and serves a reload between two
-    searches of one memory code, searches of the two LFSR codes and a job rejected at start. A
-    core reset ends the session in the third bin of a search."""
+    searches of one memory code, searches of the two LFSR codes, a job rejected at start and a
+    search for band 2's code, which must find nothing. A core reset ends the session in the
+    third bin of a search."""
 
     async def body(self):
         assert self.has_weil, "the session searches memory codes, which need az_weil"
@@ -365,6 +431,7 @@ class AcqBand0Session(AcqTopTest, CodesTest):
         await self.reload_between_searches()
         await self.search_lfsr_codes()
         await self.reject_at_start()
+        await self.band_two_code_absent(0, job_id=9)
         await self.check_done()
         await self.core_reset_in_search()
 
@@ -379,6 +446,7 @@ class AcqBand0Session(AcqTopTest, CodesTest):
             (codes.code_chips(SHORT_CODE), SHORT_RATE * 1e3, -400.0, 11.5, 52.0),
             (self.code_b, 1.023e6, 1250.0, 300.5, 50.0)])
         i1, q1 = frontend.noise(rng, n)
+        i2, q2 = band_signal(rng, n, *BAND2_SIGNAL)
 
         # Scatter single gaps and put in bursts of 300 that every capture meets, clear of the
         # calibration's first words
@@ -386,7 +454,7 @@ class AcqBand0Session(AcqTopTest, CodesTest):
         valid[2000::997] = 0
         for first in range(20_000, n - 300, INPUT_PER_MS // 2):
             valid[first:first + 300] = 0
-        return frontend.sample_words(i0, q0, i1, q1, valid)
+        return frontend.sample_words(i0, q0, i1, q1, valid, i2, q2)
 
     async def load_code(self, slot, src, chips, want=DONE):
         number = await super().load_code(slot, src, chips, want)

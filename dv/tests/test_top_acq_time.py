@@ -6,7 +6,9 @@ import pyuvm
 
 from env import regs
 from azmodel import acq, codes
-from test_top_acq import CAPTURE_LEAD, INPUT_PER_MS, AcqTopTest, lo_rate_word, mseq
+from azmodel import commands
+from test_top_acq import (ACQ_CHANNEL, BAND2_SIGNAL, CAPTURE_LEAD, INPUT_PER_MS, AcqTopTest,
+                          lo_rate_word, mseq)
 
 CHIPS_PER_SAMPLE = 1 << 30
 TARGET_CYCLES = 3_500_000
@@ -72,8 +74,9 @@ class AcqLoadTest(AcqTopTest):
 class AcqBand1Session(AcqLoadTest):
     """One capture of band 1 serves the searches and the front-end resets that follow it.
 
-    Band 1 carries a 511-chip m-sequence at an IF, which the capture removes with its LO. A
-    front-end reset after the capture's last sample leaves its job alone. Searches of the held
+    Band 1 carries a 511-chip m-sequence at an IF, which the capture removes with its LO, and
+    band 2 alone a 1,023-chip m-sequence. A front-end reset after the capture's last sample
+    leaves its job alone. A search of the snapshot for band 2's code must find nothing. Searches of the held
     snapshot are then timed while 104 channels track 10.23 Mcps codes at 25% write-ready: a
     search of 4 bins takes three segments of 8,192 cycles longer than one of 1 bin. A front-end
     reset ends the session in a capture with a search queued behind it, which finds the held
@@ -86,7 +89,7 @@ class AcqBand1Session(AcqLoadTest):
         lo_rate = lo_rate_word(MSEQ_IF_HZ)
         await self.bring_up(samples=self.player_words(
             (codes.code_chips(codes.gps_ca(19)), 1.023e6, -1250.0, 321.0, 48.0),
-            (chips, 1.022e6, MSEQ_IF_HZ - 2250.0, 100.0, 50.0)))
+            (chips, 1.022e6, MSEQ_IF_HZ - 2250.0, 100.0, 50.0), band2=BAND2_SIGNAL))
         self.mem.backpressure("quarter")
 
         # Capture band 1 at a named count with the LO at the IF, and reset the front end once
@@ -104,6 +107,11 @@ class AcqBand1Session(AcqLoadTest):
         # Clear the discontinuity that the reset reported, which the load check counts as an error
         err = await self.axil.read(regs.ERR_STATUS)
         await self.axil.write_ok(regs.ERR_STATUS, err)
+
+        # Find nothing of band 2's code in the snapshot, then stage the session's code again
+        await self.band_two_code_absent(band1, job_id=17, lo_rate=lo_rate)
+        cause = await self.command_outcome(commands.chan_code(ACQ_CHANNEL, MSEQ_CODE))
+        assert cause == 0, f"CHAN_CODE of pseudo-channel 104 rejected with cause {cause}"
 
         # Time searches of the held snapshot in other bins under the full load
         await self.start_channels()
