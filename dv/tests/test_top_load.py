@@ -6,8 +6,10 @@ import numpy as np
 import pyuvm
 
 from env import regs
-from azmodel import codes, commands, records
+from azmodel import acq, codes, commands, records
 from env.env import AzTest
+from test_top_acq import (BAND2_CHIPS, BAND2_CODE, BAND2_SIGNAL, BAND2_STEP, BAND2_BINS,
+                          INPUT_PER_MS, AcqTopTest, band_two_first_bin, detected)
 
 CHIPS_PER_SAMPLE = 1 << 30
 PERIOD_SAMPLES = 4092
@@ -218,3 +220,84 @@ class SpreadLoad(LoadTest):
         assert samples >= expected // 3, f"{expected} dumps closed on only {samples} samples"
         await self.check_clean()
         self.progress("%d dumps from 104 channels delivered bit-exact, none lost", compared)
+
+
+# Three bands: C/A codes, Gold codes of another pair and phases of the band-2 code's m-sequence,
+# each band with Dopplers of its own
+BAND0_SIGNAL = (codes.code_chips(codes.gps_ca(19)), 1.023e6, 2000.0, 321.0, 45.0)
+CAPTURE_AFTER_START = 200
+ACQ_JOB = 1
+
+
+def band_code(channel, band):
+    s = channel // 3 + 1
+    if band == 0:
+        return codes.gps_ca(s % 32 + 1)
+    if band == 1:
+        return codes.gold(TAPS10, TAPS10B, 0x3FF, 0x1A5 ^ s, len=1023, stages_a=10, stages_b=10)
+    return codes.lfsr(10, TAPS10, 0x2C9 ^ (37 * s & 0x3FF))
+
+
+def band_carrier(channel, band):
+    if band == 0:
+        return (channel * 7919) << 12
+    if band == 1:
+        return -((channel * 6007) << 12) & 0xFFFF_FFFF
+    return (0x0040_0000 - channel * 3001 * 256) & 0xFFFF_FFFF
+
+
+@pyuvm.test(timeout_time=4000, timeout_unit="us")
+class ThreeBandLoad(AcqTopTest, LoadTest):
+    """104 channels of 1,023-chip codes spread over the three bands, a dump every period and AXI
+    write-ready held at 25%, while band 2 is captured and searched for a code that only band 2
+    carries."""
+
+    rings_log2 = (12, 6, 4, 8)
+    drain_dumps = True
+
+    async def body(self):
+        assert self.num_bands == 3, "the test spreads its channels over three bands"
+        await self.bring_up(samples=self.player_words(BAND0_SIGNAL, None, periods=1,
+                                                      band2=BAND2_SIGNAL))
+        self.mem.backpressure("quarter")
+        now = await self.sample_count()
+        start = now + START_LEAD
+
+        # Start on chip 2, whose first window needs no slew, so that the dispatcher keeps up
+        plan = []
+        for channel in range(regs.NUM_CHANNELS):
+            band = channel % 3
+            plan.append((channel, band_code(channel, band),
+                         dict(band=band, code_rate=CHIPS_PER_SAMPLE, chip=2, spacing=channel % 16,
+                              carrier_rate=band_carrier(channel, band))))
+        await self.start_all(plan, start)
+        await self.axil.wait_dispatcher_idle()
+        ready = await self.sample_count()
+        assert ready < start, f"dispatcher still busy at sample {ready}, start at {start}"
+        self.progress("104 channels on three bands start at sample %d", start)
+
+        # Capture band 2 once the channels run, and search it for its own code
+        capture = start + CAPTURE_AFTER_START
+        first = band_two_first_bin()
+        await self.acq(2, BAND2_CODE, 1023, first, BAND2_STEP, BAND2_BINS, job_id=ACQ_JOB,
+                       capture_count=capture)
+        timeout = self.capture_cycles(1) + (BAND2_BINS + 2) * acq.POINTS + 200_000
+        got, _ = await self.wait_acq_record(ACQ_JOB, timeout)
+        want = self.model_record(2, capture, 1, 0, BAND2_CHIPS, 1023, first, BAND2_STEP,
+                                 BAND2_BINS, 1, 1, ACQ_JOB, 0)
+        self.check_record(got, want, capture + INPUT_PER_MS)
+        others = [self.band_two_probe(capture, 1, 0, first, band=band) for band in (0, 1)]
+        self.progress("band-2 code: peak %s over noise floor %d in band 2, %s in bands 0 and 1",
+                      got.peaks[0], got.noise_floor, [(p.peaks[0], p.noise_floor) for p in others])
+        assert detected(want), f"the model does not find the band-2 code in band 2: {want}"
+        assert not any(detected(p, None) for p in others), "a band other than 2 has the code"
+
+        # Every dump up to the search's end, in order and none lost
+        compared = await self.check_dumps(margin_samples=1500)
+        closed = sum(len(m.dumps) for m in self.scoreboard.models.values())
+        assert compared >= regs.NUM_CHANNELS * (INPUT_PER_MS // 4092), \
+            f"only {compared} dumps compared"
+        await self.check_clean()
+        await self.check_done()
+        self.progress("%d dumps from 104 channels on three bands delivered bit-exact, none lost, "
+                      "with the model closing %d", compared, closed)
