@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it and were
 given only the requirements and the plan. Each row gives a case that failed against the plan, its
 severity, the fix now in the design or the specification, and the test or run that covers it. Rows
-DR-01 to DR-13 come from the first review. Rows SR-1 to SR-6 come from a second reading of the
+DR-01 to DR-13 come from the first review, and rows DR-14 and DR-15 from the same review of the
+plan for a third band input. Rows SR-1 to SR-6 come from a second reading of the
 plan, and each of them held against the plan as it then stood. Rows CR-1 to CR-10 come from a code
 review of the feature-complete block, and each of them held against the RTL as it then stood,
 except CR-7, which did not. Rows CR-11 and CR-12 come from a later code review of the block-scaled
@@ -137,6 +138,31 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - low
      - The code engine takes a request every second cycle.
      - ``codeng`` test_full_load (worst refill latency 227 cycles against 1,456)
+   * - DR-14
+     - Firmware polls band 2's AGC statistics at 0x080 + 16 x 2 = 0x0A0, which holds the dump
+       ring's drop count and clears on read. Every poll returns a drop count and clears the drop
+       counts of three rings, so dropped records go unreported.
+     - high
+     - The per-band address rule holds for bands 0 and 1 only. Band 2's ``FE_AGC_MAG_B2``,
+       ``FE_AGC_SAT_B2`` and ``FE_DC_B2`` have addresses of their own (0x180 to 0x188) after the
+       ring registers.
+     - ``test_top_host`` BandTwoRegisters (the drop counts of all four rings read intact around
+       band 2's polls, and 0 right after), RegisterResetAndAccess; ``model``
+       test_band_two_channel_and_registers
+   * - DR-15
+     - A band field widened to ``CHAN_START`` ``ARG0[9:8]`` reads a band-0 channel at 1/8-chip
+       spacing (spacing bit 9 set) as band 2, and one widened to ``ACQ`` ``ARG0[1:0]`` reads band
+       0 with capture as band 2. Argument registers keep their values between pushes, so old
+       firmware can also leave a 1 in a new bit.
+     - high
+     - Split band fields (``CHAN_START`` {``ARG0[14]``, ``ARG0[8]``}, ``ACQ`` {``ARG0[2]``,
+       ``ARG0[0]``}), so that a command of two-band firmware encodes exactly as before. The high
+       band bits are safe only where firmware writes argument bits that no field names as 0, a
+       rule that the specification does not yet state.
+     - ``test_top_smoke`` Smoke (band-0 channel at 1/8-chip spacing and a capture of band 0 on
+       every build, absent bands refused); ``test_top_acq`` AcqBand0Session (its capture of band
+       0 in two-band encoding, compared in every search); ``model``
+       test_command_word_positions, test_bands_that_the_build_lacks
    * - SR-1
      - Each slot was timed from a synchronized front-end edge. Jitter near a core edge makes a
        12-cycle slot, and the last context of every slice misses a sample.

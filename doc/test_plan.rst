@@ -196,9 +196,16 @@ than for a fixed time, and fails when they have not arrived within a set limit.
    * - Module
      - What it checks
    * - ``test_top_smoke``
-     - ``Smoke`` identifies the build from every field of ``CONFIG`` and tracks one channel on
-       each band bit-exact against the model, with a dump for every code period. In the one-band
-       build a start on band 1 must be rejected with ``UNIT_ABSENT``
+     - ``Smoke`` identifies the build from every field of ``CONFIG``, whose band count must equal
+       the build's, and tracks one channel on each band bit-exact against the model, with a dump
+       for every code period. The band-0 channel runs at 1/8-chip spacing, so its ``CHAN_START``
+       sets ``ARG0[9]`` beside the low band bit, as two-band firmware writes it. ``CHAN_START``
+       and ``ACQ`` on every band from the build's count to band 3 must be rejected with
+       ``UNIT_ABSENT``, as the model's dispatcher gives, and leave no channel running and no
+       record. An ``ACQ`` of band 0 with capture (``ARG0[1:0]`` = 0b10) must be taken and still
+       be capturing 200 samples into its capture, where a front-end reset must end it with the
+       model's record of status 2 and its ``ACQ_DONE`` event. It runs on the full build and in
+       rows ``nb1``, ``nb2``, ``noweil`` and ``noloop``
    * - ``test_top_host``
      - Register reset values, a read in the cycle of a write to the same register, the command
        FIFO filling (SLVERR on the 33rd push), rejected commands and their events, every ring
@@ -206,7 +213,20 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        and recovery with one ``RING_FULL`` and one ``DUMP_COPY_LOST`` event, SLVERR and DECERR in
        mid-record on the dump and events rings, the events ring full during a fault (the
        ``RING_ERROR`` event counted as lost), write-index publication under random backpressure,
-       coalescing by count and by timeout, and a start right behind the stop of its channel
+       coalescing by count and by timeout, and a start right behind the stop of its channel.
+       ``BandTwoRegisters`` plays 256 words with a window of 256 samples, so that every window
+       holds each word once. With DC removal off, the AGC registers of every band must equal the
+       model's and the DC registers read 0 (those of a band that the build lacks read 0 too).
+       ``FE_CTRL[2]`` then enables band 2's DC removal, and ``FE_CTRL`` must read as the model
+       gives it. While all four rings are disabled and drop a channel's dumps and measurements,
+       epoch events, rejected commands, and searches rejected at start with their ``ACQ_DONE``
+       events, the band registers are polled every 120 samples. Bands 0 and 1 must keep their
+       statistics and no DC estimate. Band 2's ``FE_DC_B2``, ``FE_AGC_MAG_B2`` and
+       ``FE_AGC_SAT_B2`` must fit one first sample of DC removal within the write's window, each
+       read giving the model's estimate after a sample within six samples of the read and the
+       window sums of one window ending there. ``RING_DROP_COUNT`` of every ring, read before
+       and after the polls, must equal the model's count of the records dropped since the last
+       read, each at least 1, and read 0 right after
    * - ``test_top_random``
      - ``RandomHostTraffic`` runs three phases of constrained-random host traffic on the runner's
        seed, with a core reset and a front-end reset between them in random order. Each phase draws
@@ -298,7 +318,13 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        channels of seven code lengths close their dumps in one slice pass every 510 chips, two
        slices on one sample and two on the next two samples, and the other 32 channels close on
        samples of their own. Every dump must equal the model's, with no loss, late start or
-       skipped sample
+       skipped sample. ``ThreeBandLoad`` runs 104 channels on 1,023-chip codes at 10.23 Mcps,
+       a third of them on each band (C/A codes on band 0, Gold codes on band 1 and phases of an
+       m-sequence on band 2, with Dopplers of each band's own), at the same write-ready, while a
+       1 ms capture of band 2 and a 3-bin search of it run. The search must equal the model in
+       every record field and find the code that only band 2 carries, which the model finds in
+       neither band 0's nor band 1's samples of the capture. Every dump up to the search's end
+       must equal the model's, with no loss, late start or skipped sample
    * - ``test_top_acq``
      - ``AcqBand0Session`` pays for one capture of band 0 and runs on it every case that can follow.
        A front-end reset first cuts a capture while a search of the held snapshot waits behind it.
@@ -310,8 +336,11 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        The queued capture then takes band 0 after the gap, with invalid samples in it, while
        memory codes are loaded, with ``SLOT_IN_USE`` for a running channel and a queued job and
        ``LOAD_ERROR`` on SLVERR and DECERR. The held snapshot is searched after the searched slot is reloaded (the spectrum cache
-       invalidation), for a C/A code, for a 31-chip code at 279 chips per ms, and by a job rejected
-       at start. A core reset in the third bin of a search, with a job queued behind it, ends the
+       invalidation), for a C/A code, for a 31-chip code at 279 chips per ms, by a job rejected
+       at start, and for a code that only band 2 carries, which must not be found while the model
+       finds it in band 2's samples of the same millisecond. The capture is pushed as two-band
+       firmware writes band 0 with capture (``ARG0[1:0]`` = 0b10), so a capture of band 2 would
+       fail every search's comparison. A core reset in the third bin of a search, with a job queued behind it, ends the
        session. ``AcqRejected`` checks rejected ``ACQ`` commands. Every record is compared with the
        model in every field and has exactly one ``ACQ_DONE`` event with its job identifier, status
        and ring sequence, a job cut by the core reset has none, and queued or refused jobs have none
@@ -320,7 +349,9 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        status 2, and ``ACQ`` takes chip rates from 256 per millisecond. Neither test captures
    * - ``test_top_acq_time``
      - ``AcqBand1Session`` pays for one capture of band 1, taken with the LO at the IF, and a
-       front-end reset after its last sample leaves the job alone. Two searches of the held
+       front-end reset after its last sample leaves the job alone. A search of the snapshot for
+       the code that only band 2 carries, in the bins where a capture of band 2 through the same
+       LO finds it, must equal the model and find nothing. Two searches of the held
        snapshot are then timed while 104 channels track 10.23 Mcps codes at 25% write-ready,
        checking the cycles per segment and per bin and every dump. A front-end reset in a capture
        with a search queued behind it ends the session, and the search finds the held snapshot
