@@ -72,7 +72,7 @@ module az_acq
 
   typedef struct packed {
     logic                 valid;
-    logic                 band;
+    logic [BAND_W-1:0]    band;
     logic [SNAP_MS_W-1:0] ms;
     logic [COUNT_W-1:0]   count;
     logic [31:0]          invalid;

@@ -3,7 +3,7 @@
 package az_pkg;
 
   // Block size
-  localparam int unsigned NUM_BANDS_MAX = 2;
+  localparam int unsigned NUM_BANDS_MAX = 3;
   localparam int unsigned NUM_SLICES = 8;
   localparam int unsigned CONTEXTS_PER_SLICE = 13;
   localparam int unsigned NUM_CHANNELS = NUM_SLICES * CONTEXTS_PER_SLICE;
@@ -11,6 +11,7 @@ package az_pkg;
   localparam int unsigned SLOT_CYCLES = 13;
 
   // Field widths
+  localparam int unsigned BAND_W = 2;
   localparam int unsigned CHANNEL_W = 7;
   localparam int unsigned GEN_W = 4;
   localparam int unsigned TAG_W = 8;
@@ -201,7 +202,7 @@ package az_pkg;
     logic [GEN_W-1:0]          gen;
     logic [TAG_W-1:0]          tag;
     update_mask_t              mask;
-    logic                      band;
+    logic [BAND_W-1:0]         band;
     logic                      loop_enable;
     logic [SPACING_W-1:0]      spacing;
     logic [DUMP_PERIODS_W-1:0] dump_periods;
@@ -347,7 +348,7 @@ package az_pkg;
   typedef struct packed {
     logic [CMD_NUMBER_W-1:0] number;
     logic [7:0]              job_id;
-    logic                    band;
+    logic [BAND_W-1:0]       band;
     logic                    capture;
     logic [3:0]              coh_m1;
     logic [7:0]              noncoh;
@@ -362,7 +363,7 @@ package az_pkg;
 
   // Snapshot capture request to the front end
   typedef struct packed {
-    logic               band;
+    logic [BAND_W-1:0]  band;
     logic [PHASE_W-1:0] lo_rate;
     logic [COUNT_W-1:0] start_count;
     logic [4:0]         ms;
@@ -532,6 +533,14 @@ package az_pkg;
     logic [CMD_ARGS-1:0][31:0] args;
   } cmd_entry_t;
 
+  // Band bits of CHAN_START and ACQ in ARG0. The low bit keeps its two-band place and the high
+  // bit sits one bit away, because the bits next to the low bit carry the spacing and the capture
+  // flag.
+  localparam int unsigned START_BAND_LOW = 8;
+  localparam int unsigned START_BAND_HIGH = 14;
+  localparam int unsigned ACQ_BAND_LOW = 0;
+  localparam int unsigned ACQ_BAND_HIGH = 2;
+
   // Rings
   typedef enum logic [1:0] {
     RING_DUMP  = 2'd0,
@@ -629,6 +638,9 @@ package az_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_FE_BAND0 = 12'h080;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING_DROP0 = 12'h0A0;
   localparam logic [AXIL_ADDR_W-1:0] REG_RING0 = 12'h100;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FE_AGC_MAG_B2 = 12'h180;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FE_AGC_SAT_B2 = 12'h184;
+  localparam logic [AXIL_ADDR_W-1:0] REG_FE_DC_B2 = 12'h188;
   localparam logic [AXIL_ADDR_W-1:0] REG_CHAN_STATUS0 = 12'h400;
   localparam logic [AXIL_ADDR_W-1:0] REG_CHAN_LOSS0 = 12'h600;
   localparam logic [31:0] BLOCK_ID = 32'h415A_4731;

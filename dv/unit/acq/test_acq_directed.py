@@ -53,10 +53,10 @@ CODE_FIELDS = (("code_type", 2), ("boc", 2), ("sec_enable", 1), ("sec_slot", 2),
                ("a_taps", 17), ("a_init", 17), ("b_taps", 17), ("b_init", 17), ("a_short", 17),
                ("b_short", 17))
 CODE_W = sum(width for _, width in CODE_FIELDS)
-JOB_FIELDS = (("number", 16), ("job_id", 8), ("band", 1), ("capture", 1), ("coh_m1", 4),
+JOB_FIELDS = (("number", 16), ("job_id", 8), ("band", 2), ("capture", 1), ("coh_m1", 4),
               ("noncoh", 8), ("first_bin_hz", 32), ("bin_step_hz", 16), ("bin_count", 7),
               ("chips_per_ms", 14), ("lo_rate", 32), ("start_count", 64)) + CODE_FIELDS
-CAPTURE_FIELDS = (("band", 1), ("lo_rate", 32), ("start_count", 64), ("ms", 5))
+CAPTURE_FIELDS = (("band", 2), ("lo_rate", 32), ("start_count", 64), ("ms", 5))
 PEAK_FIELDS = (("value", 32), ("code_point", 13), ("bin", 7))
 RESULT_FIELDS = (("job_id", 8), ("status", 8), ("bin_count", 8), ("coh", 4), ("noncoh", 8),
                  ("snapshot_count", 64), ("noise_floor", 32)) + tuple(
