@@ -5,7 +5,7 @@
 module az_fe
   import az_pkg::*;
 #(
-    parameter int unsigned NUM_BANDS = 2
+    parameter int unsigned NUM_BANDS = 3
 ) (
     input  logic                                    fe_clk_i,
     input  logic                                    fe_rst_ni,
@@ -88,7 +88,7 @@ module az_fe
       .rst_no(fe_rst_n)
   );
 
-  // Pack both bands, band 1 zero in a one-band build
+  // Pack every band, zero for a band that the build lacks
   always_comb begin
     fe_word = '0;
     fe_word.valid = fe_valid_i;
@@ -239,9 +239,9 @@ module az_fe
   typedef logic signed [DC_W-1:0] dc_acc_t;
   typedef logic signed [SAMPLE_W:0] dc_estimate_t;
 
-  dc_acc_t dc_acc_q[NUM_BANDS_MAX][2];
-  dc_acc_t dc_acc_d[NUM_BANDS_MAX][2];
-  dc_estimate_t dc_estimate[NUM_BANDS_MAX][2];
+  dc_acc_t dc_acc_q[NUM_BANDS][2];
+  dc_acc_t dc_acc_d[NUM_BANDS][2];
+  dc_estimate_t dc_estimate[NUM_BANDS][2];
   sample_t [NUM_BANDS_MAX-1:0] cleaned;
   logic slot_take;
   logic slot_present;
@@ -262,7 +262,7 @@ module az_fe
   always_comb begin
     dc_acc_d = dc_acc_q;
     cleaned  = core_entry.word.sample;
-    for (int band = 0; band < int'(NUM_BANDS_MAX); band++) begin
+    for (int band = 0; band < int'(NUM_BANDS); band++) begin
       for (int part = 0; part < 2; part++) begin
         logic signed [SAMPLE_W-1:0] raw;
         raw = (part == 0) ? core_entry.word.sample[band].i : core_entry.word.sample[band].q;
@@ -317,11 +317,11 @@ module az_fe
   assign gap_o = gap_q;
 
   // Keep AGC statistics over windows of valid samples
-  logic [NUM_BANDS_MAX-1:0][AGC_COUNT_W-1:0] agc_count_q;
-  logic [NUM_BANDS_MAX-1:0][AGC_SUM_W-1:0] agc_mag_sum_q;
-  logic [NUM_BANDS_MAX-1:0][AGC_SUM_W-1:0] agc_sat_sum_q;
-  logic [NUM_BANDS_MAX-1:0][AGC_SUM_W-1:0] agc_mag_q;
-  logic [NUM_BANDS_MAX-1:0][AGC_SUM_W-1:0] agc_sat_q;
+  logic [NUM_BANDS-1:0][AGC_COUNT_W-1:0] agc_count_q;
+  logic [NUM_BANDS-1:0][AGC_SUM_W-1:0] agc_mag_sum_q;
+  logic [NUM_BANDS-1:0][AGC_SUM_W-1:0] agc_sat_sum_q;
+  logic [NUM_BANDS-1:0][AGC_SUM_W-1:0] agc_mag_q;
+  logic [NUM_BANDS-1:0][AGC_SUM_W-1:0] agc_sat_q;
   logic [AGC_COUNT_W-1:0] agc_last;
 
   assign agc_last = AGC_COUNT_W'((32'd1 << agc_log2_i) - 1);
@@ -342,7 +342,7 @@ module az_fe
       agc_mag_q     <= '0;
       agc_sat_q     <= '0;
     end else if (slot_start_q && !slot_q.gap) begin
-      for (int band = 0; band < int'(NUM_BANDS_MAX); band++) begin
+      for (int band = 0; band < int'(NUM_BANDS); band++) begin
         logic [AGC_SUM_W-1:0] mag_sum;
         logic [AGC_SUM_W-1:0] sat_sum;
         mag_sum = agc_mag_sum_q[band] + AGC_SUM_W'(magnitude(slot_q.sample[band].i)) +
@@ -364,11 +364,16 @@ module az_fe
     end
   end
 
-  always_comb begin
-    for (int band = 0; band < int'(NUM_BANDS_MAX); band++) begin
-      agc_mag_o[band] = 32'(agc_mag_q[band]);
-      agc_sat_o[band] = 32'(agc_sat_q[band]);
-      dc_o[band] = {8'(signed'(dc_estimate[band][1])), 8'(signed'(dc_estimate[band][0]))};
+  // Show the statistics, zero for a band that the build lacks
+  for (genvar band = 0; band < NUM_BANDS_MAX; band++) begin : gen_statistics
+    if (band < NUM_BANDS) begin : gen_present
+      assign agc_mag_o[band] = 32'(agc_mag_q[band]);
+      assign agc_sat_o[band] = 32'(agc_sat_q[band]);
+      assign dc_o[band] = {8'(signed'(dc_estimate[band][1])), 8'(signed'(dc_estimate[band][0]))};
+    end else begin : gen_absent
+      assign agc_mag_o[band] = '0;
+      assign agc_sat_o[band] = '0;
+      assign dc_o[band] = '0;
     end
   end
 
@@ -456,6 +461,15 @@ module az_fe
   sample_t s1_sample_q;
   logic s1_invalid_q;
   logic [COUNT_W-1:0] s1_count_q;
+  sample_t [(1 << BAND_W)-1:0] band_sample;
+
+  // Give every band code a sample, zero for a band that the build lacks
+  always_comb begin
+    band_sample = '0;
+    for (int band = 0; band < int'(NUM_BANDS); band++) begin
+      band_sample[band] = slot_q.sample[band];
+    end
+  end
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin
     if (!core_rst_ni) begin
@@ -468,7 +482,7 @@ module az_fe
       seen_q <= slot_start_q;
       s1_valid_q <= seen_q && capture_state_q != CAPTURE_IDLE;
       if (seen_q) begin
-        s1_sample_q  <= slot_q.sample[request_q.band];
+        s1_sample_q  <= band_sample[request_q.band];
         s1_invalid_q <= slot_q.gap;
         s1_count_q   <= sample_count_i;
       end
@@ -709,6 +723,9 @@ module az_fe
   `AZ_ASSERT(capture_length_in_range, core_clk_i, core_rst_ni,
              capture_valid_i |-> capture_i.ms != '0 && 32'(capture_i.ms) <= ACQ_MAX_MS)
 
+  `AZ_ASSERT(capture_band_in_build, core_clk_i, core_rst_ni,
+             capture_valid_i |-> 32'(capture_i.band) < NUM_BANDS)
+
   `AZ_ASSERT(snapshot_one_per_five_samples, core_clk_i, core_rst_ni,
              snap_valid_o |=> !snap_valid_o [* (DECIMATION * SLOT_CYCLES - 1)])
 
@@ -737,6 +754,9 @@ module az_fe
 
   `AZ_COVER(capture_waits_for_start, core_clk_i, core_rst_ni,
             s2_valid_q && capture_state_q == CAPTURE_ARMED && !s2_started)
+
+  `AZ_COVER(capture_of_band_two, core_clk_i, core_rst_ni,
+            take && capture_state_q == CAPTURE_ARMED && request_q.band == BAND_W'(2))
 
   // Event port is a pulse that cannot wait, and the capture length is counted in inputs_left_q
   logic unused;

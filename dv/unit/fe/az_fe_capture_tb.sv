@@ -3,7 +3,7 @@
 `timescale 1ps / 1ps
 
 module az_fe_capture_tb #(
-    parameter logic [1:0] DC_ENABLE = 2'b00
+    parameter logic [2:0] DC_ENABLE = 3'b000
 ) (
     output logic core_clk,
     input  logic core_rst_n,
@@ -12,7 +12,7 @@ module az_fe_capture_tb #(
     input  logic fe_fast,
 
     input  logic        capture_valid,
-    input  logic        capture_band,
+    input  logic [ 1:0] capture_band,
     input  logic [31:0] capture_lo_rate,
     input  logic [63:0] capture_start,
     input  logic [ 4:0] capture_ms,
@@ -27,7 +27,7 @@ module az_fe_capture_tb #(
     output logic [63:0] snap_count,
     output logic        token_valid,
     output logic [63:0] token_count,
-    output logic [15:0] token_samples,
+    output logic [23:0] token_samples,
     output logic        token_gap
 );
   import az_pkg::*;
@@ -37,7 +37,7 @@ module az_fe_capture_tb #(
 
   logic fe_clk = 1'b0;
   logic fe_valid = 1'b0;
-  logic [15:0] fe_sample = '0;
+  logic [23:0] fe_sample = '0;
   logic slot_start;
   logic [SLOT_PHASE_W-1:0] slot_phase;
   fe_slot_t slot;
@@ -77,7 +77,7 @@ module az_fe_capture_tb #(
   // Present random samples, about one in twenty invalid
   always @(posedge fe_clk) begin
     fe_valid  <= ($urandom % 20) != 0;
-    fe_sample <= 16'($urandom);
+    fe_sample <= 24'($urandom);
   end
 
   assign capture = '{
@@ -88,7 +88,7 @@ module az_fe_capture_tb #(
       };
 
   az_fe #(
-      .NUM_BANDS(2)
+      .NUM_BANDS(3)
   ) u_fe (
       .fe_clk_i               (fe_clk),
       .fe_rst_ni              (fe_rst_n),

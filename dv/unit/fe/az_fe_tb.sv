@@ -4,7 +4,7 @@
 
 module az_fe_tb #(
     parameter int unsigned FE_OFFSET = 0,
-    parameter logic [1:0] DC_ENABLE = 2'b00,
+    parameter logic [2:0] DC_ENABLE = 3'b000,
     parameter int unsigned FE_JITTER = 0
 );
   import az_pkg::*;
@@ -12,17 +12,19 @@ module az_fe_tb #(
   localparam int unsigned CORE_PERIOD = 1880;
   localparam int unsigned FE_PERIOD = 13 * CORE_PERIOD;
   localparam int unsigned SAMPLES = 3000;
+  localparam int unsigned BANDS = 3;
+  localparam int unsigned WORD_W = 8 * BANDS;
 
   int unsigned fe_offset = FE_OFFSET;
-  logic [1:0] dc_enable = DC_ENABLE;
-  logic signed [15:0] dc_model[2][2];
+  logic [BANDS-1:0] dc_enable = DC_ENABLE;
+  logic signed [15:0] dc_model[BANDS][2];
 
   logic core_clk = 1'b0;
   logic fe_clk = 1'b0;
   logic core_rst_n = 1'b1;
   logic fe_rst_n = 1'b1;
   logic fe_valid = 1'b0;
-  logic [15:0] fe_sample = '0;
+  logic [WORD_W-1:0] fe_sample = '0;
   logic time_mark = 1'b0;
 
   logic slot_start;
@@ -73,7 +75,7 @@ module az_fe_tb #(
 
 
   az_fe #(
-      .NUM_BANDS(2)
+      .NUM_BANDS(BANDS)
   ) u_fe (
       .fe_clk_i        (fe_clk),
       .fe_rst_ni       (fe_rst_n),
@@ -135,7 +137,7 @@ module az_fe_tb #(
   );
 
   // Record what each front-end edge presented and when
-  logic [16:0] sent_word[SAMPLES];
+  logic [WORD_W:0] sent_word[SAMPLES];
   longint sent_time[SAMPLES];
   int unsigned sent = 0;
   int unsigned received = 0;
@@ -148,20 +150,22 @@ module az_fe_tb #(
 
   always @(posedge fe_clk) begin
     if (fe_rst_n && sent < SAMPLES) begin
-      sent_word[sent] = {fe_valid, fe_valid ? fe_sample : 16'h0};
+      sent_word[sent] = {fe_valid, fe_valid ? fe_sample : WORD_W'(0)};
       sent_time[sent] = $time;
       if (!fe_valid) gaps_sent++;
       sent++;
     end
     fe_valid  <= ($urandom % 16) != 0;
-    fe_sample <= {12'($urandom), 1'b0, 3'($urandom)};
+
+    // Keep I of bands 0 and 2 at or above zero, so that their DC estimates move
+    fe_sample <= {4'($urandom), 1'b0, 3'($urandom), 12'($urandom), 1'b0, 3'($urandom)};
   end
 
   // Apply the specified DC removal to a sent word
-  function automatic logic [16:0] remove_dc(logic [16:0] word);
-    logic [16:0] cleaned = word;
-    if (!word[16]) return word;
-    for (int band = 0; band < 2; band++) begin
+  function automatic logic [WORD_W:0] remove_dc(logic [WORD_W:0] word);
+    logic [WORD_W:0] cleaned = word;
+    if (!word[WORD_W]) return word;
+    for (int band = 0; band < int'(BANDS); band++) begin
       for (int part = 0; part < 2; part++) begin
         int raw;
         int estimate;
@@ -229,7 +233,7 @@ module az_fe_tb #(
 
   function automatic int unsigned skipped_gaps();
     int unsigned count = 0;
-    for (int index = 0; index < int'(skipped); index++) count += !sent_word[index][16];
+    for (int index = 0; index < int'(skipped); index++) count += !sent_word[index][WORD_W];
     return count;
   endfunction
 

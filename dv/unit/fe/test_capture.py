@@ -348,10 +348,10 @@ async def test_front_end_held_in_reset(dut):
     await ClockCycles(dut.core_clk, 13 * 2500)
     assert not bench.snaps, "the ended capture started at its count"
 
-    # The port works in the first cycle it is open again
-    taken = await bench.request(band=0, lo_rate=0x4000_0000, start=0, ms=1)
+    # The port works in the first cycle it is open again, here on band 2
+    taken = await bench.request(band=2, lo_rate=0x4000_0000, start=0, ms=1)
     await bench.wait_snapshot(MS_SNAPSHOT, 50_000)
-    bench.check(bench.snaps, 0, 0x4000_0000, 1, (taken, taken + 2))
+    bench.check(bench.snaps, 2, 0x4000_0000, 1, (taken, taken + 2))
 
 
 

@@ -12,6 +12,8 @@ FE_PERIOD_PS = 13 * CORE_PERIOD_PS
 AGC_LOG2 = 8
 WINDOW = 1 << AGC_LOG2
 WINDOWS = 5
+BANDS = 3
+WORD_W = 8 * BANDS
 
 
 def signed4(value):
@@ -19,14 +21,15 @@ def signed4(value):
 
 
 def components(word):
-    """I and Q of both bands from a 16-bit sample word: band b at bits 8b, I low, Q high."""
-    return [[signed4((word >> (8 * band + 4 * part)) & 0xF) for part in range(2)] for band in range(2)]
+    """I and Q of every band from a sample word: band b at bits 8b, I low, Q high."""
+    return [[signed4((word >> (8 * band + 4 * part)) & 0xF) for part in range(2)]
+            for band in range(BANDS)]
 
 
 def window_stats(words):
     """Sum of |I| + |Q| and count of components at -8 or 7, per band."""
-    magnitude = [0, 0]
-    saturated = [0, 0]
+    magnitude = [0] * BANDS
+    saturated = [0] * BANDS
     for word in words:
         for band, values in enumerate(components(word)):
             magnitude[band] += sum(abs(v) for v in values)
@@ -38,7 +41,7 @@ def random_word(rng):
     """Samples that reach both rails often, so saturation counts stay far from zero."""
     choices = [-8, 7, -8, 7] + list(range(-8, 8))
     word = 0
-    for shift in range(0, 16, 4):
+    for shift in range(0, WORD_W, 4):
         word |= (rng.choice(choices) & 0xF) << shift
     return word
 
@@ -47,6 +50,7 @@ def random_word(rng):
 async def test_agc_windows(dut):
     """Each complete window of 2^AGC_LOG2 valid samples gives its sums, invalid samples excluded."""
     rng = random.Random(77)
+    assert len(dut.fe_sample_i) == WORD_W, f"the front end has {len(dut.fe_sample_i) // 8} bands"
     dut.fe_clk_i.value = Immediate(0)
     dut.core_clk_i.value = Immediate(0)
     dut.fe_rst_ni.value = Immediate(1)
@@ -89,21 +93,22 @@ async def test_agc_windows(dut):
             await RisingEdge(dut.core_clk_i)
             if int(dut.slot_start_o.value):
                 slot = int(dut.slot_o.value)
-                if (slot >> 17) & 1 and not (slot >> 16) & 1:
-                    seen.append(slot & 0xFFFF)
+                if (slot >> (WORD_W + 1)) & 1 and not (slot >> WORD_W) & 1:
+                    seen.append(slot & ((1 << WORD_W) - 1))
                     if len(seen) % WINDOW == WINDOW // 2 and len(seen) > WINDOW:
                         window = len(seen) // WINDOW - 1
                         mags = int(dut.agc_mag_o.value)
                         sats = int(dut.agc_sat_o.value)
-                        checked.append((window, [(mags >> (32 * b)) & 0xFFFFFFFF for b in range(2)],
-                                        [(sats >> (32 * b)) & 0xFFFFFFFF for b in range(2)]))
+                        checked.append((window,
+                                        [(mags >> (32 * b)) & 0xFFFFFFFF for b in range(BANDS)],
+                                        [(sats >> (32 * b)) & 0xFFFFFFFF for b in range(BANDS)]))
 
     cocotb.start_soon(watch_slots())
     while len(valid_words) < total:
         await FallingEdge(dut.fe_clk_i)
         if rng.randrange(8) == 0:
             dut.fe_valid_i.value = 0
-            dut.fe_sample_i.value = rng.randrange(1 << 16)
+            dut.fe_sample_i.value = rng.randrange(1 << WORD_W)
         else:
             word = random_word(rng)
             valid_words.append(word)

@@ -10,11 +10,12 @@ from time_bench import reset_time_base
 SLOT_CYCLES = 13
 COUNT_W = 64
 EV_EPOCH = 0x40
+SAMPLES_W = 8 * 3
 
 
 def slot_word(sample):
-    """fe_slot_t: present, gap, then the two bands' samples."""
-    return (1 << 17) | sample
+    """fe_slot_t: present, gap, then the three bands' samples."""
+    return (1 << (SAMPLES_W + 1)) | sample
 
 
 def epoch_word(period, first):
@@ -24,8 +25,8 @@ def epoch_word(period, first):
 
 def token_fields(value):
     """slot_token_t: present, gap, epoch, samples, count."""
-    return {"count": value & ((1 << COUNT_W) - 1), "epoch": (value >> 80) & 1,
-            "present": (value >> 82) & 1}
+    return {"count": value & ((1 << COUNT_W) - 1), "epoch": (value >> (COUNT_W + SAMPLES_W)) & 1,
+            "present": (value >> (COUNT_W + SAMPLES_W + 2)) & 1}
 
 
 def event_fields(value):
@@ -56,7 +57,7 @@ class TimeBench:
             dut.slot_phase_i.value = phase
             dut.slot_start_i.value = int(phase == 0)
             if phase == 0:
-                dut.slot_i.value = slot_word(self.rng.randrange(1 << 16))
+                dut.slot_i.value = slot_word(self.rng.randrange(1 << SAMPLES_W))
                 self.sent += 1
             phase = (phase + 1) % SLOT_CYCLES
 

@@ -7,11 +7,12 @@ from time_bench import reset_time_base
 SLOT_CYCLES = 13
 COUNT_W = 64
 EV_EPOCH = 0x40
+SAMPLES_W = 8 * 3
 
 
 def slot_word(sample):
-    """fe_slot_t: present, gap, then the two bands' samples."""
-    return (1 << 17) | sample
+    """fe_slot_t: present, gap, then the three bands' samples."""
+    return (1 << (SAMPLES_W + 1)) | sample
 
 
 def epoch_word(period, first):
@@ -57,7 +58,7 @@ class ScheduleBench:
             if self.cycle > 0:
                 if int(dut.token_valid_o.value):
                     token = int(dut.token_o.value)
-                    if (token >> 80) & 1:
+                    if (token >> (COUNT_W + SAMPLES_W)) & 1:
                         self.marks.append(token & ((1 << COUNT_W) - 1))
                 if int(dut.ev_valid_o.value):
                     event = int(dut.ev_o.value)
