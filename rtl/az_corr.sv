@@ -9,7 +9,7 @@ module az_corr
 #(
     parameter int unsigned NUM_SLICES = 8,
     parameter int unsigned CONTEXTS_PER_SLICE = 13,
-    parameter int unsigned NUM_BANDS = 2,
+    parameter int unsigned NUM_BANDS = 3,
     parameter int unsigned MEAS_LOSS_COUNT_W = 16,
     localparam int unsigned NUM_CHANNELS = NUM_SLICES * CONTEXTS_PER_SLICE
 ) (

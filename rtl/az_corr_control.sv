@@ -66,7 +66,7 @@ module az_corr_control
     output logic         [CONTEXT_ENTRIES-1:0] armed_o,
     output logic         [CONTEXT_ENTRIES-1:0] active_o,
     output logic         [          GEN_W-1:0] gen_o       [CONTEXT_ENTRIES],
-    output logic         [CONTEXT_ENTRIES-1:0] band_o,
+    output logic         [         BAND_W-1:0] band_o      [CONTEXT_ENTRIES],
     output logic         [                1:0] boc_o       [CONTEXT_ENTRIES],
     output logic         [CONTEXT_ENTRIES-1:0] sec_enable_o,
     output logic         [         CHIP_W-1:0] length_m1_o [CONTEXT_ENTRIES],
@@ -82,7 +82,7 @@ module az_corr_control
   logic             [CONTEXT_ENTRIES-1:0] init_done_q;
   logic             [          GEN_W-1:0] gen_q             [CONTEXT_ENTRIES];
   logic             [          TAG_W-1:0] tag_q             [CONTEXT_ENTRIES];
-  logic             [CONTEXT_ENTRIES-1:0] band_q;
+  logic             [         BAND_W-1:0] band_q            [CONTEXT_ENTRIES];
   logic             [                1:0] boc_q             [CONTEXT_ENTRIES];
   logic             [         CHIP_W-1:0] length_m1_q       [CONTEXT_ENTRIES];
 
@@ -641,7 +641,7 @@ module az_corr_control
       assign update_set_q[c] = '0;
       assign loop_carrier_q[c] = '0;
       assign loop_code_q[c] = '0;
-      assign band_q[c] = 1'b0;
+      assign band_q[c] = '0;
       assign boc_q[c] = '0;
       assign length_m1_q[c] = '0;
     end
@@ -651,6 +651,7 @@ module az_corr_control
   always_comb begin
     for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
       gen_o[c] = gen_q[c];
+      band_o[c] = band_q[c];
       boc_o[c] = boc_q[c];
       length_m1_o[c] = length_m1_q[c];
     end
@@ -661,7 +662,6 @@ module az_corr_control
 
   assign armed_o = armed_q;
   assign active_o = active_q;
-  assign band_o = band_q;
   assign sec_enable_o = sec_enable;
 
   `AZ_ASSERT(start_is_idle, clk_i, rst_ni,

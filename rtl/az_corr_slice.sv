@@ -8,7 +8,7 @@ module az_corr_slice
 #(
     parameter int unsigned SLICE_INDEX = 0,
     parameter int unsigned CONTEXTS = 13,
-    parameter int unsigned NUM_BANDS = 2,
+    parameter int unsigned NUM_BANDS = 3,
     parameter int unsigned MEAS_LOSS_COUNT_W = 16,
     localparam int CONTEXT_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1
 ) (
@@ -72,7 +72,7 @@ module az_corr_slice
   logic       [           CONTEXT_ENTRIES-1:0] armed;
   logic       [           CONTEXT_ENTRIES-1:0] active;
   logic       [                     GEN_W-1:0] gen                  [CONTEXT_ENTRIES];
-  logic       [           CONTEXT_ENTRIES-1:0] band;
+  logic       [                    BAND_W-1:0] band                 [CONTEXT_ENTRIES];
   logic       [                           1:0] boc                  [CONTEXT_ENTRIES];
   logic       [           CONTEXT_ENTRIES-1:0] sec_enable;
   logic       [                    CHIP_W-1:0] length_m1            [CONTEXT_ENTRIES];
@@ -100,6 +100,7 @@ module az_corr_slice
   logic       [                   COUNT_W-1:0] token_count_q;
   logic                                        token_epoch_q;
   sample_t    [             NUM_BANDS_MAX-1:0] token_sample_q;
+  sample_t    [             (1 << BAND_W)-1:0] band_sample;
   logic       [            EPOCH_NUMBER_W-1:0] epoch_number_q;
 
   // Pipeline registers
@@ -296,12 +297,20 @@ module az_corr_slice
     end
   end
 
+  // Give every band code a sample, zero for a band that the build lacks
+  always_comb begin
+    band_sample = '0;
+    for (int b = 0; b < int'(NUM_BANDS); b++) begin
+      band_sample[b] = token_sample_q[b];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     p1_context_q <= sequence_context_q;
     p1_count_q <= token_count_q;
     p1_epoch_q <= token_epoch_q;
     p1_epoch_number_q <= epoch_number_q;
-    p1_sample_q <= token_sample_q[(NUM_BANDS>1)?band[sequence_context_q] : 1'b0];
+    p1_sample_q <= band_sample[band[sequence_context_q]];
   end
 
   always_ff @(posedge clk_i) begin
@@ -619,6 +628,13 @@ module az_corr_slice
       (sequence_context_q) + 1'b1)
 
   `AZ_ASSERT(context_in_range, clk_i, rst_ni, 32'(sequence_context_q) < CONTEXTS)
+
+  `AZ_ASSERT(band_in_build, clk_i, rst_ni,
+             sequence_busy_q && (armed[sequence_context_q] || active[sequence_context_q])
+             |-> 32'(band[sequence_context_q]) < NUM_BANDS)
+
+  `AZ_COVER(band_two_selected, clk_i, rst_ni,
+            sequence_busy_q && active[sequence_context_q] && band[sequence_context_q] == BAND_W'(2))
 
   `AZ_ASSERT(refill_one_outstanding, clk_i, rst_ni,
              refill_issue |-> !outstanding_q[refill_issue_context])

@@ -55,7 +55,7 @@ module az_corr_fullscale_tb;
   az_corr #(
       .NUM_SLICES        (SLICES),
       .CONTEXTS_PER_SLICE(CONTEXTS),
-      .NUM_BANDS         (2)
+      .NUM_BANDS         (3)
   ) u_corr (
       .core_clk_i        (clk),
       .core_rst_ni       (rst_n),
@@ -139,6 +139,7 @@ module az_corr_fullscale_tb;
         token.epoch <= 1'b0;
         token.sample[0] <= '{i: -4'sd8, q: -4'sd8};
         token.sample[1] <= '{i: -4'sd8, q: -4'sd8};
+        token.sample[2] <= '{i: -4'sd8, q: -4'sd8};
         token.count <= COUNT_W'(sample);
         sample <= sample + 1;
       end

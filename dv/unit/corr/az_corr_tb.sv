@@ -5,7 +5,7 @@ module az_corr_tb
 #(
     parameter int unsigned NUM_SLICES = 2,
     parameter int unsigned CONTEXTS_PER_SLICE = 2,
-    parameter int unsigned NUM_BANDS = 2,
+    parameter int unsigned NUM_BANDS = 3,
     parameter int unsigned MEAS_LOSS_COUNT_W = 16,
     localparam int unsigned CHANNELS = NUM_SLICES * CONTEXTS_PER_SLICE
 ) (

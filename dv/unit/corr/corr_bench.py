@@ -43,10 +43,10 @@ class Layout:
         return {name: (word >> pos) & ((1 << width) - 1) for name, pos, width in self.fields}
 
 
-TOKEN = Layout(("present", 1), ("gap", 1), ("epoch", 1), ("sample1", 8), ("sample0", 8),
-               ("count", 64))
+TOKEN = Layout(("present", 1), ("gap", 1), ("epoch", 1), ("sample2", 8), ("sample1", 8),
+               ("sample0", 8), ("count", 64))
 CMD = Layout(("op", 2), ("channel", 7), ("gen", 4), ("tag", 8), ("set_carrier", 1), ("set_code", 1),
-             ("set_spacing", 1), ("set_periods", 1), ("set_sec", 1), ("set_loop", 1), ("band", 1),
+             ("set_spacing", 1), ("set_periods", 1), ("set_sec", 1), ("set_loop", 1), ("band", 2),
              ("loop_enable", 1), ("spacing", 4), ("dump_periods", 8), ("boc", 2), ("sec_enable", 1),
              ("sec_slot", 2), ("sec_length_m1", 11), ("sec_index", 11), ("length", 17),
              ("start_chip", 17), ("carrier_rate", 32), ("code_rate", 32), ("code_fraction", 32),
@@ -90,7 +90,7 @@ class Run:
 
 
 class Bench:
-    def __init__(self, dut, seed, total, slices=2, contexts=2, bands=2):
+    def __init__(self, dut, seed, total, slices=2, contexts=2, bands=3):
         self.dut = dut
         self.rng = random.Random(seed)
         self.channels = slices * contexts
@@ -345,12 +345,9 @@ class Bench:
                 for action in self.actions.pop(self.count, []):
                     action()
                 epoch = self.count in self.epochs
-                s0 = (int(self.q[0][self.count]) & 15) << 4 | (int(self.i[0][self.count]) & 15)
-                s1 = 0
-                if self.i.shape[0] > 1:
-                    s1 = (int(self.q[1][self.count]) & 15) << 4 | (int(self.i[1][self.count]) & 15)
-                dut.token_i.value = TOKEN.pack(present=1, epoch=epoch, sample0=s0, sample1=s1,
-                                               count=self.count)
+                samples = {f"sample{b}": (int(self.q[b][self.count]) & 15) << 4
+                           | (int(self.i[b][self.count]) & 15) for b in range(self.i.shape[0])}
+                dut.token_i.value = TOKEN.pack(present=1, epoch=epoch, count=self.count, **samples)
                 dut.epoch_number_i.value = epoch_number
                 if epoch:
                     epoch_number += 1

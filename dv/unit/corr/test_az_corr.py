@@ -38,7 +38,7 @@ def make_bench(dut, seed, total):
 def random_start(bench, c, chips, first, **kwargs):
     args = dict(chip=bench.rng.randrange(len(chips)), fraction=bench.rng.getrandbits(32),
                 code_rate=RATE + 0x11_0000 * c, carrier_rate=bench.rng.getrandbits(32),
-                carrier_phase=bench.rng.getrandbits(32), band=c % 2)
+                carrier_phase=bench.rng.getrandbits(32), band=c % 3)
     args.update(kwargs)
     return bench.start(c, chips, first, **args)
 
@@ -59,7 +59,7 @@ async def test_codes_and_spacings(dut):
             bench.start(c, chips, first + 3 * c, chip=(17 * c + 5 * r) % len(chips),
                         fraction=bench.rng.getrandbits(32), code_rate=RATE + 0x10_0000 * c,
                         carrier_rate=bench.rng.getrandbits(32), carrier_phase=bench.rng.getrandbits(32),
-                        spacing=spacing % 16, dump_periods=1 + (c % 2), band=c % 2)
+                        spacing=spacing % 16, dump_periods=1 + (c % 2), band=c % 3)
             spacing += 1
         for c in channel_list(bench):
             bench.stop(c, bench.quiet(c, first + span - 80))

@@ -15,7 +15,8 @@ async def test_full_size_smoke(dut):
     picks = [0, 12, 13, 58, 90, 103]
     for n, c in enumerate(picks):
         chips = m_sequence(5, [3]) if n % 2 else gold31(0x07)
-        random_start(bench, c, chips, 60 + 5 * n, spacing=(5 * n) % 16, dump_periods=1 + n % 3)
+        random_start(bench, c, chips, 60 + 5 * n, spacing=(5 * n) % 16, dump_periods=1 + n % 3,
+                     band=n % 3)
     bench.epochs = [700, 1001]
     await bench.run()
     bench.check_branches()

@@ -25,7 +25,7 @@ def random_start(bench, c, chips, first):
     return bench.start(c, chips, first, chip=bench.rng.randrange(len(chips)),
                        fraction=bench.rng.getrandbits(32), code_rate=RATE,
                        carrier_rate=bench.rng.getrandbits(32),
-                       carrier_phase=bench.rng.getrandbits(32), band=c % 2)
+                       carrier_phase=bench.rng.getrandbits(32), band=c % 3)
 
 
 async def saturation_case(dut, target, cycles):
