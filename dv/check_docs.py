@@ -25,8 +25,9 @@ BITS = re.compile(r"(?<![\w\]`'])\[(\d+)(?::(\d+))?\]")
 ACCESS_TYPES = ("RO", "RW", "W1C", "WO", "RC")
 CAMEL_CASE = r"[A-Z][a-z0-9]+(?:[A-Z][a-z0-9]+)+"
 
-# Index ranges of the register families: bands, rings, channels and argument words
-INDEX_RANGES = {"b": 2, "band": 2, "r": 4, "ring": 4, "c": 104, "channel": 104, "n": 8}
+# Index ranges of the register families and the header's macros: the per-band registers of bands
+# 0 and 1 (b), bands of a header macro, rings, channels and argument words
+INDEX_RANGES = {"b": 2, "band": 3, "r": 4, "ring": 4, "c": 104, "channel": 104, "n": 8}
 
 # Header macro prefixes that hold each register's fields
 REGISTER_FIELDS = {

@@ -5,7 +5,7 @@
 module az_dispatch
   import az_pkg::*;
 #(
-    parameter int unsigned NUM_BANDS = 2,
+    parameter int unsigned NUM_BANDS = 3,
     parameter bit HAS_WEIL = 1'b0,
     parameter bit HAS_LOOP = 1'b0,
     parameter bit HAS_ACQ = 1'b0,
@@ -753,6 +753,13 @@ module az_dispatch
   `AZ_ASSERT(load_words_until_last, core_clk_i, core_rst_ni,
              state_q == S_WEIL_WAIT |-> !rd_data_valid_i)
 
+  // Check that a band the build lacks never reaches a unit
+  `AZ_ASSERT(start_band_in_build, core_clk_i, core_rst_ni,
+             chan_cmd_valid_o && chan_cmd_o.op == CHAN_OP_START |-> 32'(chan_cmd_o.band) < NUM_BANDS)
+
+  `AZ_ASSERT(acq_band_in_build, core_clk_i, core_rst_ni,
+             acq_job_valid_o |-> 32'(acq_job_o.band) < NUM_BANDS)
+
   `AZ_COVER(reject_waits, core_clk_i, core_rst_ni, ev_valid_o && !ev_ready_i)
 
   `AZ_COVER(stop_waits_for_slot, core_clk_i, core_rst_ni,
@@ -763,6 +770,13 @@ module az_dispatch
 
   `AZ_COVER(start_issued, core_clk_i, core_rst_ni,
             chan_cmd_valid_o && chan_cmd_ready_i && chan_cmd_o.op == CHAN_OP_START)
+
+  `AZ_COVER(start_on_band_two, core_clk_i, core_rst_ni,
+            chan_cmd_valid_o && chan_cmd_ready_i && chan_cmd_o.op == CHAN_OP_START
+            && chan_cmd_o.band == BAND_W'(2))
+
+  `AZ_COVER(acq_on_band_two, core_clk_i, core_rst_ni,
+            acq_job_valid_o && acq_job_ready_i && acq_job_o.band == BAND_W'(2))
 
   `AZ_COVER(load_backpressure, core_clk_i, core_rst_ni, load_valid_o && !load_ready_i)
 

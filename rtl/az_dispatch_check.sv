@@ -5,7 +5,7 @@
 module az_dispatch_check
   import az_pkg::*;
 #(
-    parameter int unsigned NUM_BANDS = 2,
+    parameter int unsigned NUM_BANDS = 3,
     parameter bit HAS_WEIL = 1'b0,
     parameter bit HAS_LOOP = 1'b0,
     parameter bit HAS_ACQ = 1'b0,
@@ -158,6 +158,13 @@ module az_dispatch_check
   assign build_slot_end = 32'(arg0[CODE_SLOT_W-1:0])
       + ((32'(build_prime) + SLOT_ROUND) >> SLOT_CHIPS_LOG2);
 
+  // Decode the split band fields
+  logic [BAND_W-1:0] start_band;
+  logic [BAND_W-1:0] acq_band;
+
+  assign start_band = {arg0[START_BAND_HIGH], arg0[START_BAND_LOW]};
+  assign acq_band   = {arg0[ACQ_BAND_HIGH], arg0[ACQ_BAND_LOW]};
+
   // Decode the acquisition and bit-sync fields
   logic [7:0] acq_noncoh;
   logic [8:0] acq_product;
@@ -210,7 +217,7 @@ module az_dispatch_check
       OP_CHAN_START: begin
         if (!channel_in_range) begin
           cause_o = REJ_BAD_CHANNEL;
-        end else if (32'(arg0[8]) >= NUM_BANDS || (arg0[13] && !HAS_LOOP)) begin
+        end else if (32'(start_band) >= NUM_BANDS || (arg0[13] && !HAS_LOOP)) begin
           cause_o = REJ_UNIT_ABSENT;
         end else if (arg2[31] || arg4[31:24] == '0) begin
           cause_o = REJ_BAD_ARGUMENT;
@@ -274,7 +281,7 @@ module az_dispatch_check
         end
       end
       OP_ACQ: begin
-        if (!HAS_ACQ || 32'(arg0[0]) >= NUM_BANDS) begin
+        if (!HAS_ACQ || 32'(acq_band) >= NUM_BANDS) begin
           cause_o = REJ_UNIT_ABSENT;
         end else if (acq_noncoh == '0 || 32'(acq_noncoh) > MAX_ACQ_PRODUCT
                      || 32'(acq_product) > MAX_ACQ_PRODUCT || acq_bins == '0

@@ -66,7 +66,7 @@ module az_dispatch_units
         OP_CHAN_START: begin
           chan_cmd_o.op <= CHAN_OP_START;
           chan_cmd_o.gen <= next_gen_i;
-          chan_cmd_o.band <= arg[0][8];
+          chan_cmd_o.band <= {arg[0][START_BAND_HIGH], arg[0][START_BAND_LOW]};
           chan_cmd_o.spacing <= arg[0][12:9];
           chan_cmd_o.loop_enable <= arg[0][13];
           chan_cmd_o.sec_index <= arg[0][26:16];
@@ -195,7 +195,7 @@ module az_dispatch_units
     end else if (form_i) begin
       acq_job_o.number <= entry_i.number;
       acq_job_o.job_id <= arg[0][23:16];
-      acq_job_o.band <= arg[0][0];
+      acq_job_o.band <= {arg[0][ACQ_BAND_HIGH], arg[0][ACQ_BAND_LOW]};
       acq_job_o.capture <= arg[0][1];
       acq_job_o.coh_m1 <= arg[0][7:4];
       acq_job_o.noncoh <= arg[0][15:8];

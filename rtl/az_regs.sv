@@ -5,7 +5,7 @@
 module az_regs
   import az_pkg::*;
 #(
-    parameter int unsigned NUM_BANDS = 2,
+    parameter int unsigned NUM_BANDS = 3,
     parameter bit HAS_WEIL = 1'b0,
     parameter bit HAS_LOOP = 1'b0
 ) (
@@ -90,7 +90,8 @@ module az_regs
   localparam int unsigned ENTRY_W = $bits(cmd_entry_t);
   localparam int unsigned LEVEL_W = $clog2(CMD_FIFO_DEPTH + 1);
   localparam int unsigned WORD_ADDR_W = AXIL_ADDR_W - 2;
-  localparam logic [WORD_W-1:0] FE_CTRL_MASK = 32'h0000_0F03;
+  localparam logic [WORD_W-1:0] FE_CTRL_MASK = 32'h0000_0F07;
+  localparam logic [WORD_W-1:0] FE_CTRL_ABSENT = (1 << NUM_BANDS_MAX) - (1 << NUM_BANDS);
   localparam logic [WORD_W-1:0] FE_CTRL_RESET = 32'h0000_0C00;
   localparam logic [WORD_W-1:0] RING_CTRL_MASK = 32'hFFF8_001F;
   localparam logic [WORD_W-1:0] COALESCE_RESET = 32'h0000_0001;
@@ -382,7 +383,7 @@ module az_regs
       end
     end else if (do_write) begin
       if (is_word(waddr, REG_FE_CTRL)) begin
-        fe_ctrl_q <= apply_strobes(fe_ctrl_q, w_data_q, w_strb_q) & FE_CTRL_MASK;
+        fe_ctrl_q <= apply_strobes(fe_ctrl_q, w_data_q, w_strb_q) & FE_CTRL_MASK & ~FE_CTRL_ABSENT;
       end
       if (is_word(waddr, REG_IRQ_ENABLE)) begin
         irq_enable_q <= IRQ_BITS'(apply_strobes(32'(irq_enable_q), w_data_q, w_strb_q));
@@ -621,7 +622,7 @@ module az_regs
 
   // Compose the front-end words
   function automatic logic [WORD_W-1:0] fe_word(
-      logic band, logic [1:0] register, logic [NUM_BANDS_MAX-1:0][31:0] mag,
+      logic [BAND_W-1:0] band, logic [1:0] register, logic [NUM_BANDS_MAX-1:0][31:0] mag,
       logic [NUM_BANDS_MAX-1:0][31:0] sat, logic [NUM_BANDS_MAX-1:0][15:0] dc);
     if (32'(band) >= NUM_BANDS) begin
       return '0;
@@ -657,7 +658,7 @@ module az_regs
         default: read_value = ring_status_i[read_ring].last_fail;
       endcase
     end else if ({raddr[WORD_ADDR_W-1:3], 5'd0} == REG_FE_BAND0) begin
-      read_value = fe_word(fe_band, raddr[1:0], agc_mag_i, agc_sat_i, dc_i);
+      read_value = fe_word(BAND_W'(fe_band), raddr[1:0], agc_mag_i, agc_sat_i, dc_i);
     end else if ({raddr[WORD_ADDR_W-1:2], 4'd0} == REG_RING_DROP0) begin
       read_value = ring_drop_count_q[raddr[1:0]];
     end else if ({raddr[WORD_ADDR_W-1:3], 5'd0} == REG_CMD_ARG0) begin
@@ -696,6 +697,9 @@ module az_regs
         REG_TIME_MARK_HI: read_value = mark_high_q;
         REG_TIME_MARK_PHASE: read_value = 32'(mark_phase_q);
         REG_CODE_REFILL_MAX: read_value = 32'(refill_max_i);
+        REG_FE_AGC_MAG_B2: read_value = fe_word(BAND_W'(2), 2'd0, agc_mag_i, agc_sat_i, dc_i);
+        REG_FE_AGC_SAT_B2: read_value = fe_word(BAND_W'(2), 2'd1, agc_mag_i, agc_sat_i, dc_i);
+        REG_FE_DC_B2: read_value = fe_word(BAND_W'(2), 2'd2, agc_mag_i, agc_sat_i, dc_i);
         default: read_value = '0;
       endcase
     end
@@ -739,10 +743,16 @@ module az_regs
   `AZ_ASSERT(dma_loss_kind, core_clk_i, core_rst_ni,
              dma_loss_valid_i |-> dma_loss_i.kind == LOSS_RING_COPY)
 
+  // Keep the DC-removal bits of bands that the build lacks at zero
+  `AZ_ASSERT(absent_band_bits_clear, core_clk_i, core_rst_ni, (fe_ctrl_q & FE_CTRL_ABSENT) == '0)
+
   `AZ_COVER(push_refused_seen, core_clk_i, core_rst_ni, push_refused)
 
   `AZ_COVER(clear_meets_increment, core_clk_i, core_rst_ni, read_gap && gap_i)
 
   `AZ_COVER(w1c_meets_set, core_clk_i, core_rst_ni, irq_clear[0] && ring_irq_i[0])
+
+  `AZ_COVER(band_two_read, core_clk_i, core_rst_ni,
+            do_read && {raddr[WORD_ADDR_W-1:2], 4'd0} == REG_FE_AGC_MAG_B2)
 
 endmodule

@@ -5,7 +5,7 @@
 module az_top
   import az_pkg::*;
 #(
-    parameter int unsigned NUM_BANDS = 2,
+    parameter int unsigned NUM_BANDS = 3,
     parameter bit          HAS_WEIL  = 1'b1,
     parameter bit          HAS_LOOP  = 1'b1
 ) (
@@ -776,5 +776,8 @@ module az_top
 
   `AZ_ASSERT(sample_band_in_range, core_clk_i, core_rst_n,
              chan_cmd_valid |-> (int'(chan_cmd.band) < int'(NUM_BANDS)))
+
+  `AZ_ASSERT(acq_band_in_range, core_clk_i, core_rst_n,
+             acq_job_valid |-> (int'(acq_job.band) < int'(NUM_BANDS)))
 
 endmodule

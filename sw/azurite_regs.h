@@ -33,15 +33,20 @@
 #define AZ_TIME_MARK_HI         0x074u
 #define AZ_TIME_MARK_PHASE      0x078u
 #define AZ_CODE_REFILL_MAX      0x07Cu
+/* Bands 0 and 1 only, because 0x0A0 holds the ring drop counts, which a read clears */
 #define AZ_FE_AGC_MAG(band)     (0x080u + 16u * (band))
 #define AZ_FE_AGC_SAT(band)     (0x084u + 16u * (band))
 #define AZ_FE_DC(band)          (0x088u + 16u * (band))
 #define AZ_RING_DROP_COUNT(ring) (0x0A0u + 4u * (ring))
+#define AZ_FE_AGC_MAG_B2        0x180u
+#define AZ_FE_AGC_SAT_B2        0x184u
+#define AZ_FE_DC_B2             0x188u
 
 #define AZ_BLOCK_ID             0x415A4731u
 #define AZ_CMD_ARGS             8u
 #define AZ_CMD_FIFO_DEPTH       32u
 #define AZ_NUM_CHANNELS         104u
+#define AZ_NUM_BANDS_MAX        3u
 #define AZ_ACQ_CHANNEL          104u
 
 /* CONFIG */
@@ -56,7 +61,7 @@
 #define AZ_CONFIG_CONTEXTS_SHIFT    20u
 #define AZ_CONFIG_CONTEXTS_MASK     0xFFu
 
-/* FE_CTRL */
+/* FE_CTRL; the bit of a band that the build lacks reads 0 */
 #define AZ_FE_CTRL_DC_REMOVAL(band) (1u << (band))
 #define AZ_FE_CTRL_AGC_LOG2_SHIFT   8u
 #define AZ_FE_CTRL_AGC_LOG2_MASK    0xFu
@@ -218,9 +223,11 @@
 #define AZ_MEMORY_ARG_SLOT          2u
 #define AZ_CODE_SLOT_MASK           0x7Fu
 
-/* CHAN_START */
+/* CHAN_START; the band's low bit is at 8 and its high bit at 14 */
 #define AZ_START_BAND_SHIFT         8u
 #define AZ_START_BAND_MASK          0x1u
+#define AZ_START_BAND_HIGH          (1u << 14)
+#define AZ_START_BAND_BITS(band)    ((((band) & 1u) << 8) | ((((band) >> 1) & 1u) << 14))
 #define AZ_START_SPACING_M1_SHIFT   9u
 #define AZ_START_SPACING_M1_MASK    0xFu
 #define AZ_START_LOOP_ENABLE        (1u << 13)
@@ -294,9 +301,11 @@
 #define AZ_LEGENDRE_PRIME_MASK      0x3FFFu
 #define AZ_LEGENDRE_MIN_PRIME       7u
 
-/* ACQ */
+/* ACQ; the band's low bit is at 0 and its high bit at 2 */
 #define AZ_ACQ_BAND                 (1u << 0)
 #define AZ_ACQ_CAPTURE              (1u << 1)
+#define AZ_ACQ_BAND_HIGH            (1u << 2)
+#define AZ_ACQ_BAND_BITS(band)      (((band) & 1u) | ((((band) >> 1) & 1u) << 2))
 #define AZ_ACQ_COH_SHIFT            4u
 #define AZ_ACQ_COH_MASK             0xFu
 #define AZ_ACQ_NONCOH_SHIFT         8u

@@ -28,6 +28,11 @@ RING_STRIDE = ring_reg(1, 0) - RING_BASE
 CHAN_STATUS = chan_status(0)
 CHAN_LOSS = chan_loss(0)
 
+# Band 2's registers, which have addresses of their own
+FE_AGC_MAG_B2 = 0x180
+FE_AGC_SAT_B2 = 0x184
+FE_DC_B2 = 0x188
+
 # Error bits of the loop and bit-sync inputs
 ERR_LOOP_INPUT_LOST = 13
 ERR_BSYNC_INPUT_LOST = 14
@@ -64,7 +69,7 @@ CODE_CFG = [("code_type", 2), ("boc", 2), ("sec_enable", 1), ("sec_slot", 2), ("
 CODENG_CMD = [("op", 2), ("channel", 7), ("gen", 4), ("cfg", CODE_CFG), ("first_chip", 17)]
 UPDATE_MASK = [("carrier_rate", 1), ("code_rate", 1), ("spacing", 1), ("dump_periods", 1),
                ("sec_index", 1), ("loop", 1)]
-CHAN_CMD = [("op", 2), ("channel", 7), ("gen", 4), ("tag", 8), ("mask", UPDATE_MASK), ("band", 1),
+CHAN_CMD = [("op", 2), ("channel", 7), ("gen", 4), ("tag", 8), ("mask", UPDATE_MASK), ("band", 2),
             ("loop_enable", 1), ("spacing", 4), ("dump_periods", 8), ("boc", 2), ("sec_enable", 1),
             ("sec_slot", 2), ("sec_length_m1", 11), ("sec_index", 11), ("length", 17),
             ("start_chip", 17), ("carrier_rate", 32), ("code_rate", 32), ("code_fraction", 32),
@@ -78,7 +83,7 @@ RING_STATUS = [("write_index", 32), ("fail_count", 32), ("last_fail", 32), ("ful
                ("dropped", 4)]
 CHAN_STATUS_T = [("active", 1), ("gen", 4), ("tag", 8)]
 LOSS = [("kind", 2), ("channel", 7), ("gen", 4)]
-ACQ_JOB = [("number", 16), ("job_id", 8), ("band", 1), ("capture", 1), ("coh_m1", 4),
+ACQ_JOB = [("number", 16), ("job_id", 8), ("band", 2), ("capture", 1), ("coh_m1", 4),
            ("noncoh", 8), ("first_bin_hz", 32), ("bin_step_hz", 16), ("bin_count", 7),
            ("chips_per_ms", 14), ("lo_rate", 32), ("start_count", 64), ("code", CODE_CFG)]
 WEIL_CMD = [("op", 1), ("slot", 7), ("prime", 14), ("chips", 20)]
@@ -178,7 +183,8 @@ class HostEnv:
     def drive_defaults(self):
         dut = self.dut
         for name in ["running_i", "gap_i", "discontinuity_i", "agc_mag0_i", "agc_mag1_i",
-                     "agc_sat0_i", "agc_sat1_i", "dc0_i", "dc1_i", "sample_count_i", "slot_phase_i",
+                     "agc_mag2_i", "agc_sat0_i", "agc_sat1_i", "agc_sat2_i", "dc0_i", "dc1_i",
+                     "dc2_i", "sample_count_i", "slot_phase_i",
                      "epoch_count_i", "time_mark_count_i", "time_mark_phase_i", "pps_irq_i",
                      "time_mark_irq_i", "ring_status_i", "ring_irq_i", "ring_error_i",
                      "events_lost_i", "chan_status_i", "phase_lock_i", "code_lock_i",

@@ -3,7 +3,7 @@
 module tb_host
   import az_pkg::*;
 #(
-    parameter int unsigned NUM_BANDS = 2,
+    parameter int unsigned NUM_BANDS = 3,
     parameter bit HAS_WEIL = 1'b1,
     parameter bit HAS_LOOP = 1'b1,
     parameter bit WEIL_BUILT = 1'b0,
@@ -41,10 +41,13 @@ module tb_host
     input  logic                     discontinuity_i,
     input  logic [             31:0] agc_mag0_i,
     input  logic [             31:0] agc_mag1_i,
+    input  logic [             31:0] agc_mag2_i,
     input  logic [             31:0] agc_sat0_i,
     input  logic [             31:0] agc_sat1_i,
+    input  logic [             31:0] agc_sat2_i,
     input  logic [             15:0] dc0_i,
     input  logic [             15:0] dc1_i,
+    input  logic [             15:0] dc2_i,
 
     input logic [     COUNT_W-1:0] sample_count_i,
     input logic [SLOT_PHASE_W-1:0] slot_phase_i,
@@ -153,9 +156,9 @@ module tb_host
   logic [NUM_BANDS_MAX-1:0][15:0] dc;
 
   // Gather the per-band testbench ports
-  assign agc_mag = {agc_mag1_i, agc_mag0_i};
-  assign agc_sat = {agc_sat1_i, agc_sat0_i};
-  assign dc = {dc1_i, dc0_i};
+  assign agc_mag = {agc_mag2_i, agc_mag1_i, agc_mag0_i};
+  assign agc_sat = {agc_sat2_i, agc_sat1_i, agc_sat0_i};
+  assign dc = {dc2_i, dc1_i, dc0_i};
 
   az_regs #(
       .NUM_BANDS(NUM_BANDS),

@@ -29,7 +29,8 @@ def loop_args(channel, enable=1, third=0, pilot=0, fll=1, window=20, coefficient
 
 def acq_args(band=0, capture=1, coh=1, noncoh=10, job_id=0x5A, first_bin=-10000, step=500,
              bins=41, chips_per_ms=1023, lo_rate=0x1234_5678, start=0):
-    arg0 = band | capture << 1 | (coh - 1) << 4 | noncoh << 8 | job_id << 16
+    arg0 = ((band & 1) | capture << 1 | (band >> 1) << 2 | (coh - 1) << 4 | noncoh << 8
+            | job_id << 16)
     return [arg0, first_bin & 0xFFFFFFFF, step | bins << 16, chips_per_ms, lo_rate,
             start & 0xFFFFFFFF, start >> 32]
 
@@ -472,8 +473,11 @@ async def test_acq(dut):
         await expect_reject(env, ACQ, acq_args(), UNIT_ABSENT)
         assert env.acq_jobs == []
         return
-    if env.num_bands == 1:
-        await expect_reject(env, ACQ, acq_args(band=1), UNIT_ABSENT)
+
+    # A band that the build lacks, band 3 always, is refused before the field checks
+    for band in range(env.num_bands, 4):
+        await expect_reject(env, ACQ, acq_args(band=band), UNIT_ABSENT)
+    await expect_reject(env, ACQ, acq_args(band=3, noncoh=0), UNIT_ABSENT)
 
     # Field checks come before the staged code, and the code before the queue
     await expect_reject(env, ACQ, acq_args(noncoh=0), BAD_ARGUMENT)
@@ -509,6 +513,13 @@ async def test_acq(dut):
                         bin_step_hz=250, bin_count=64, chips_per_ms=2046, lo_rate=0xDEAD_BEEF,
                         start_count=0x1_2345_6789, code=code)
         assert job == expected, (job, expected)
+
+    # Every band of the build queues its job, and a band-0 capture, which sets ARG0[1], stays on
+    # band 0 as two-band firmware encodes it
+    for band in range(env.num_bands):
+        await expect_accept(env, ACQ, acq_args(band=band, capture=1))
+        job = env.acq_jobs[-1]
+        assert job["band"] == band and job["capture"] == 1, job
 
     # A chip rate below 256 per millisecond is refused even where the code length divides it
     for length, chips, accepted in [(3, 255, False), (3, 258, True), (2, 254, False),

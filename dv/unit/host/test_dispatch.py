@@ -24,7 +24,8 @@ def chan_code_args(channel, code_type=0, boc=0, sec_enable=0, sec_slot=0, a_stag
 def chan_start_args(channel, band=0, spacing_m1=7, loop=0, sec_index=0, carrier_rate=0x01234567,
                     code_rate=0x19000000, fraction=0x80000000, start_chip=0, dump_periods=1,
                     start=0x1000, carrier_phase=0x40000000):
-    arg0 = channel | band << 8 | spacing_m1 << 9 | loop << 13 | sec_index << 16
+    arg0 = (channel | (band & 1) << 8 | spacing_m1 << 9 | loop << 13 | (band >> 1) << 14
+            | sec_index << 16)
     return [arg0, carrier_rate, code_rate, fraction, start_chip | dump_periods << 24,
             start & 0xFFFFFFFF, start >> 32, carrier_phase]
 
@@ -206,7 +207,8 @@ async def test_chan_start_stop(dut):
         start = env.chan_cmds[-1]
         arg0 = start_args[0]
         expected = dict(op=CHAN_OP_START, channel=channel, gen=generation[channel], tag=0,
-                        band=arg0 >> 8 & 1, loop_enable=0, spacing=arg0 >> 9 & 0xF,
+                        band=(arg0 >> 8 & 1) | (arg0 >> 14 & 1) << 1, loop_enable=0,
+                        spacing=arg0 >> 9 & 0xF,
                         dump_periods=start_args[4] >> 24, boc=code["boc"], sec_enable=0,
                         sec_slot=0, sec_index=arg0 >> 16 & 0x7FF, length=length,
                         start_chip=start_chip, carrier_rate=start_args[1],
@@ -257,11 +259,20 @@ async def test_chan_start_checks(dut):
     await expect_reject(env, CHAN_START, chan_start_args(9, code_rate=0x80000000), BAD_ARGUMENT)
     await expect_reject(env, CHAN_START, chan_start_args(9, start_chip=1023), BAD_ARGUMENT)
     await expect_reject(env, CHAN_START, chan_start_args(9, start_chip=0x1FFFF), BAD_ARGUMENT)
-    if env.num_bands == 1:
-        await expect_reject(env, CHAN_START, chan_start_args(9, band=1), UNIT_ABSENT)
-    else:
-        await expect_accept(env, CHAN_START, chan_start_args(9, band=1))
+    # A band that the build lacks, band 3 always, comes after the channel and before the fields
+    for band in range(env.num_bands, 4):
+        await expect_reject(env, CHAN_START, chan_start_args(9, band=band), UNIT_ABSENT, 9)
+    await expect_reject(env, CHAN_START, chan_start_args(104, band=3), BAD_CHANNEL, 104)
+    await expect_reject(env, CHAN_START, chan_start_args(9, band=3, dump_periods=0), UNIT_ABSENT)
+    for band in range(1, env.num_bands):
+        await expect_accept(env, CHAN_START, chan_start_args(9, band=band))
+        assert env.chan_cmds[-1]["band"] == band, env.chan_cmds[-1]
         await expect_accept(env, CHAN_STOP, [9])
+
+    # Two-band firmware's encoding: a band-0 start at 1/8 chip sets ARG0[9] and stays on band 0
+    await expect_accept(env, CHAN_START, chan_start_args(9, spacing_m1=1))
+    assert env.chan_cmds[-1]["band"] == 0 and env.chan_cmds[-1]["spacing"] == 1, env.chan_cmds[-1]
+    await expect_accept(env, CHAN_STOP, [9])
 
     # The staged code stays for the next start
     await expect_accept(env, CHAN_START, chan_start_args(9, start_chip=1022, code_rate=0x7FFFFFFF,

@@ -21,9 +21,14 @@ RESET_VALUES.update({RING_DROP_COUNT + 4 * r: 0 for r in range(4)})
 for _ring in range(4):
     for _offset in range(0, 0x20, 4):
         RESET_VALUES[RING_BASE + RING_STRIDE * _ring + _offset] = 1 if _offset == RING_COALESCE else 0
-UNLISTED = [0x01C, 0x08C, 0x09C, 0x0B0, 0x0FC, 0x180, 0x200, 0x3FC, 0x5A0, 0x5FC, 0x7A0,
+UNLISTED = [0x01C, 0x08C, 0x09C, 0x0B0, 0x0FC, 0x18C, 0x200, 0x3FC, 0x5A0, 0x5FC, 0x7A0,
             0x800, 0xFFC]
 RECORD_SIZE_LOG2 = [6, 5, 6, 4]
+
+
+def band_bits(num_bands):
+    """FE_CTRL's DC-removal bits of the bands that the build has; the others read 0."""
+    return (1 << num_bands) - 1
 
 
 def config_value(num_bands):
@@ -59,7 +64,7 @@ async def test_access_types(dut):
     await env.start()
 
     # Read and write registers keep their fields
-    expected = {FE_CTRL: 0x00000F03, IRQ_ENABLE: 0x7F}
+    expected = {FE_CTRL: 0x00000F00 | band_bits(env.num_bands), IRQ_ENABLE: 0x7F}
     for a in range(8):
         expected[CMD_ARG0 + 4 * a] = 0xFFFFFFFF
     for ring in range(4):
@@ -74,7 +79,7 @@ async def test_access_types(dut):
     for address, value in expected.items():
         got = await env.read(address)
         assert got == value, f"{address:#05x} reads {got:#x} after writing ones, expected {value:#x}"
-    assert int(dut.dc_enable_o.value) == 3
+    assert int(dut.dc_enable_o.value) == band_bits(env.num_bands)
     assert int(dut.agc_log2_o.value) == 0xF
 
     # Ring configuration reaches the port
@@ -142,9 +147,9 @@ async def test_write_strobes(dut):
             value = (value & ~mask) | (new & mask)
             got = await env.read(address)
             assert got == value, f"strobes {strobes:#x} at {address:#05x}: {got:#x} != {value:#x}"
-    await env.write(FE_CTRL, 0x00000F03)
+    await env.write(FE_CTRL, 0x00000F07)
     await env.write(FE_CTRL, 0x00000000, 0x2)
-    assert await env.read(FE_CTRL) == 0x00000003
+    assert await env.read(FE_CTRL) == band_bits(env.num_bands)
     dut._log.info("partial writes checked on two registers and FE_CTRL")
 
 
@@ -172,21 +177,26 @@ async def test_inputs_and_latches(dut):
     assert await env.read(SAMPLE_COUNT_LO) == 0
     assert await env.read(SAMPLE_COUNT_HI) == 0xFFFFFFFF
 
-    # Front-end statistics per band
+    # Front-end statistics per band, band 2 at its own addresses, zero for a band the build lacks
     dut.agc_mag0_i.value = 0x1111
     dut.agc_sat0_i.value = 0x22
     dut.dc0_i.value = 0xFE03
     dut.agc_mag1_i.value = 0x3333
     dut.agc_sat1_i.value = 0x44
     dut.dc1_i.value = 0x01FF
+    dut.agc_mag2_i.value = 0x5555
+    dut.agc_sat2_i.value = 0x66
+    dut.dc2_i.value = 0x80F7
     await ClockCycles(dut.core_clk_i, 2)
     assert await env.read(FE_AGC_MAG) == 0x1111
     assert await env.read(FE_AGC_SAT) == 0x22
     assert await env.read(FE_DC) == 0xFE03
-    band1 = [0x3333, 0x44, 0x01FF] if env.num_bands == 2 else [0, 0, 0]
+    band1 = [0x3333, 0x44, 0x01FF] if env.num_bands >= 2 else [0, 0, 0]
     assert await env.read(FE_AGC_MAG + 16) == band1[0]
     assert await env.read(FE_AGC_SAT + 16) == band1[1]
     assert await env.read(FE_DC + 16) == band1[2]
+    band2 = [0x5555, 0x66, 0x80F7] if env.num_bands >= 3 else [0, 0, 0]
+    assert [await env.read(a) for a in (FE_AGC_MAG_B2, FE_AGC_SAT_B2, FE_DC_B2)] == band2
 
     # Status bits
     dut.running_i.value = 1
@@ -730,6 +740,29 @@ async def test_ring_drop_count(dut):
     dut.ring_status_i.value = 0
     assert await env.read(RING_DROP_COUNT + 8) == 0xFFFF_FFFF, "drop count did not saturate"
     dut._log.info("drop count saturates at 0xFFFF_FFFF")
+
+
+@cocotb.test()
+async def test_band_two_reads_keep_drop_counts(dut):
+    """Band 2's registers have addresses of their own, so reading them leaves the ring drop
+    counts at 0x0A0, where band 2 would sit under the rule of bands 0 and 1, uncleared."""
+    env = HostEnv(dut)
+    await env.start()
+    dut.agc_mag2_i.value = 0x0001_2345
+    dut.agc_sat2_i.value = 0x0000_0678
+    dut.dc2_i.value = 0x7F81
+    drops = [5, 1, 3, 2]
+    await FallingEdge(dut.core_clk_i)
+    dut.ring_status_i.value = ring_status_word(drops)
+    await FallingEdge(dut.core_clk_i)
+    dut.ring_status_i.value = 0
+    await ClockCycles(dut.core_clk_i, 2)
+    band2 = [0x0001_2345, 0x0678, 0x7F81] if env.num_bands >= 3 else [0, 0, 0]
+    for _ in range(2):
+        assert [await env.read(a) for a in (FE_AGC_MAG_B2, FE_AGC_SAT_B2, FE_DC_B2)] == band2
+    counts = [await env.read(RING_DROP_COUNT + 4 * ring) for ring in range(4)]
+    assert counts == drops, f"drop counts {counts} after band 2's reads, expected {drops}"
+    dut._log.info("band 2 read as %s twice, drop counts intact: %s", band2, counts)
 
 
 @cocotb.test()
