@@ -11,9 +11,10 @@ CI_TIMES := build/ci_stage_times.txt
 TOP := az_top
 DESIGN := rtl/az_top.f
 MACROS := rtl/az_macros_sim.f
-BUILDS := full nb1 noweil noloop
+BUILDS := full nb1 nb2 noweil noloop
 PARAMS_full :=
 PARAMS_nb1 := NUM_BANDS=1
+PARAMS_nb2 := NUM_BANDS=2
 PARAMS_noweil := HAS_WEIL=0
 PARAMS_noloop := HAS_LOOP=0
 MACRO_MODELS = $(shell grep -v '^\s*\(#\|//\)' $(MACROS))

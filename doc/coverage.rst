@@ -35,7 +35,7 @@ Verilator.
      - every module from X
      - ``test_top_smoke``, ``test_top_host`` and ``test_top_reset`` as ``full:rand``, from random
        values (seed 1), on the model of ``full_verilator``, without coverage
-   * - ``nb1``, ``noweil``, ``noloop``, ``noweil_codes``, ``noloop_firmware``
+   * - ``nb1``, ``nb2``, ``noweil``, ``noloop``, ``noweil_codes``, ``noloop_firmware``
      - the whole row from X
      -
    * - ``full_verilator``
@@ -503,8 +503,8 @@ the testbenches:
   values, before that evaluation.
 
 Not run from a random start in ``make test``: ``test_top_refill`` of ``full`` and the rows of the
-reduced builds (``nb1``, ``noweil``, ``noloop``, ``noweil_codes`` and ``noloop_firmware``), and
-every row on a seed other than 1.
+reduced builds (``nb1``, ``nb2``, ``noweil``, ``noloop``, ``noweil_codes`` and
+``noloop_firmware``), and every row on a seed other than 1.
 
 Full top level
 ==============

@@ -22,17 +22,18 @@ Unit tests
      - Asynchronous FIFO with each side reset alone in mid-traffic, synchronous and RAM-backed FIFOs,
        skid buffer, RAM and register-file wrappers against a Python memory, macro selection
    * - ``fe_phase0``, ``fe_phase_mid``, ``fe_phase_end``, ``fe_jitter``
-     - Front end and time base: every sample reaches its slot in order, the sample-to-slot delay at
-       three clock phases and under 150 ps of front-end jitter, random invalid samples, DC removal
-       against the specified recurrence, sample counts and the PPS edge
+     - Front end and time base on three bands: every sample reaches its slot in order, the
+       sample-to-slot delay at three clock phases and under 150 ps of front-end jitter, random
+       invalid samples, DC removal of each band alone or with others against the specified
+       recurrence, sample counts and the PPS edge
    * - ``fe_phase0_verilator``, ``wrap_async_fifo_verilator``
      - The same front-end and asynchronous FIFO tests in Verilator, from its random initial state,
        which gives every synchronizer a random start value. The front-end row fails on the former
        reset wiring of the sample FIFO, which the simulator's random two-state start did not show.
        The FIFO row tests the FIFO alone, so it cannot see how the front end wires its resets
    * - ``fe_agc``
-     - AGC statistics: the magnitude sum and the saturated count of every complete window of valid
-       samples, with invalid samples left out
+     - AGC statistics of each of the three bands: the magnitude sum and the saturated count of
+       every complete window of valid samples, with invalid samples left out
    * - ``time_epoch``
      - The epoch schedule of the time base: epochs on E + kN, their numbers from 0 after each
        ``EPOCH``, their counts and events, and a stop with N = 0
@@ -53,7 +54,8 @@ Unit tests
      - Tap and initial-state bits above a register's stage count, which must not change a chip of
        Gold or single-register codes
    * - ``corr_2x2``, ``corr_full``, ``corr_fullscale``
-     - Correlator dumps and measurements bit-exact against the channel model: every spacing, BOC,
+     - Correlator dumps and measurements bit-exact against the channel model, with channels on
+       each of the three bands: every spacing, BOC,
        secondary codes, multi-period dumps, updates inside a dump, two updates that reach one
        boundary with their fields merged, an update written in the cycle of its boundary's apply,
        loop rate writes, secondary phase writes (also one of a stopped or restarted channel, and one
@@ -80,7 +82,11 @@ Unit tests
        ``RING_DROP_COUNT`` with drops on one ring at a time, every dispatcher check and rejection
        against stubbed units, the teardown of a stop of a channel without a staged code, and the
        first sample of ``EPOCH`` and ``PPS`` at every slot phase, before the first sample and
-       against running slots
+       against running slots. On band fields: ``FE_CTRL`` bits and band registers of bands that
+       the build lacks reading 0, band 2's registers at their own addresses with the ring drop
+       counts left intact by their reads, the split band of ``CHAN_START`` on every band, band 3
+       and each band the build lacks rejected with ``UNIT_ABSENT`` in the check order, and a band-0
+       start at 1/8 chip, which sets ARG0[9], kept on band 0
    * - ``host_verilator``
      - The drop counts with drops on one ring at a time, run in Verilator as well, because the long
        top-level tests run there and rely on its reading of the register block's assertions
@@ -153,13 +159,15 @@ Unit tests
        dump every cycle, and reset in traffic
    * - ``host_units``, ``host_units_nb1``
      - The dispatcher's loop, code RAM, acquisition and bit-sync commands against testbench models
-       of the units: checks in order, waits, slot in use, the remainder check of ACQ, commands right
+       of the units: checks in order, waits, slot in use, the remainder check of ACQ, its split band
+       on every band of the build with the capture flag beside it, band 3 and absent bands
+       rejected, commands right
        behind a stop or a start that the correlator shows late (a secondary search and a secondary
        load among them, with the rejection events compared with the block model's dispatcher), and
        a reset in mid-command
    * - ``fe_capture``
      - The snapshot capture bit-exact against the model from the next sample, a future start, a past
-       start, two requests back to back, a reset in mid-capture, front-end resets and sample
+       start, two requests back to back, a capture of band 2, a reset in mid-capture, front-end resets and sample
        discontinuities (FIFO empty and FIFO full) in mid-capture and while a request waits,
        discontinuities outside a capture, a front-end reset asserted at each cycle around a
        discontinuity in one capture, and a request taken in the last core cycle that sees a
@@ -178,8 +186,8 @@ Top-level tests
 
 The top-level modules run on ``az_tb`` in the rows of ``dv/tests.txt``. Row ``full`` runs the smoke,
 host, reset, refill and random modules in the simulator, and row ``full_verilator`` runs the other
-long modules in Verilator. Rows ``nb1``, ``noweil`` and ``noloop`` run the smoke test on the reduced
-builds, ``noweil_codes`` runs ``test_top_codes`` without az_weil, and ``noloop_firmware`` runs
+long modules in Verilator. Rows ``nb1``, ``nb2``, ``noweil`` and ``noloop`` run the smoke test on the
+reduced builds, ``noweil_codes`` runs ``test_top_codes`` without az_weil, and ``noloop_firmware`` runs
 ``test_top_firmware`` without az_loop.
 
 The full top level simulates slowly, so the top-level tests spend no core cycles that their checks
@@ -549,8 +557,8 @@ Cover points
 ============
 
 The RTL carries ``AZ_COVER`` properties for the cases that the tests must reach. ``make coverage``
-reports the hits of every cover point in the RTL and fails when one is never hit. These seven belong
-to this plan:
+reports the hits of every cover point in the RTL and fails when one is never hit. These twelve
+belong to this plan:
 
 .. list-table::
    :header-rows: 1
@@ -572,3 +580,13 @@ to this plan:
      - ``epoch_marked`` in ``az_time.sv``
    * - A PPS edge
      - ``pps_edge`` in ``az_time.sv``
+   * - A slot of a context on band 2
+     - ``band_two_selected`` in ``az_corr_slice.sv``
+   * - A snapshot capture of band 2
+     - ``capture_of_band_two`` in ``az_fe.sv``
+   * - A ``CHAN_START`` on band 2 reaching the correlator
+     - ``start_on_band_two`` in ``az_dispatch.sv``
+   * - An acquisition job on band 2
+     - ``acq_on_band_two`` in ``az_dispatch.sv``
+   * - A read of band 2's registers
+     - ``band_two_read`` in ``az_regs.sv``
