@@ -204,6 +204,27 @@ def test_band_two_channel_and_registers():
     print(f"band 2: AGC 0x{block.register(0x180):x}, DC 0x{block.register(0x188):04x}")
 
 
+def test_agc_windows_of_valid_samples():
+    block, bands = band_block(3)
+    block.set_fe_ctrl(0x0800)
+    valid = np.ones(len(bands[0][0]), dtype=bool)
+    valid[100::7] = False
+    block.run(*bands[0], *bands[1], valid, *bands[2])
+    for band, address in ((0, 0x080), (2, 0x180)):
+        i, q = (x[valid] for x in bands[band])
+        windows = len(i) // 256
+        last = slice((windows - 1) * 256, windows * 256)
+        assert block.register(address) == int(np.abs(i[last]).sum() + np.abs(q[last]).sum())
+
+    # Hold the DC accumulator over invalid samples
+    block.set_fe_ctrl(0x0804)
+    block.run(*bands[0], *bands[1], valid, *bands[2])
+    i2, q2 = (x[valid] for x in bands[2])
+    dc_i, dc_q = (frontend.dc_remove(x)[1] >> frontend.DC_SHIFT for x in (i2, q2))
+    assert block.register(0x188) == (dc_i & 0xFF) | (dc_q & 0xFF) << 8
+    print("AGC windows and DC removal take valid samples only")
+
+
 def test_bands_that_the_build_lacks():
     for num_bands in (1, 2, 3):
         block, bands = band_block(num_bands)

@@ -251,8 +251,14 @@ class Block:
             i = np.where(valid, np.zeros(n) if i is None else i, 0).astype(np.int64)
             q = np.where(valid, np.zeros(n) if q is None else q, 0).astype(np.int64)
             enable = bool(self.fe_ctrl >> b & 1)
-            samples.append(self.dc[b].run(i, q, enable))
-            self.agc[b].run(*samples[-1])
+
+            # Leave invalid samples at zero and out of the DC accumulator and the AGC windows
+            kept = self.dc[b].run(i[valid], q[valid], enable)
+            y = [np.zeros(n, dtype=np.int64) for _ in range(2)]
+            for part, values in zip(y, kept):
+                part[valid] = values
+            samples.append(tuple(y))
+            self.agc[b].run(*kept)
         self.gap_count += int((~valid).sum())
         if (~valid).any():
             self.err_status |= 1 << ERR_SAMPLE_GAP
