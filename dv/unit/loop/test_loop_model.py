@@ -302,6 +302,41 @@ def jitter(track, skip):
     return float(np.std(errors)), float(np.mean(errors))
 
 
+# LG of the C/N0 window, its table built from its definition
+LOG_STEPS = np.round(1024 * np.log2(1 + np.arange(64) / 64)).astype(np.int64)
+
+
+def log_code(x):
+    mantissa, exponent = np.frexp(np.maximum(x, 1))
+    steps = LOG_STEPS[(mantissa * 128).astype(np.int64) - 64]
+    return np.where(x >= 1, 1024 * (exponent - 1) + steps, 0)
+
+
+def data_window_estimates(prompts):
+    """C/N0 in dB-Hz of each row of 1 ms data-channel prompts, by the window's formula."""
+    i, q = prompts.real, prompts.imag
+
+    # Scale by the window's own largest prompt, which moves only the rounding
+    bits = np.ceil(np.log2(np.maximum(np.abs(i), np.abs(q)).max(axis=1) + 1))
+    scale = 2.0 ** np.maximum(0, bits - 12)[:, None]
+    i, q = np.floor(i / scale), np.floor(q / scale)
+    power = np.abs(i).sum(axis=1) ** 2 + np.where(i < 0, -q, q).sum(axis=1) ** 2
+    wide = (i * i + q * q).sum(axis=1)
+    num, den = power - wide, prompts.shape[1] * wide - power
+    lg = log_code(num) - log_code(den) - log_code(SAMPLES_PER_MS)
+    estimate = 10 * math.log10(2) / 1024 * lg + 10 * math.log10(FS)
+    return np.where(num <= 0, 0.0, np.where(den <= 0, 65535 / 256, estimate))
+
+
+def expected_estimate(amplitude, phase, shape, draws, rng):
+    """Mean estimate over windows of prompts with the given phase error (cycles) and code shape
+    per dump, one window a row, and fresh noise. The data bits drop out of the sign-corrected
+    sums."""
+    signal = np.tile(amplitude * shape * np.exp(2j * np.pi * phase), (draws, 1))
+    noisy = signal + rng.normal(0, SIGMA, signal.shape) + 1j * rng.normal(0, SIGMA, signal.shape)
+    return float(data_window_estimates(np.round(noisy.real) + 1j * np.round(noisy.imag)).mean())
+
+
 @cocotb.test()
 async def pll_jitter_and_bit_exact(dut):
     """PLL jitter at 35 dB-Hz, 15 Hz, 1 ms dumps within 20% of the thermal-noise formula."""
@@ -413,6 +448,53 @@ async def cn0_and_lock_events(dut):
     assert history[799] == (True, True), f"not locked before the outage: {history[799]}"
     assert (False, False) in history[800:1100], "locks not lost in the outage"
     assert all(h == (True, True) for h in history[1300:]), "locks not regained"
+
+
+@cocotb.test()
+async def cn0_bias_of_data_channels(dut):
+    """C/N0 estimates of data channels at 27, 35 and 45 dB-Hz against the window's formula."""
+    bench = Bench(dut, 41)
+    await bench.start()
+    levels = (27.0, 35.0, 45.0)
+    tracks = [await bench.add(5 + 8 * index, 7,
+                              Scenario(f"data {level:.0f} dB-Hz seed {80 + index}",
+                                       cn0_dbhz=level, seed=80 + index))
+              for index, level in enumerate(level for level in levels for _ in range(4))]
+    await bench.run(2400, gap=8, progress=600)
+    for track in tracks:
+        bench.check_exact(track)
+
+    # Compare settled windows with the formula on each dump's own signal and fresh noise, and
+    # with ideal tracking
+    settle = 400
+    rng = np.random.default_rng(41)
+    for level in levels:
+        group = [t for t in tracks if t.scenario.cn0_dbhz == level]
+        window = group[0].scenario.cn0_window
+        measured = np.concatenate([np.array(t.cn0_history[settle + window - 1::window]) / 256
+                                   for t in group])
+        phase = np.concatenate([np.reshape(t.phase_errors[settle:], (-1, window)) for t in group])
+        shape = np.concatenate([1 - np.abs(np.reshape(t.code_errors[settle:], (-1, window)))
+                                for t in group])
+        amplitude = group[0].amplitude
+        expected = expected_estimate(amplitude, phase, shape, 100, rng) - level
+        ideal = expected_estimate(amplitude, np.zeros((4000, window)), 1.0, 1, rng) - level
+        bias = measured.mean() - level
+        error = measured.std() / math.sqrt(len(measured))
+        dut._log.info("data channel at %.0f dB-Hz: bias %+.2f dB, std %.2f dB over %d windows; "
+                      "formula %+.2f dB on the tracked signal, %+.2f dB with ideal tracking",
+                      level, bias, measured.std(), len(measured), expected, ideal)
+
+        # Allow four standard errors and 0.15 dB for the loop's reaction to the noise in its window
+        tolerance = 4 * error + 0.15
+        assert abs(bias - expected) < tolerance, \
+            f"{level:.0f} dB-Hz: bias {bias:+.2f} dB, formula {expected:+.2f} dB"
+
+        # Tracking costs under 0.1 dB at the highest level, so ideal tracking bounds it too
+        if level == levels[-1]:
+            assert abs(bias - ideal) < tolerance, \
+                f"{level:.0f} dB-Hz: bias {bias:+.2f} dB, ideal tracking {ideal:+.2f} dB"
+    assert not bench.stray_writes and bench.lost == 0
 
 
 @cocotb.test()
