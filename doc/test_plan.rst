@@ -140,7 +140,9 @@ Unit tests
      - The engine closed against the model's correlators and bit-exact against the model's loop: PLL
        jitter at 35 dB-Hz, 15 Hz and 1 ms dumps against the thermal-noise formula, FLL pull-in, a
        third-order loop on a Doppler ramp, the DLL on a code-rate offset, C/N0 and lock events,
-       tags, generations, stops, bursts and reset
+       the C/N0 bias of data channels at 27, 35 and 45 dB-Hz against the window's formula applied
+       to the tracked signal with fresh noise (cn0_bias_of_data_channels), tags, generations, stops,
+       bursts and reset
    * - ``bsync_directed``, ``bsync_model``
      - The worked sequence, constant streams undecided, the trellis against exhaustive search for up
        to 10 bits, seeded 27 dB-Hz trials bit-exact against the model (all 500 under ``make
