@@ -482,6 +482,13 @@ answered OKAY, or SLVERR if the FIFO is full. A refused push changes nothing exc
 push several commands that share arguments. Each accepted push gets a 16-bit command number, counted
 from 0 after reset, that events use to name it.
 
+Argument bits that no field of the command names are reserved, and so is every argument word that
+the command does not read. You must write reserved bits as 0, so clear what an earlier command left
+in them. This release ignores them, and a command with reserved bits set is accepted or rejected,
+and takes effect, as it would with them clear. A later release can give them a meaning. A third
+band input, for example, would need a second band bit, which would take ``CHAN_START`` ARG0 [14]
+and ``ACQ`` ARG0 [2].
+
 The dispatcher executes commands strictly in FIFO order. A command either takes effect or is
 rejected. A rejected command raises a ``CMD_REJECTED`` event that names its number, opcode and cause,
 and the dispatcher waits until that event has entered the events queue before it takes the next
