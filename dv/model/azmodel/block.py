@@ -91,10 +91,13 @@ class SecondaryJob(DumpFollower):
 
 
 class Block:
-    def __init__(self, num_bands=2, has_weil=True, has_loop=True, memory=None):
+    def __init__(self, num_bands=2, has_weil=True, has_loop=True, memory=None, has_acq=True,
+                 has_bsync=True):
         self.num_bands = num_bands
         self.has_weil = has_weil
         self.has_loop = has_loop
+        self.has_acq = has_acq
+        self.has_bsync = has_bsync
         self.memory = memory
         self.channels = [Channel(c) for c in range(NUM_CHANNELS)]
         self.gen = [0] * NUM_CHANNELS
@@ -589,7 +592,7 @@ class Block:
 
     def _acq(self, t, number, f):
         coh = f["coh"]
-        _check(f["band"] < self.num_bands, REJ_UNIT_ABSENT)
+        _check(self.has_acq and f["band"] < self.num_bands, REJ_UNIT_ABSENT)
         _check(1 <= f["noncoh"] <= 16 and coh * f["noncoh"] <= 16, REJ_BAD_ARGUMENT)
         _check(1 <= f["bins"] <= 64, REJ_BAD_ARGUMENT)
         _check(f["chips_per_ms"] >= ACQ_MIN_CHIPS_PER_MS, REJ_BAD_ARGUMENT)
@@ -602,6 +605,7 @@ class Block:
     def _bitsync(self, t, number, f):
         ch = f["ch"]
         self._channel(ch)
+        _check(self.has_bsync, REJ_UNIT_ABSENT)
         ppb = f["periods_per_bit"]
         _check(2 <= ppb <= 20 and (f["tint_ms"] == 1 or ppb >= 3), REJ_BAD_ARGUMENT)
         _check(1 <= f["min_sums"] <= 480 and f["max_sums"] >= f["min_sums"], REJ_BAD_ARGUMENT)
@@ -615,6 +619,7 @@ class Block:
     def _secondary_search(self, t, number, f):
         ch = f["ch"]
         self._channel(ch)
+        _check(self.has_bsync, REJ_UNIT_ABSENT)
         _check(1 <= f["periods"], REJ_BAD_ARGUMENT)
         channel = self.channels[ch]
         _check(channel.active, REJ_CHANNEL_IDLE)

@@ -251,6 +251,38 @@ def fields(cmd):
     return {}
 
 
+# Bits that no field names are reserved. Find the named ones by flipping every bit through the
+# decoder, from words of all ones. The bits that choose the layout (the code type of CHAN_CODE)
+# keep the command's own values, so the masks are those of the command's own layout.
+
+def _flipped(cmd, args, word, bit):
+    changed = list(args)
+    changed[word] ^= 1 << bit
+    return Command(cmd.opcode, changed)
+
+
+def named_bits(cmd):
+    """Mask of the named bits of each argument word."""
+    every_bit = [(word, bit) for word in range(8) for bit in range(32)]
+    own = fields(cmd)
+    base = [M32] * 8
+    for word, bit in every_bit:
+        if fields(_flipped(cmd, cmd.args, word, bit)).keys() != own.keys():
+            base[word] = base[word] & ~(1 << bit) | cmd.args[word] & (1 << bit)
+    reference = fields(Command(cmd.opcode, base))
+    masks = [0] * 8
+    for word, bit in every_bit:
+        if fields(_flipped(cmd, base, word, bit)) != reference:
+            masks[word] |= 1 << bit
+    return masks
+
+
+def with_reserved_bits(cmd):
+    """The command with every reserved bit set, in unused argument words too."""
+    args = [(value | ~mask) & M32 for value, mask in zip(cmd.args, named_bits(cmd))]
+    return Command(cmd.opcode, args)
+
+
 def code_from_fields(f):
     if f["code_type"] == codes.CODE_LFSR:
         return codes.CodeDef(codes.CODE_LFSR, f["length"], a_stages=f["a_stages"],
