@@ -381,7 +381,8 @@ class DispatchMirror:
     def __init__(self, env):
         self.env = env
         self.args = [0] * 8
-        self.block = Block(num_bands=env.num_bands, has_weil=env.has_weil, memory=self.read)
+        self.block = Block(num_bands=env.num_bands, has_weil=env.has_weil, has_loop=env.has_loop,
+                           has_acq=env.has_acq, has_bsync=env.has_bsync, memory=self.read)
         self.seen = 0
 
     def read(self, address, length):
