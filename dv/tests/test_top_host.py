@@ -594,3 +594,65 @@ class StopThenStart(HostTest):
             assert status & 1, f"channel {channel} not active after its restart"
         self.progress("%d channels restarted right behind their stops", len(channels))
 
+
+@pyuvm.test(timeout_time=3000, timeout_unit="us")
+class ReservedArgumentBits(HostTest):
+    """A channel started and an acquisition queued with every reserved argument bit set track and
+    report as the model does with those bits clear."""
+
+    async def push_reserved(self, command):
+        reserved = commands.with_reserved_bits(command)
+        self.progress("%s with reserved bits: %s", command.name,
+                      " ".join(f"{word:08x}" for word in reserved.args))
+        status = await self.command(reserved)
+        return status >> 16
+
+    async def body(self):
+        await self.bring_up()
+        band = self.num_bands - 1
+        channel = 40
+
+        # Start a channel on the last band, mirrored in the scoreboard from the encoded fields
+        start = await self.sample_count() + START_LEAD
+        settings = dict(band=band, carrier_rate=0x0123_4567, code_rate=FAST_RATE,
+                        fraction=0x1234_5678, chip=7, carrier_phase=0x4000_0000, spacing=5,
+                        dump_periods=2)
+        first = await self.push_reserved(commands.chan_code(channel, SHORT_CODE))
+        await self.push_reserved(commands.chan_start(channel, start_count=start, **settings))
+        self.scoreboard.start(channel, SHORT_CODE, start, **settings)
+
+        # Queue a job on the held snapshot, which finds none and is rejected at start
+        job = dict(band=band, coh=2, noncoh=3, first_bin_hz=-1500, step_hz=250, bins=7,
+                   chips_per_ms=1023, job_id=0x3C)
+        await self.push_reserved(commands.chan_code(regs.ACQ_CHANNEL, SHORT_CODE))
+        await self.push_reserved(commands.acq(capture=False, **job))
+        await self.axil.wait_dispatcher_idle()
+        await self.events.drain()
+        refused = [r.fields() for r in self.events.records
+                   if rejected(r) and r.fields()["number"] >= first]
+        assert not refused, f"commands with reserved bits rejected: {refused}"
+
+        # Compare the acquisition record and its event with the model
+        ring = self.rings[regs.RING_ACQ]
+        for _ in range(100):
+            await ring.poll_once()
+            if ring.records:
+                break
+            await ClockCycles(self.dut.core_clk, 256)
+        await self.events.drain()
+        want = acq.AcqEngine().run(job["job_id"], band, job["coh"], job["noncoh"],
+                                   job["first_bin_hz"], job["step_hz"], job["bins"],
+                                   codes.code_chips(SHORT_CODE), job["chips_per_ms"])
+        got = [r.encode() for r in ring.records]
+        assert got == [want.encode()], \
+            f"acquisition records {[(r.job_id, r.status, r.bins) for r in ring.records]}, " \
+            f"model job {want.job_id} status {want.status} bins {want.bins}"
+        done = [r.word1 for r in self.events.records if r.event_type == records.EV_ACQ_DONE]
+        assert done == [want.done_event().word1], f"ACQ_DONE word 1 {[hex(w) for w in done]}"
+        self.progress("acquisition record of job 0x%x as the model", job["job_id"])
+
+        # Compare the channel's dumps with the model
+        dump_samples = -(-settings["dump_periods"] * SHORT_CODE.length * 2**32 // FAST_RATE)
+        await self.wait_count(start + 5 * dump_samples)
+        compared = await self.check_dumps()
+        assert compared >= 4, f"only {compared} dumps of channel {channel} compared"
