@@ -78,9 +78,13 @@ Unit tests
        cycles, a slice's measurement-loss overflow, W1C against a new set,
        interrupts, the command FIFO, write address and data offered independently, each ring's
        ``RING_DROP_COUNT`` with drops on one ring at a time, every dispatcher check and rejection
-       against stubbed units, the teardown of a stop of a channel without a staged code, and the
+       against stubbed units, the teardown of a stop of a channel without a staged code, the
        first sample of ``EPOCH`` and ``PPS`` at every slot phase, before the first sample and
-       against running slots
+       against running slots, and reserved argument bits (``test_reserved_*``, one test an opcode).
+       Each case of an opcode, accepted or rejected, is pushed twice from a fresh reset, once as
+       the model's encoder writes it and once with every bit that no field names set, unused
+       words included. Both runs must raise the block model's events and give the same events,
+       register reads and unit commands
    * - ``host_verilator``
      - The drop counts with drops on one ring at a time, run in Verilator as well, because the long
        top-level tests run there and rely on its reading of the register block's assertions
@@ -95,11 +99,12 @@ Unit tests
        write-ready, reset in mid-burst, disabled rings, and a read index written at each cycle
        around the publication that fills a ring
    * - ``model``
-     - The model against galois, Golomb's properties, Gold correlation, Legendre symbols, Weil
-       windows at the insertion and the Legendre wrap, the bit-sync worked sequence, the all-ones
-       stream, trellis against exhaustive search for up to 10 bits, loss events once per setting
-       of their error bit, the 27 dB-Hz bit-sync target, the thermal-noise PLL jitter, and
-       acquisition detection against the noncentral chi-square law
+     - The named bits of every opcode's argument words against the field tables of the interface
+       specification, and the model against galois, Golomb's properties, Gold correlation, Legendre
+       symbols, Weil windows at the insertion and the Legendre wrap, the bit-sync worked sequence,
+       the all-ones stream, trellis against exhaustive search for up to 10 bits, loss events once
+       per setting of their error bit, the 27 dB-Hz bit-sync target, the thermal-noise PLL jitter,
+       and acquisition detection against the noncentral chi-square law
    * - ``acqfft_forward``, ``acqfft_inverse``
      - The transform in both directions against NumPy's FFT and bit-exact against a model of the
        transform arithmetic: random, tone, impulse, constant full-scale and small inputs with their
@@ -155,8 +160,9 @@ Unit tests
      - The dispatcher's loop, code RAM, acquisition and bit-sync commands against testbench models
        of the units: checks in order, waits, slot in use, the remainder check of ACQ, commands right
        behind a stop or a start that the correlator shows late (a secondary search and a secondary
-       load among them, with the rejection events compared with the block model's dispatcher), and
-       a reset in mid-command
+       load among them, with the rejection events compared with the block model's dispatcher),
+       a reset in mid-command, and the reserved argument bits of ``test_reserved_*`` with every
+       unit built
    * - ``fe_capture``
      - The snapshot capture bit-exact against the model from the next sample, a future start, a past
        start, two requests back to back, a reset in mid-capture, front-end resets and sample
@@ -206,7 +212,9 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        and recovery with one ``RING_FULL`` and one ``DUMP_COPY_LOST`` event, SLVERR and DECERR in
        mid-record on the dump and events rings, the events ring full during a fault (the
        ``RING_ERROR`` event counted as lost), write-index publication under random backpressure,
-       coalescing by count and by timeout, and a start right behind the stop of its channel
+       coalescing by count and by timeout, a start right behind the stop of its channel, and a
+       channel and an acquisition job pushed with every reserved argument bit set
+       (``ReservedArgumentBits``), whose dumps and record must equal the model's
    * - ``test_top_random``
      - ``RandomHostTraffic`` runs three phases of constrained-random host traffic on the runner's
        seed, with a core reset and a front-end reset between them in random order. Each phase draws
