@@ -13,8 +13,9 @@ the bit synchronizer before layout, and each held against the RTL as it then sto
 comes from a reading of the correlator's RTL against the event record, and it held. Rows CR-19 to
 CR-21 come from a cross-unit review of the reset edges. CR-19 and CR-20 held against the RTL as it
 then stood, and CR-21 was a gap in the specification. Rows CR-22 and CR-23 come from a cross-unit
-review of late starts, and both held against the RTL as it then stood. Rows KI-1 to KI-5 come from
-the known issues of the finished block, and each held against the RTL as it then stood. KI-5 is
+review of late starts, and both held against the RTL as it then stood. Rows KI-1 to KI-6 come from
+the known issues of the finished block, and each held against the RTL as it then stood, except
+KI-6, which holds at the front end's capture port but cannot be reached in the block. KI-5 is
 specified behaviour, which the specification now states in full. Rows TR-1 to TR-12 and HR-1 to
 HR-3 come
 from a review of the block before tape-out. Each of them held against the RTL as it then stood,
@@ -504,6 +505,19 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        model follows it.
      - ``host`` test_dispatch::test_schedule_first_sample_rule, test_schedule_before_first_sample;
        ``model`` test_model_block::test_time_base_before_first_sample
+   * - KI-6
+     - A capture request is taken while the front-end reset is seen, in the four core cycles after
+       the previous capture's last input sample. The request ends at once, and its abort also drops
+       the last snapshot sample of the capture ahead, which is still in the front end's pipeline.
+     - low
+     - None in the RTL. The acquisition engine requests a capture only after the previous one has
+       ended, and it searches a completed snapshot before the next job, so the next request comes
+       at least 8,192 cycles after the last input sample. The specification (Snapshot capture)
+       states the rule, and an assertion on each side of the capture port checks it.
+     - ``reset_request_after_capture_drained`` in every row that contains az_fe, and
+       ``request_after_capture_end`` in every row that contains az_acq (each seen to fire on a
+       planted violation in a copy); ``fe_capture`` test_capture_past_start_back_to_back (a request
+       taken in the cycle after the last input sample, with no reset)
    * - TR-1
      - An ``EPOCH`` whose first sample ``E`` is the next one reaches the time base on the last cycle
        of a slot. The epoch match was registered a cycle ahead from the old schedule, so ``E`` was

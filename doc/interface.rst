@@ -1304,6 +1304,13 @@ discontinuity that is raised when the front end leaves reset (word 1 bit 0) ends
 capture that was requested while the reset was seen has already ended with status 2, and no sample
 reaches a capture before that event.
 
+Captures never overlap. The engine requests a capture only after the previous one has delivered its
+last snapshot sample or has ended, and it searches a completed snapshot before the next job starts,
+so a request follows the last input sample of a completed capture by at least 8,192 core cycles.
+The front end relies on this rule. In the four core cycles after the one that takes the last input
+sample, the last snapshot sample is still in the front end's pipeline, and a request taken in one of
+those cycles while the front-end reset is seen ends at once and drops that sample.
+
 Search
 ======
 

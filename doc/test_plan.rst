@@ -173,6 +173,14 @@ wrote it back. ``one_step_per_slot`` fired, and ``state_written_before_read`` di
 released the slot two cycles after its sum entered, so that the next sum read the written state but
 entered before the previous result was out.
 
+The capture port's two assertions were each seen to fire on a planted violation in a copy, run by
+hand. ``reset_request_after_capture_drained`` fired in a copy of row ``fe_capture`` whose bench took
+a request with the front-end reset asserted one to four cycles after the cycle that took a capture's
+last input sample, and each time the capture lost its last snapshot sample. At five and six cycles
+it did not fire and the capture was whole. ``request_after_capture_end`` fired in ``acq_directed``
+test front_end_reset_in_capture, run on a copy of az_acq that kept its capture request up while its
+capture ran.
+
 Top-level tests
 ===============
 

@@ -586,6 +586,10 @@ module az_acq_feed
 
   `AZ_ASSERT(abort_while_capturing, core_clk_i, core_rst_ni, capture_abort_i |-> capturing_q)
 
+  // The front end takes a request right behind a capture, but one taken while its reset is seen
+  // would drop the last snapshot samples, so the engine requests only once a capture has ended
+  `AZ_ASSERT(request_after_capture_end, core_clk_i, core_rst_ni, capture_start_i |-> !capturing_q)
+
   `AZ_ASSERT(quiet_after_abort, core_clk_i, core_rst_ni,
              capture_abort_q |-> !snap_valid_i && !capture_start_i)
 

@@ -706,6 +706,12 @@ module az_fe
   `AZ_ASSERT(capture_request_held, core_clk_i, core_rst_ni,
              capture_valid_i && !capture_ready_o |=> capture_valid_i && $stable(capture_i))
 
+  // A request taken while the reset is seen aborts and drops the samples still in the pipeline,
+  // so it must not come before the last snapshot sample of the capture ahead of it has left
+  `AZ_ASSERT(
+      reset_request_after_capture_drained, core_clk_i, core_rst_ni,
+      capture_taken && fe_in_reset_o |-> !(s3_valid_q || s4_valid_q || s5_valid_q || sum_valid_q))
+
   `AZ_ASSERT(capture_length_in_range, core_clk_i, core_rst_ni,
              capture_valid_i |-> capture_i.ms != '0 && 32'(capture_i.ms) <= ACQ_MAX_MS)
 
