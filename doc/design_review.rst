@@ -13,7 +13,7 @@ the bit synchronizer before layout, and each held against the RTL as it then sto
 comes from a reading of the correlator's RTL against the event record, and it held. Rows CR-19 to
 CR-21 come from a cross-unit review of the reset edges. CR-19 and CR-20 held against the RTL as it
 then stood, and CR-21 was a gap in the specification. Rows CR-22 and CR-23 come from a cross-unit
-review of late starts, and both held against the RTL as it then stood. Rows KI-1 to KI-6 come from
+review of late starts, and both held against the RTL as it then stood. Rows KI-1 to KI-7 come from
 the known issues of the finished block, and each held against the RTL as it then stood, except
 KI-6, which holds at the front end's capture port but cannot be reached in the block. KI-5 is
 specified behaviour, which the specification now states in full. Rows TR-1 to TR-12 and HR-1 to
@@ -518,6 +518,19 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        ``request_after_capture_end`` in every row that contains az_acq (each seen to fire on a
        planted violation in a copy); ``fe_capture`` test_capture_past_start_back_to_back (a request
        taken in the cycle after the last input sample, with no reset)
+   * - KI-7
+     - A core reset alone while the sample FIFO is full and refuses pushes. The front end took the
+       mark of a refused push from the FIFO's full flag, which is also high while the write side is
+       held in reset and in its first cycle after, so after every reset of either domain the first
+       sample pushed carried the mark. Only the alignment, which does not read the mark of the
+       sample that starts a run, kept it from raising a discontinuity.
+     - low
+     - The front end marks a push only when the FIFO's write level is full, which it never is in
+       reset, so either reset clears a mark that no sample has taken. The core reset reaches it
+       through the FIFO's own reset synchronizer. An assertion checks that the first run after a
+       core reset starts on an unmarked sample.
+     - ``fe_full`` test_core_reset_after_refused_pushes and test_marked_sample_discarded (both
+       fail on the former RTL, as does ``first_run_starts_unmarked``)
    * - TR-1
      - An ``EPOCH`` whose first sample ``E`` is the next one reaches the time base on the last cycle
        of a slot. The epoch match was registered a cycle ahead from the old schedule, so ``E`` was

@@ -190,9 +190,10 @@ If the FIFO is empty at a slot start or full at a push, a sample is lost. The se
 event of an empty slot carries the count of the last sample popped before it, the value that
 ``SAMPLE_COUNT`` reads until the next sample arrives. A push refused by a full FIFO marks the next
 sample that the FIFO takes, and refused pushes in a row mark that one sample only, so they raise one
-event. The samples ahead of the marked one are popped as usual. The marked sample is discarded at its
-slot start, where the event is raised with the count of the last sample popped before it, and the
-FIFO is emptied behind it. After the realignment, counting resumes with the first sample whose slot
+event. A sample dropped while the FIFO is held in reset is not a refused push and marks nothing,
+and a reset of either domain clears a mark that no sample has taken yet. The samples ahead of the
+marked one are popped as usual. The marked sample is discarded at its slot start, where the event
+is raised with the count of the last sample popped before it, and the FIFO is emptied behind it. After the realignment, counting resumes with the first sample whose slot
 starts after it, and the samples between are lost uncounted. This cannot happen with locked clocks and is reported, never hidden. It
 also ends an acquisition job whose capture it meets, with status 3 (`Snapshot capture`_).
 

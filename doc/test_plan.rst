@@ -38,7 +38,10 @@ Unit tests
        ``EPOCH``, their counts and events, and a stop with N = 0
    * - ``fe_full``
      - A sample FIFO that refuses pushes while the core clock stands still: one discontinuity, and
-       the sample taken after the refused pushes is discarded at its slot start
+       the sample taken after the refused pushes is discarded at its slot start. A core reset alone
+       while the FIFO refuses pushes: no sample after the reset is marked, the first run raises no
+       discontinuity, and it presents every sample taken after the reset, each at the slot that the
+       model gives for its front-end edge
    * - ``time_schedules``
      - An ``EPOCH`` or ``PPS`` command that reaches the time base on the last cycle of a slot or on
        its start, next to its own first sample or to an epoch of the old schedule, the PPS pulse
@@ -180,6 +183,9 @@ last input sample, and each time the capture lost its last snapshot sample. At f
 it did not fire and the capture was whole. ``request_after_capture_end`` fired in ``acq_directed``
 test front_end_reset_in_capture, run on a copy of az_acq that kept its capture request up while its
 capture ran.
+
+``first_run_starts_unmarked`` in az_fe fires in row ``fe_full`` on the former RTL, which marked the
+first sample after every reset, and the unchanged RTL passes.
 
 Top-level tests
 ===============

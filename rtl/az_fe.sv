@@ -43,6 +43,7 @@ module az_fe
 );
 
   localparam int unsigned LEVEL_W = FE_FIFO_DEPTH_LOG2 + 1;
+  localparam logic [LEVEL_W-1:0] FULL_LEVEL = LEVEL_W'(2 ** FE_FIFO_DEPTH_LOG2);
   localparam logic [SLOT_PHASE_W-1:0] LAST_PHASE = SLOT_PHASE_W'(SLOT_CYCLES - 1);
   localparam int unsigned DC_W = 16;
   localparam int unsigned DC_SHIFT = 11;
@@ -78,6 +79,7 @@ module az_fe
   // Front-end side
   logic fe_rst_n;
   logic fe_full;
+  logic [LEVEL_W-1:0] fe_level;
   logic fe_lost_q;
   fe_entry_t fe_entry;
   fe_word_t fe_word;
@@ -101,12 +103,14 @@ module az_fe
 
   assign fe_entry = '{lost_before: fe_lost_q, word: fe_word};
 
-  // Remember a push refused by a full FIFO
+  // Remember a push refused by a full FIFO. The full flag is also high while the write side is
+  // held in reset and in its first cycle after, with the level at 0, so only a full level marks,
+  // and a core reset alone clears the mark through the FIFO's own reset synchronizer.
   always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
     if (!fe_rst_n) begin
       fe_lost_q <= 1'b0;
     end else begin
-      fe_lost_q <= fe_full;
+      fe_lost_q <= fe_full && (fe_level == FULL_LEVEL);
     end
   end
 
@@ -116,7 +120,6 @@ module az_fe
   fe_entry_t core_entry;
   logic core_empty;
   logic [LEVEL_W-1:0] core_level;
-  logic [LEVEL_W-1:0] fe_level;
 
   az_async_fifo #(
       .WIDTH     ($bits(fe_entry_t)),
@@ -703,6 +706,9 @@ module az_fe
 
   `AZ_COVER(discontinuity_seen, core_clk_i, core_rst_ni, discontinuity_q)
 
+  `AZ_ASSERT(first_run_starts_unmarked, core_clk_i, core_rst_ni,
+             state_q == SEQ_ALIGN && core_pop && !ran_q |-> !core_entry.lost_before)
+
   `AZ_ASSERT(capture_request_held, core_clk_i, core_rst_ni,
              capture_valid_i && !capture_ready_o |=> capture_valid_i && $stable(capture_i))
 
@@ -746,6 +752,6 @@ module az_fe
 
   // Event port is a pulse that cannot wait, and the capture length is counted in inputs_left_q
   logic unused;
-  assign unused = ev_ready_i ^ (|fe_level) ^ (|request_q.ms);
+  assign unused = ev_ready_i ^ (|request_q.ms);
 
 endmodule
