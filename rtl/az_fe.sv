@@ -43,7 +43,6 @@ module az_fe
 );
 
   localparam int unsigned LEVEL_W = FE_FIFO_DEPTH_LOG2 + 1;
-  localparam logic [LEVEL_W-1:0] FULL_LEVEL = LEVEL_W'(2 ** FE_FIFO_DEPTH_LOG2);
   localparam logic [SLOT_PHASE_W-1:0] LAST_PHASE = SLOT_PHASE_W'(SLOT_CYCLES - 1);
   localparam int unsigned DC_W = 16;
   localparam int unsigned DC_SHIFT = 11;
@@ -105,12 +104,13 @@ module az_fe
 
   // Remember a push refused by a full FIFO. The full flag is also high while the write side is
   // held in reset and in its first cycle after, with the level at 0, so only a full level marks,
-  // and a core reset alone clears the mark through the FIFO's own reset synchronizer.
+  // and a core reset alone clears the mark through the FIFO's own reset synchronizer. The level
+  // never exceeds the depth, so its top bit alone means full.
   always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
     if (!fe_rst_n) begin
       fe_lost_q <= 1'b0;
     end else begin
-      fe_lost_q <= fe_full && (fe_level == FULL_LEVEL);
+      fe_lost_q <= fe_full && fe_level[LEVEL_W-1];
     end
   end
 
