@@ -126,7 +126,7 @@ RVT cell models and no timing. Only the unit is a netlist. Every other module of
 such as ``az_time`` beside the front end or ``az_regs`` beside the dispatcher, stays RTL. You lay
 the unit out first and then start the run::
 
-    make pnr UNIT=az_fe PNR_CORES=2
+    make pnr UNIT=az_fe
     make gates-routed UNIT=az_fe
 
 ``make gates-routed`` takes ``6_final.v`` of the unit's layout (``doc/layout.rst``) and fails if
@@ -206,9 +206,9 @@ the unit's RTL are not part of the netlist and do not run.
 Results of the routed units
 ---------------------------
 
-The front end's figures come from runs on its current layout (``make pnr UNIT=az_fe
-PNR_CORES=2``, 5,717 cells, 60 s), but for ``test_capture_next_sample``, which ran on its layout
-before the capture-abort fix (5,739 cells). The dispatcher's run is on a layout of its reduced
+The front end's figures come from runs on its current layout (``make pnr UNIT=az_fe``, 5,736
+cells, 35 s), but for ``test_capture_next_sample``, which ran on an earlier layout, before the
+capture-abort fix (5,739 cells). The dispatcher's run is on a layout of its reduced
 parameters and of the RTL before its last changes (``make pnr UNIT=az_dispatch PNR_CORES=2``,
 20,555 cells and 3 macros), so it does not stand for its current layout row in
 ``doc/layout.rst``, which is of the full build's parameters. Every command ran on an 8-core machine
@@ -224,14 +224,14 @@ shared with other jobs.
    * - ``make gates-routed UNIT=az_fe ROUTED_ROWS="fe_phase0 fe_phase_mid fe_phase_end
        fe_jitter"``
      - those rows whole
-     - 4 passed, 0 failed in 3 s, 40,284 to 40,297 cycles checked a test
+     - 4 passed, 0 failed in 2 s, 40,284 to 40,297 cycles checked a test
    * - ``make gates-routed UNIT=az_fe ROUTED_ROWS=fe_agc COCOTB_TEST_FILTER=test_agc_windows``
      - ``test_agc_windows`` of ``fe_agc``
-     - passed in 44 s, 21,265 cycles checked
+     - passed in 23 s, 21,265 cycles checked
    * - ``make gates-routed UNIT=az_fe ROUTED_ROWS=fe_capture
        COCOTB_TEST_FILTER=test_discontinuity_fifo_full``
      - ``test_discontinuity_fifo_full`` of ``fe_capture``
-     - passed in 72 s, 33,499 cycles checked
+     - passed in 36 s, 33,499 cycles checked
    * - ``make gates-routed UNIT=az_fe`` on the former layout, ``COCOTB_TEST_FILTER`` naming
        ``test_capture_next_sample``
      - ``test_capture_next_sample`` of ``fe_capture``
@@ -243,7 +243,8 @@ shared with other jobs.
        minimum at 10 it passed alone, with ``COCOTB_TEST_FILTER=test_first_access_after_reset``,
        ``ROUTED_TESTS=test_regs`` and ``ROUTED_OUT=build/gates_routed/az_dispatch_rerun``.
 
-The front-end run also used the former minimum, which each of its tests passed many times over.
+The front end's run of ``test_capture_next_sample`` also used the former minimum, which it passed
+many times over.
 Every passing test saw every checked output known. The capture test read cause ``100`` (a full
 sample FIFO) through the register cells, as it expects. The check was shown to fail with an
 X planted on the netlist's ``running_o`` of the front end, which fired on each of the 40,297 cycles

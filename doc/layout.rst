@@ -118,7 +118,7 @@ The folder of each unit holds these results, below ``build/pnr/<unit>/``:
      - the proof
 
 You can reproduce each row with the command in it. The rows of ``az_acq`` with its parts ran with
-``PNR_CORES=4`` added, ``az_codeng``, ``az_fe``, ``az_time`` and ``az_dispatch`` on 2 cores
+``PNR_CORES=4`` added, ``az_codeng``, ``az_time`` and ``az_dispatch`` on 2 cores
 (``PNR_CORES=2``), and the others on the default 3. Every unit but ``az_acq`` was laid
 out whole, with the parameters that it has inside the full design. One correlator slice stands for
 all eight, and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of
@@ -152,13 +152,13 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - +56.3, +17.2
      - proved, 23 s
      - 271 s
-   * - ``make pnr UNIT=az_fe PNR_CORES=2``
-     - 4,618
-     - 5,717 (0)
-     - +286.7, +650.3
-     - +26.8, +15.1
-     - proved, 3 s
-     - 70 s
+   * - ``make pnr UNIT=az_fe``
+     - 4,631
+     - 5,736 (0)
+     - +353.9, +673.4
+     - +28.8, +14.3
+     - proved, 2 s
+     - 35 s
    * - ``make pnr UNIT=az_time PNR_CORES=2``
      - 3,529
      - 4,688 (0)
@@ -206,8 +206,8 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - 10,292 (16)
      - +76.5, +510.4
      - +33.7, +19.2
-     - proved, 7 s
-     - 272 s
+     - proved, 2 s
+     - 80 s
    * - ``make pnr UNIT=az_acq_accum``
      - 5,421
      - 7,149 (12)
@@ -279,9 +279,9 @@ pointer bits below one read period, and it makes a word settle before the write 
 it has passed the two synchronizer stages. Both reset ports (``fe_rst_ni`` and ``core_port_rst_ni``)
 reach the reset synchronizers of both sides of the sample FIFO, and only those paths are cut. The
 timer finds no constraint gap. The worst crossing into the core clock is the FIFO word into the DC
-removal accumulator, with 602.5 ps to spare at the slow corner and 1,255.3 ps at the fast corner,
-and the worst into the front-end clock is a read pointer bit, with 24,308.8 ps and 24,380.3 ps
-(``make pnr UNIT=az_fe PNR_CORES=2``).
+removal accumulator, with 591.2 ps to spare at the slow corner and 1,254.1 ps at the fast corner,
+and the worst into the front-end clock is a read pointer bit, with 24,310.0 ps and 24,380.9 ps
+(``make pnr UNIT=az_fe``).
 
 The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373
 um and a clock tree of about 300 ps at the slow corner and 180 ps at the fast corner, while the

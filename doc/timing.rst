@@ -107,8 +107,9 @@ macros, and counters that synthesis merged across pipeline stages.
 The ``az_acq`` row is from the current RTL, with the product's 18-bit parts. Its worst path before
 repair is a twiddle multiply in stage 6 of the forward transform.
 
-The front end meets the clock in the netlist before repair by 85 ps (``make synth-unit UNIT=az_fe``,
-4,618 cells). The dispatcher, with the parameters of the full build, misses it before repair by 180 ps
+The front end meets the clock in the netlist before repair by 18 ps and by the layout estimate by
+16 ps (``make synth-unit UNIT=az_fe``, 4,631 cells). Its closest path runs from the sample FIFO's
+read pointer through the FIFO word into the DC removal accumulator. The dispatcher, with the parameters of the full build, misses it before repair by 180 ps
 and meets it by 17 ps after the estimated repair (``make synth-unit UNIT=az_dispatch
 PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1"``, 22,663 cells). Its worst path before
 repair is the 64-bit increment of the sample count from the input port. Its layout meets the clock
