@@ -38,7 +38,10 @@ Unit tests
        ``EPOCH``, their counts and events, and a stop with N = 0
    * - ``fe_full``
      - A sample FIFO that refuses pushes while the core clock stands still: one discontinuity, and
-       the sample taken after the refused pushes is discarded at its slot start
+       the sample taken after the refused pushes is discarded at its slot start. A core reset alone
+       while the FIFO refuses pushes: no sample after the reset is marked, the first run raises no
+       discontinuity, and it presents every sample taken after the reset, each at the slot that the
+       model gives for its front-end edge
    * - ``time_schedules``
      - An ``EPOCH`` or ``PPS`` command that reaches the time base on the last cycle of a slot or on
        its start, next to its own first sample or to an epoch of the old schedule, the PPS pulse
@@ -180,6 +183,17 @@ entered the trellis, so that the slot's next sum read its state two cycles befor
 wrote it back. ``one_step_per_slot`` fired, and ``state_written_before_read`` did not, when the copy
 released the slot two cycles after its sum entered, so that the next sum read the written state but
 entered before the previous result was out.
+
+The capture port's two assertions were each seen to fire on a planted violation in a copy, run by
+hand. ``reset_request_after_capture_drained`` fired in a copy of row ``fe_capture`` whose bench took
+a request with the front-end reset asserted one to four cycles after the cycle that took a capture's
+last input sample, and each time the capture lost its last snapshot sample. At five and six cycles
+it did not fire and the capture was whole. ``request_after_capture_end`` fired in ``acq_directed``
+test front_end_reset_in_capture, run on a copy of az_acq that kept its capture request up while its
+capture ran.
+
+``first_run_starts_unmarked`` in az_fe fires in row ``fe_full`` on the former RTL, which marked the
+first sample after every reset, and the unchanged RTL passes.
 
 Top-level tests
 ===============
