@@ -194,9 +194,10 @@ If the FIFO is empty at a slot start or full at a push, a sample is lost. The se
 event of an empty slot carries the count of the last sample popped before it, the value that
 ``SAMPLE_COUNT`` reads until the next sample arrives. A push refused by a full FIFO marks the next
 sample that the FIFO takes, and refused pushes in a row mark that one sample only, so they raise one
-event. The samples ahead of the marked one are popped as usual. The marked sample is discarded at its
-slot start, where the event is raised with the count of the last sample popped before it, and the
-FIFO is emptied behind it. After the realignment, counting resumes with the first sample whose slot
+event. A sample dropped while the FIFO is held in reset is not a refused push and marks nothing,
+and a reset of either domain clears a mark that no sample has taken yet. The samples ahead of the
+marked one are popped as usual. The marked sample is discarded at its slot start, where the event
+is raised with the count of the last sample popped before it, and the FIFO is emptied behind it. After the realignment, counting resumes with the first sample whose slot
 starts after it, and the samples between are lost uncounted. This cannot happen with locked clocks and is reported, never hidden. It
 also ends an acquisition job whose capture it meets, with status 3 (`Snapshot capture`_).
 
@@ -504,6 +505,13 @@ answered OKAY, or SLVERR if the FIFO is full. A refused push changes nothing exc
 ``CMD_OVERFLOW_COUNT`` and ``ERR_STATUS[0]``. The argument registers keep their values, so you can
 push several commands that share arguments. Each accepted push gets a 16-bit command number, counted
 from 0 after reset, that events use to name it.
+
+Argument bits that no field of the command names are reserved, and so is every argument word that
+the command does not read. You must write reserved bits as 0, so clear what an earlier command left
+in them. This release ignores them, and a command with reserved bits set is accepted or rejected,
+and takes effect, as it would with them clear. A later release can give them a meaning. A third
+band input, for example, would need a second band bit, which would take ``CHAN_START`` ARG0 [14]
+and ``ACQ`` ARG0 [2].
 
 The dispatcher executes commands strictly in FIFO order. A command either takes effect or is
 rejected. A rejected command raises a ``CMD_REJECTED`` event that names its number, opcode and cause,
@@ -1332,6 +1340,13 @@ been taken does not affect the job, and neither does one while no capture is req
 discontinuity that is raised when the front end leaves reset (word 1 bit 0) ends no capture. Every
 capture that was requested while the reset was seen has already ended with status 2, and no sample
 reaches a capture before that event.
+
+Captures never overlap. The engine requests a capture only after the previous one has delivered its
+last snapshot sample or has ended, and it searches a completed snapshot before the next job starts,
+so a request follows the last input sample of a completed capture by at least 8,192 core cycles.
+The front end relies on this rule. In the four core cycles after the one that takes the last input
+sample, the last snapshot sample is still in the front end's pipeline, and a request taken in one of
+those cycles while the front-end reset is seen ends at once and drops that sample.
 
 Search
 ======

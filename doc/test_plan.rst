@@ -39,7 +39,10 @@ Unit tests
        ``EPOCH``, their counts and events, and a stop with N = 0
    * - ``fe_full``
      - A sample FIFO that refuses pushes while the core clock stands still: one discontinuity, and
-       the sample taken after the refused pushes is discarded at its slot start
+       the sample taken after the refused pushes is discarded at its slot start. A core reset alone
+       while the FIFO refuses pushes: no sample after the reset is marked, the first run raises no
+       discontinuity, and it presents every sample taken after the reset, each at the slot that the
+       model gives for its front-end edge
    * - ``time_schedules``
      - An ``EPOCH`` or ``PPS`` command that reaches the time base on the last cycle of a slot or on
        its start, next to its own first sample or to an epoch of the old schedule, the PPS pulse
@@ -80,9 +83,13 @@ Unit tests
        cycles, a slice's measurement-loss overflow, W1C against a new set,
        interrupts, the command FIFO, write address and data offered independently, each ring's
        ``RING_DROP_COUNT`` with drops on one ring at a time, every dispatcher check and rejection
-       against stubbed units, the teardown of a stop of a channel without a staged code, and the
+       against stubbed units, the teardown of a stop of a channel without a staged code, the
        first sample of ``EPOCH`` and ``PPS`` at every slot phase, before the first sample and
-       against running slots. On band fields: ``FE_CTRL`` bits and band registers of bands that
+       against running slots, and reserved argument bits (``test_reserved_*``, one test an opcode).
+       Each case of an opcode, accepted or rejected, is pushed twice from a fresh reset, once as
+       the model's encoder writes it and once with every bit that no field names set, unused
+       words included. Both runs must raise the block model's events and give the same events,
+       register reads and unit commands. On band fields: ``FE_CTRL`` bits and band registers of bands that
        the build lacks reading 0, band 2's registers at their own addresses with the ring drop
        counts left intact by their reads, the split band of ``CHAN_START`` on every band, band 3
        and each band the build lacks rejected with ``UNIT_ABSENT`` in the check order, and a band-0
@@ -101,11 +108,12 @@ Unit tests
        write-ready, reset in mid-burst, disabled rings, and a read index written at each cycle
        around the publication that fills a ring
    * - ``model``
-     - The model against galois, Golomb's properties, Gold correlation, Legendre symbols, Weil
-       windows at the insertion and the Legendre wrap, the bit-sync worked sequence, the all-ones
-       stream, trellis against exhaustive search for up to 10 bits, loss events once per setting
-       of their error bit, the 27 dB-Hz bit-sync target, the thermal-noise PLL jitter, and
-       acquisition detection against the noncentral chi-square law
+     - The named bits of every opcode's argument words against the field tables of the interface
+       specification, and the model against galois, Golomb's properties, Gold correlation, Legendre
+       symbols, Weil windows at the insertion and the Legendre wrap, the bit-sync worked sequence,
+       the all-ones stream, trellis against exhaustive search for up to 10 bits, loss events once
+       per setting of their error bit, the 27 dB-Hz bit-sync target, the thermal-noise PLL jitter,
+       and acquisition detection against the noncentral chi-square law
    * - ``acqfft_forward``, ``acqfft_inverse``
      - The transform in both directions against NumPy's FFT and bit-exact against a model of the
        transform arithmetic: random, tone, impulse, constant full-scale and small inputs with their
@@ -146,7 +154,9 @@ Unit tests
      - The engine closed against the model's correlators and bit-exact against the model's loop: PLL
        jitter at 35 dB-Hz, 15 Hz and 1 ms dumps against the thermal-noise formula, FLL pull-in, a
        third-order loop on a Doppler ramp, the DLL on a code-rate offset, C/N0 and lock events,
-       tags, generations, stops, bursts and reset
+       the C/N0 bias of data channels at 27, 35 and 45 dB-Hz against the window's formula applied
+       to the tracked signal with fresh noise (cn0_bias_of_data_channels), tags, generations, stops,
+       bursts and reset
    * - ``bsync_directed``, ``bsync_model``
      - The worked sequence, constant streams undecided, the trellis against exhaustive search for up
        to 10 bits, seeded 27 dB-Hz trials bit-exact against the model (all 500 under ``make
@@ -163,8 +173,9 @@ Unit tests
        on every band of the build with the capture flag beside it, band 3 and absent bands
        rejected, commands right
        behind a stop or a start that the correlator shows late (a secondary search and a secondary
-       load among them, with the rejection events compared with the block model's dispatcher), and
-       a reset in mid-command
+       load among them, with the rejection events compared with the block model's dispatcher),
+       a reset in mid-command, and the reserved argument bits of ``test_reserved_*`` with every
+       unit built
    * - ``fe_capture``
      - The snapshot capture bit-exact against the model from the next sample, a future start, a past
        start, two requests back to back, a capture of band 2, a reset in mid-capture, front-end resets and sample
@@ -180,6 +191,17 @@ entered the trellis, so that the slot's next sum read its state two cycles befor
 wrote it back. ``one_step_per_slot`` fired, and ``state_written_before_read`` did not, when the copy
 released the slot two cycles after its sum entered, so that the next sum read the written state but
 entered before the previous result was out.
+
+The capture port's two assertions were each seen to fire on a planted violation in a copy, run by
+hand. ``reset_request_after_capture_drained`` fired in a copy of row ``fe_capture`` whose bench took
+a request with the front-end reset asserted one to four cycles after the cycle that took a capture's
+last input sample, and each time the capture lost its last snapshot sample. At five and six cycles
+it did not fire and the capture was whole. ``request_after_capture_end`` fired in ``acq_directed``
+test front_end_reset_in_capture, run on a copy of az_acq that kept its capture request up while its
+capture ran.
+
+``first_run_starts_unmarked`` in az_fe fires in row ``fe_full`` on the former RTL, which marked the
+first sample after every reset, and the unchanged RTL passes.
 
 Top-level tests
 ===============
@@ -221,7 +243,9 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        and recovery with one ``RING_FULL`` and one ``DUMP_COPY_LOST`` event, SLVERR and DECERR in
        mid-record on the dump and events rings, the events ring full during a fault (the
        ``RING_ERROR`` event counted as lost), write-index publication under random backpressure,
-       coalescing by count and by timeout, and a start right behind the stop of its channel.
+       coalescing by count and by timeout, a start right behind the stop of its channel, and a
+       channel and an acquisition job pushed with every reserved argument bit set
+       (``ReservedArgumentBits``), whose dumps and record must equal the model's.
        ``BandTwoRegisters`` plays 256 words with a window of 256 samples, so that every window
        holds each word once. With DC removal off, the AGC registers of every band must equal the
        model's and the DC registers read 0 (those of a band that the build lacks read 0 too).
