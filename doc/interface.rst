@@ -508,10 +508,10 @@ from 0 after reset, that events use to name it.
 
 Argument bits that no field of the command names are reserved, and so is every argument word that
 the command does not read. You must write reserved bits as 0, so clear what an earlier command left
-in them. This release ignores them, and a command with reserved bits set is accepted or rejected,
-and takes effect, as it would with them clear. A later release can give them a meaning. A third
-band input, for example, would need a second band bit, which would take ``CHAN_START`` ARG0 [14]
-and ``ACQ`` ARG0 [2].
+in them. The block ignores them, and a command with reserved bits set is accepted or rejected,
+and takes effect, as it would with them clear. A later release can give them a meaning, as the
+third band gave ``CHAN_START`` ARG0 [14] and ``ACQ`` ARG0 [2] to the high band bit, where
+firmware written for two bands leaves 0.
 
 The dispatcher executes commands strictly in FIFO order. A command either takes effect or is
 rejected. A rejected command raises a ``CMD_REJECTED`` event that names its number, opcode and cause,
