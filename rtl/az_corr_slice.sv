@@ -80,7 +80,9 @@ module az_corr_slice
   logic                                        cmd_stop;
   logic       [                 CONTEXT_W-1:0] cmd_context;
   logic       [           CONTEXT_ENTRIES-1:0] lost_q;
-  logic       [                  CONTEXTS-1:0] dump_loss_q;
+  logic       [              LOSS_COUNT_W-1:0] dump_loss_count_q    [CONTEXT_ENTRIES];
+  logic       [                     GEN_W-1:0] dump_loss_gen_q      [CONTEXT_ENTRIES];
+  logic       [                  CONTEXTS-1:0] dump_loss_waiting;
 
   // Windows and refills
   logic       [                           1:0] need_q               [CONTEXT_ENTRIES];
@@ -177,6 +179,7 @@ module az_corr_slice
   logic                                        loss_take_dump;
   logic                                        loss_take_meas;
   logic                                        meas_lost;
+  logic                                        dump_dropped;
 
   function automatic logic [CHANNEL_W-1:0] channel_of(logic [CONTEXT_W-1:0] context_index);
     return CHANNEL_W'(CHANNEL_BASE) + CHANNEL_W'(context_index);
@@ -471,14 +474,17 @@ module az_corr_slice
   assign refill_match = refill_rsp_i.gen == gen[refill_rsp_context_i] &&
       (armed[refill_rsp_context_i] || active[refill_rsp_context_i]);
 
+  assign dump_dropped = dump_in_valid && !dump_in_ready;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= '0;
       lost_q <= '0;
-      dump_loss_q <= '0;
       for (int unsigned c = 0; c < CONTEXT_ENTRIES; c++) begin
         need_q[c]   <= '0;
         loaded_q[c] <= '0;
+        dump_loss_count_q[c] <= '0;
+        dump_loss_gen_q[c] <= '0;
       end
     end else begin
       for (int unsigned c = 0; c < CONTEXTS; c++) begin
@@ -498,16 +504,22 @@ module az_corr_slice
           end
         end
 
-        // Mark a lost dump for the next record and the loss report
-        if (loss_take_dump && loss_dump_context == CONTEXT_W'(c)) begin
-          dump_loss_q[c] <= 1'b0;
+        // Mark a lost dump for the next record
+        if (dump_in_valid && close_context == CONTEXT_W'(c) && close_gen == gen[c]) begin
+          lost_q[c] <= !dump_in_ready;
         end
-        if (dump_in_valid && close_context == CONTEXT_W'(c)) begin
-          if (close_gen == gen[c]) begin
-            lost_q[c] <= !dump_in_ready;
+
+        // Count the losses that wait for their report. A loss in the report's cycle waits for the
+        // next one, and the generation stays that of the first loss, also across a restart.
+        if (loss_take_dump && loss_dump_context == CONTEXT_W'(c)) begin
+          dump_loss_count_q[c] <= LOSS_COUNT_W'(dump_dropped && close_context == CONTEXT_W'(c));
+          dump_loss_gen_q[c]   <= close_gen;
+        end else if (dump_dropped && close_context == CONTEXT_W'(c)) begin
+          if (dump_loss_count_q[c] == '0) begin
+            dump_loss_gen_q[c] <= close_gen;
           end
-          if (!dump_in_ready) begin
-            dump_loss_q[c] <= 1'b1;
+          if (dump_loss_count_q[c] != '1) begin
+            dump_loss_count_q[c] <= dump_loss_count_q[c] + 1'b1;
           end
         end
 
@@ -576,12 +588,18 @@ module az_corr_slice
   end
 
   // Report losses, dumps first
+  always_comb begin
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      dump_loss_waiting[c] = dump_loss_count_q[c] != '0;
+    end
+  end
+
   az_corr_rr #(
       .COUNT(CONTEXTS)
   ) u_loss_rr (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(dump_loss_q),
+      .request_i(dump_loss_waiting),
       .take_i   (loss_take_dump),
       .any_o    (loss_any_dump),
       .index_o  (loss_dump_context)
@@ -595,12 +613,14 @@ module az_corr_slice
   always_comb begin
     if (loss_any_dump) begin
       loss_o = '{
+          count: dump_loss_count_q[loss_dump_context],
           kind: LOSS_DUMP,
           channel: channel_of(loss_dump_context),
-          gen: gen[loss_dump_context]
+          gen: dump_loss_gen_q[loss_dump_context]
       };
     end else begin
       loss_o = '{
+          count: LOSS_COUNT_W'(1),
           kind: meas_loss_overflow_q ? LOSS_MEAS_OVERFLOW : LOSS_MEAS,
           channel: meas_loss_channel_q,
           gen: meas_loss_gen_q
@@ -657,6 +677,13 @@ module az_corr_slice
   end
 `endif
 
-  `AZ_COVER(dump_lost, clk_i, rst_ni, dump_in_valid && !dump_in_ready)
+  `AZ_ASSERT(dump_loss_count_has_room, clk_i, rst_ni,
+             dump_dropped && !(loss_take_dump && loss_dump_context == close_context) |->
+             dump_loss_count_q[close_context] != '1)
+
+  `AZ_COVER(dump_lost, clk_i, rst_ni, dump_dropped)
+
+  `AZ_COVER(dump_losses_reported_together, clk_i, rst_ni,
+            loss_take_dump && dump_loss_count_q[loss_dump_context] > LOSS_COUNT_W'(1))
 
 endmodule

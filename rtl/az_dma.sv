@@ -461,7 +461,12 @@ module az_dma
     end else begin
       loss_valid_q <= ring_drop[DUMP_RING];
       if (ring_drop[DUMP_RING]) begin
-        loss_q <= '{kind: LOSS_RING_COPY, channel: dump_i.channel, gen: dump_i.gen};
+        loss_q <= '{
+            count: LOSS_COUNT_W'(1),
+            kind: LOSS_RING_COPY,
+            channel: dump_i.channel,
+            gen: dump_i.gen
+        };
       end
     end
   end

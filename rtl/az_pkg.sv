@@ -293,10 +293,17 @@ package az_pkg;
     LOSS_MEAS_OVERFLOW = 2'd3
   } loss_kind_e;
 
+  // A dump-loss report counts every loss of its channel that waited for it and carries the
+  // generation of the first. It counts three losses at most, because one run closes dumps at least
+  // 4 samples apart and a report leaves within 8 slots, so three bits leave room. Measurement and
+  // ring-copy reports count one loss each.
+  localparam int unsigned LOSS_COUNT_W = 3;
+
   typedef struct packed {
-    loss_kind_e           kind;
-    logic [CHANNEL_W-1:0] channel;
-    logic [GEN_W-1:0]     gen;
+    logic [LOSS_COUNT_W-1:0] count;
+    loss_kind_e              kind;
+    logic [CHANNEL_W-1:0]    channel;
+    logic [GEN_W-1:0]        gen;
   } loss_t;
 
   // Acquisition result

@@ -615,6 +615,7 @@ module az_regs
       .cn0_i              (cn0_i),
       .dump_loss_valid_i  (corr_dump_loss),
       .dump_loss_channel_i(corr_loss_i.channel),
+      .dump_loss_count_i  (corr_loss_i.count),
       .copy_loss_valid_i  (dma_copy_loss),
       .copy_loss_channel_i(dma_loss_i.channel)
   );
@@ -701,9 +702,9 @@ module az_regs
     end
   end
 
-  // Count losses of every generation alike
-  logic unused_loss_gen;
-  assign unused_loss_gen = ^{corr_loss_i.gen, dma_loss_i.gen};
+  // Count losses of every generation alike. Measurement and ring-copy reports stand for one loss.
+  logic unused_loss_fields;
+  assign unused_loss_fields = ^{corr_loss_i.gen, dma_loss_i.gen, dma_loss_i.count};
 
   // Decode whole words only
   logic unused_byte_address;
@@ -735,6 +736,9 @@ module az_regs
   `AZ_ASSERT(
       corr_loss_kind, core_clk_i, core_rst_ni,
       corr_loss_valid_i |-> corr_loss_i.kind inside {LOSS_DUMP, LOSS_MEAS, LOSS_MEAS_OVERFLOW})
+
+  `AZ_ASSERT(corr_dump_loss_counted, core_clk_i, core_rst_ni,
+             corr_dump_loss |-> corr_loss_i.count != '0)
 
   `AZ_ASSERT(dma_loss_kind, core_clk_i, core_rst_ni,
              dma_loss_valid_i |-> dma_loss_i.kind == LOSS_RING_COPY)

@@ -21,10 +21,11 @@ module az_regs_chan
     input logic         [NUM_CHANNELS-1:0]       bsync_running_i,
     input logic         [NUM_CHANNELS-1:0][15:0] cn0_i,
 
-    input logic                 dump_loss_valid_i,
-    input logic [CHANNEL_W-1:0] dump_loss_channel_i,
-    input logic                 copy_loss_valid_i,
-    input logic [CHANNEL_W-1:0] copy_loss_channel_i
+    input logic                    dump_loss_valid_i,
+    input logic [   CHANNEL_W-1:0] dump_loss_channel_i,
+    input logic [LOSS_COUNT_W-1:0] dump_loss_count_i,
+    input logic                    copy_loss_valid_i,
+    input logic [   CHANNEL_W-1:0] copy_loss_channel_i
 );
 
   localparam int unsigned LOSS_W = 16;
@@ -36,6 +37,7 @@ module az_regs_chan
   logic [LOSS_W-1:0] copy_loss_q[NUM_CHANNELS];
   logic dump_loss_valid_q;
   logic [CHANNEL_W-1:0] dump_loss_channel_q;
+  logic [LOSS_COUNT_W-1:0] dump_loss_count_q;
   logic copy_loss_valid_q;
   logic [CHANNEL_W-1:0] copy_loss_channel_q;
   logic [CHANNEL_W-1:0] channel;
@@ -60,11 +62,13 @@ module az_regs_chan
       dump_loss_valid_q   <= 1'b0;
       copy_loss_valid_q   <= 1'b0;
       dump_loss_channel_q <= '0;
+      dump_loss_count_q   <= '0;
       copy_loss_channel_q <= '0;
     end else begin
       dump_loss_valid_q   <= dump_loss_valid_i && 32'(dump_loss_channel_i) < NUM_CHANNELS;
       copy_loss_valid_q   <= copy_loss_valid_i && 32'(copy_loss_channel_i) < NUM_CHANNELS;
       dump_loss_channel_q <= dump_loss_channel_i;
+      dump_loss_count_q   <= dump_loss_count_i;
       copy_loss_channel_q <= copy_loss_channel_i;
     end
   end
@@ -95,9 +99,10 @@ module az_regs_chan
     end
   end
 
-  // Count through one incrementer per kind; a clearing read in the same cycle leaves a count of one
+  // Count through one adder per kind. A clearing read in the same cycle leaves the new losses only.
   logic [LOSS_W-1:0] dump_loss_base;
   logic [LOSS_W-1:0] copy_loss_base;
+  logic [  LOSS_W:0] dump_loss_sum;
   logic [LOSS_W-1:0] dump_loss_next;
   logic [LOSS_W-1:0] copy_loss_next;
 
@@ -105,7 +110,8 @@ module az_regs_chan
       : dump_loss_padded[dump_loss_channel_q];
   assign copy_loss_base = (read_loss && channel == copy_loss_channel_q) ? '0
       : copy_loss_padded[copy_loss_channel_q];
-  assign dump_loss_next = (dump_loss_base == LOSS_MAX) ? LOSS_MAX : dump_loss_base + 1'b1;
+  assign dump_loss_sum = {1'b0, dump_loss_base} + (LOSS_W + 1)'(dump_loss_count_q);
+  assign dump_loss_next = dump_loss_sum[LOSS_W] ? LOSS_MAX : dump_loss_sum[LOSS_W-1:0];
   assign copy_loss_next = (copy_loss_base == LOSS_MAX) ? LOSS_MAX : copy_loss_base + 1'b1;
 
   always_ff @(posedge core_clk_i or negedge core_rst_ni) begin

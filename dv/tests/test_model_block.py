@@ -391,6 +391,44 @@ def test_loss_events_once_per_error_bit():
     assert block.dumps[1][3].lost_before and not block.dumps[1][4].lost_before
     print(f"{len(block.event_records(kinds))} loss events for 7 losses over two clears")
 
+def test_dump_losses_close_together():
+    """A 2-chip code near half a chip per sample closes a dump every 4 or 5 samples. Two lost dumps
+    in a row count twice in CHAN_LOSS and raise one DUMP_LOST, and a loss just before a restart
+    raises its event with the generation of the lost dump"""
+    rng = np.random.default_rng(27)
+    code = codes.lfsr(2, codes.taps_from_exponents(2, [1]), 0b11, length=2)
+    plan = [(0, commands.chan_code(5, code)),
+            (0, commands.chan_start(5, 0, 0, 0x7F00_0000, 0, 0, 600)),
+            (700, commands.chan_stop(5)),
+            (700, commands.chan_start(5, 0, 0, 0x7E00_0000, 0, 1, 720))]
+    blocks = [Block(), Block()]
+    for block in blocks:
+        for at, cmd in plan:
+            block.command(at, cmd)
+    losses = [(1, 3), (1, 4), (1, 23), (2, 1)]
+    for gen, seq in losses:
+        blocks[1].lose_dump(5, gen, seq)
+    i, q = frontend.noise(rng, 800)
+    for block in blocks:
+        block.run(i[:650], q[:650])
+    blocks[1].write_err_status(1 << 4)
+    for block in blocks:
+        block.run(i[650:], q[650:])
+
+    # Take the boundaries of the lost dumps from the run that loses none
+    closed = {(d.gen, d.seq): d.boundary_count for d in blocks[0].dumps[5]}
+    assert closed[(1, 4)] - closed[(1, 3)] <= 5 and closed[(1, 23)] < 700 < closed[(2, 1)]
+    block = blocks[1]
+    events = [e.key() for e in block.event_records({records.EV_DUMP_LOST})]
+    assert events == [records.dump_lost(5, 1, closed[(1, 3)]).key(),
+                      records.dump_lost(5, 1, closed[(1, 23)]).key()], events
+    assert block.read_chan_loss(5) == len(losses)
+    kept = [(d.gen, d.seq) for d in block.dumps[5]]
+    assert not set(losses) & set(kept) and len(kept) + len(losses) == len(closed)
+    print(f"{len(losses)} losses counted, {len(events)} DUMP_LOST events, the last of generation 1 "
+          f"while generation 2 runs")
+
+
 def test_bitsync_rejections():
     rng = np.random.default_rng(25)
     plan = [(0, commands.chan_code(9, GOLD31)),

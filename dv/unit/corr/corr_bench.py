@@ -21,6 +21,9 @@ EV_DUMP_LOST = 0x21
 LOSS_DUMP, LOSS_MEAS, LOSS_MEAS_OVERFLOW = 0, 2, 3
 M32 = (1 << 32) - 1
 
+# Core cycles from the start of a boundary's slot to the report of its dump's loss, at most
+LOSS_REPORT_CYCLES = 124
+
 
 class Layout:
     """Packed struct layout, fields listed from the most significant down."""
@@ -62,7 +65,7 @@ DUMP = Layout(("channel", 7), ("gen", 4), ("seq", 16), ("tag", 8), ("periods", 8
 MEAS = Layout(("channel", 7), ("gen", 4), ("epoch_number", 16), ("period_count", 15), ("chip", 17),
               ("code_fraction", 32), ("carrier_phase", 32), ("carrier_cycles", 32),
               ("carrier_rate", 32), ("code_rate", 32))
-LOSS = Layout(("kind", 2), ("channel", 7), ("gen", 4))
+LOSS = Layout(("count", 3), ("kind", 2), ("channel", 7), ("gen", 4))
 EVENT = Layout(("event_type", 8), ("channel", 7), ("word1", 32), ("words23", 64))
 STATUS = Layout(("active", 1), ("gen", 4), ("tag", 8))
 
@@ -132,6 +135,7 @@ class Bench:
         self.clear_on_loss = 0
         self.clears_met = 0
         self.rises = []
+        self.longest_report_wait = 0
         self.slot_count = 0
         self.late_pulses = 0
         self.start_ready = True
@@ -440,6 +444,8 @@ class Bench:
         loss = None
         if dut.loss_valid_o.value:
             loss = LOSS.unpack(int(dut.loss_o.value))
+            if loss["kind"] == LOSS_DUMP:
+                loss["status_gen"] = self.status(loss["channel"])["gen"]
             self.losses.append(loss)
             self.loss_cycles.append(self.cycle)
         dump_loss = loss is not None and loss["kind"] == LOSS_DUMP
@@ -473,10 +479,11 @@ class Bench:
             "the three dump branches saw different streams"
 
     def check_channel(self, channel, lost=()):
-        """Compare one channel's dumps with the model, skipping sequence numbers lost in the FIFO."""
+        """Compare one channel's dumps with the model, skipping the (generation, sequence number)
+        pairs lost in the FIFO."""
         log = self.dut._log
         ch = self.model(channel)
-        expected = [d for d in ch.dumps if d.seq not in lost or d.gen != self.gen[channel]]
+        expected = [d for d in ch.dumps if (d.gen, d.seq) not in lost]
         got = self.dumps_of(channel)
         assert len(got) == len(expected), \
             f"channel {channel}: {len(got)} dumps, model has {len(expected)}"
@@ -490,6 +497,44 @@ class Bench:
         log.info(f"channel {channel}: {len(got)} dumps match the model "
                  f"({sum(d['short'] for d in got)} short)")
         return got, ch
+
+    def check_dump_losses(self, channel, upto):
+        """Match the channel's dump-loss reports with the model's dumps that closed before sample
+        upto and never arrived. The counts must add up to the lost dumps, each report must carry
+        the generation of the first loss that it counts, and each dump that arrives must carry the
+        lost flag exactly when the dump before it in its run was lost. Returns the lost (generation,
+        sequence number) pairs and the reports. A report may come at most LOSS_REPORT_CYCLES after
+        the start of the slot of each boundary whose loss it counts, and the bench's slot of sample
+        n starts in cycle 13 n."""
+        ch = self.model(channel)
+        arrived = {(d["gen"], d["seq"]): d for d in self.dumps_of(channel)}
+        closed = [d for d in ch.dumps if d.boundary_count < upto]
+        lost = [(d.gen, d.seq) for d in closed if (d.gen, d.seq) not in arrived]
+        boundary = {(d.gen, d.seq): d.boundary_count for d in closed}
+        reports = [(x, cycle) for x, cycle in zip(self.losses, self.loss_cycles)
+                   if x["kind"] == LOSS_DUMP and x["channel"] == channel]
+        counted = sum(x["count"] for x, _ in reports)
+        assert counted == len(lost), \
+            f"channel {channel}: reports count {counted} losses, the model lost {len(lost)} dumps"
+        first = 0
+        for n, (report, cycle) in enumerate(reports):
+            assert report["count"] > 0, f"channel {channel}: report {n} counts no loss"
+            want = lost[first][0]
+            assert report["gen"] == want, \
+                f"channel {channel}: report {n} carries generation {report['gen']}, the first " \
+                f"dump it counts ({lost[first]}) has generation {want}"
+            wait = cycle - SLOT * boundary[lost[first]]
+            assert wait <= LOSS_REPORT_CYCLES, \
+                f"channel {channel}: report {n} comes {wait} cycles after its first loss's slot"
+            self.longest_report_wait = max(self.longest_report_wait, wait)
+            first += report["count"]
+        for d in closed:
+            got = arrived.get((d.gen, d.seq))
+            if got is not None:
+                behind = d.seq > 0 and (d.gen, d.seq - 1) in lost
+                assert got["lost_before"] == int(behind), \
+                    f"channel {channel}: lost flag of dump {d.gen}/{d.seq}"
+        return set(lost), [x for x, _ in reports]
 
     def check_measurements(self, channel):
         ch = self.model(channel)

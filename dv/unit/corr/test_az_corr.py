@@ -403,9 +403,10 @@ async def test_dump_fifo_full(dut):
         assert missing, f"channel {c} lost no dump"
         for d in got:
             assert d["lost_before"] == int(d["seq"] - 1 in missing), f"lost flag of {d['seq']}"
-        reported = sum(1 for x in bench.losses if x["kind"] == LOSS_DUMP and x["channel"] == c)
+        reported = sum(x["count"] for x in bench.losses
+                       if x["kind"] == LOSS_DUMP and x["channel"] == c)
         assert reported == len(missing), f"channel {c}: {reported} losses for {len(missing)} gaps"
-        bench.check_channel(c, lost=set(missing))
+        bench.check_channel(c, lost={(bench.gen[c], s) for s in missing})
         lost_total += len(missing)
         model = bench.model(c).measurements
         got_meas = [m for m in bench.meas if m["channel"] == c]

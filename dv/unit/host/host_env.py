@@ -77,7 +77,7 @@ RING_CFG = [("enable", 1), ("size_log2", 4), ("copy_offset", 16), ("base", 64),
 RING_STATUS = [("write_index", 32), ("fail_count", 32), ("last_fail", 32), ("full", 1),
                ("dropped", 4)]
 CHAN_STATUS_T = [("active", 1), ("gen", 4), ("tag", 8)]
-LOSS = [("kind", 2), ("channel", 7), ("gen", 4)]
+LOSS = [("count", 3), ("kind", 2), ("channel", 7), ("gen", 4)]
 ACQ_JOB = [("number", 16), ("job_id", 8), ("band", 1), ("capture", 1), ("coh_m1", 4),
            ("noncoh", 8), ("first_bin_hz", 32), ("bin_step_hz", 16), ("bin_count", 7),
            ("chips_per_ms", 14), ("lo_rate", 32), ("start_count", 64), ("code", CODE_CFG)]

@@ -239,19 +239,21 @@ async def test_counters_and_sticky_bits(dut):
         assert await env.write(ERR_STATUS, 1 << bit) == 0
         assert await env.read(ERR_STATUS) == 0
 
-    # Measurement losses count globally, dump and copy losses per channel
+    # Measurement losses count globally, dump and copy losses per channel, and a dump-loss report
+    # adds every loss that it counts
     assert int(dut.dump_lost_status_o.value) == 0
-    for kind, channel, repeats in [(LOSS_MEAS, 9, 4), (LOSS_DUMP, 9, 3), (LOSS_DUMP, 40, 1)]:
-        dut.corr_loss_i.value = pack(dict(kind=kind, channel=channel, gen=2), LOSS)
+    for kind, channel, count, repeats in [(LOSS_MEAS, 9, 1, 4), (LOSS_DUMP, 9, 1, 3),
+                                          (LOSS_DUMP, 40, 1, 1), (LOSS_DUMP, 40, 3, 2)]:
+        dut.corr_loss_i.value = pack(dict(count=count, kind=kind, channel=channel, gen=2), LOSS)
         await pulse_cycles(dut, dut.corr_loss_valid_i, repeats)
     assert int(dut.copy_lost_status_o.value) == 0
-    dut.dma_loss_i.value = pack(dict(kind=LOSS_RING_COPY, channel=9, gen=1), LOSS)
+    dut.dma_loss_i.value = pack(dict(count=1, kind=LOSS_RING_COPY, channel=9, gen=1), LOSS)
     await pulse_cycles(dut, dut.dma_loss_valid_i, 2)
     await ClockCycles(dut.core_clk_i, 2)
     assert await env.read(MEAS_LOST_COUNT) == 4
     assert await env.read(CHAN_LOSS + 4 * 9) == (2 << 16) | 3
     assert await env.read(CHAN_LOSS + 4 * 9) == 0
-    assert await env.read(CHAN_LOSS + 4 * 40) == 1
+    assert await env.read(CHAN_LOSS + 4 * 40) == 7
     err = await env.read(ERR_STATUS)
     assert err == (1 << ERR_MEAS_LOST) | (1 << ERR_DUMP_LOST) | (1 << ERR_DUMP_COPY_LOST), hex(err)
 
@@ -265,7 +267,7 @@ async def test_counters_and_sticky_bits(dut):
 
     # A slice's overflow report saturates the measurement-loss count until it is read
     for kind, repeats in [(LOSS_MEAS, 2), (LOSS_MEAS_OVERFLOW, 1), (LOSS_MEAS, 3)]:
-        dut.corr_loss_i.value = pack(dict(kind=kind, channel=5, gen=1), LOSS)
+        dut.corr_loss_i.value = pack(dict(count=1, kind=kind, channel=5, gen=1), LOSS)
         await pulse_cycles(dut, dut.corr_loss_valid_i, repeats)
     await ClockCycles(dut.core_clk_i, 2)
     assert await env.read(MEAS_LOST_COUNT) == 0xFFFFFFFF
@@ -285,13 +287,18 @@ async def test_counters_and_sticky_bits(dut):
     await env.write(ERR_STATUS, 1 << ERR_LATE_START)
     assert await env.read(ERR_STATUS) == err & ~(1 << ERR_LATE_START)
 
-    # Channel loss counters saturate at 16 bits
-    dut.corr_loss_i.value = pack(dict(kind=LOSS_DUMP, channel=77, gen=0), LOSS)
+    # Channel loss counters saturate at 16 bits, also where a report of several losses passes the
+    # limit, and stay there
+    dut.corr_loss_i.value = pack(dict(count=1, kind=LOSS_DUMP, channel=77, gen=0), LOSS)
     await FallingEdge(dut.core_clk_i)
     dut.corr_loss_valid_i.value = 1
-    await ClockCycles(dut.core_clk_i, 0x10005)
+    await ClockCycles(dut.core_clk_i, 0xFFFC)
     await FallingEdge(dut.core_clk_i)
     dut.corr_loss_valid_i.value = 0
+    dut.corr_loss_i.value = pack(dict(count=7, kind=LOSS_DUMP, channel=77, gen=0), LOSS)
+    await pulse_cycles(dut, dut.corr_loss_valid_i, 1)
+    dut.corr_loss_i.value = pack(dict(count=1, kind=LOSS_DUMP, channel=77, gen=0), LOSS)
+    await pulse_cycles(dut, dut.corr_loss_valid_i, 2)
     await ClockCycles(dut.core_clk_i, 3)
     assert await env.read(CHAN_LOSS + 4 * 77) == 0xFFFF
 
@@ -327,11 +334,11 @@ async def test_clear_meets_increment(dut):
         await pulse_cycles(dut, dut.gap_i, count)
 
     async def loss(count):
-        dut.corr_loss_i.value = pack(dict(kind=LOSS_DUMP, channel=33, gen=0), LOSS)
+        dut.corr_loss_i.value = pack(dict(count=1, kind=LOSS_DUMP, channel=33, gen=0), LOSS)
         await pulse_cycles(dut, dut.corr_loss_valid_i, count)
 
     async def copy(count):
-        dut.dma_loss_i.value = pack(dict(kind=LOSS_RING_COPY, channel=33, gen=0), LOSS)
+        dut.dma_loss_i.value = pack(dict(count=1, kind=LOSS_RING_COPY, channel=33, gen=0), LOSS)
         await pulse_cycles(dut, dut.dma_loss_valid_i, count)
 
     async def copy_value_reader(address):
@@ -629,7 +636,7 @@ async def test_reset_mid_traffic(dut):
     await env.write(RING_BASE + RING_CTRL, 0x0008000B)
     await env.pulse(dut.gap_i)
     await env.pulse(dut.ring_irq_i, 0x4)
-    dut.corr_loss_i.value = pack(dict(kind=LOSS_DUMP, channel=3, gen=0), LOSS)
+    dut.corr_loss_i.value = pack(dict(count=1, kind=LOSS_DUMP, channel=3, gen=0), LOSS)
     await env.pulse(dut.corr_loss_valid_i)
 
     # Stage a code, start a channel that waits on the code engine, and queue more commands
