@@ -138,6 +138,7 @@ module az_corr
 
   logic                                    late_start_q;
   logic         [      COUNT_W-1:0]        count_q;
+  logic         [      COUNT_W-1:0]        slot_count;
   logic                                    dump_lost_valid_q;
   event_t                                  dump_lost_q;
   logic                                    dump_lost_raise;
@@ -353,12 +354,15 @@ module az_corr
       .out_data_o (loss_o)
   );
 
-  // Keep the sample count of the current slot
+  // Keep the sample count of the current slot. The slot starts in the token's cycle, when the
+  // register still holds the previous count, so that cycle takes the count from the token.
   always_ff @(posedge core_clk_i) begin
     if (token_valid_i && token_i.present) begin
       count_q <= token_i.count;
     end
   end
+
+  assign slot_count = (token_valid_i && token_i.present) ? token_i.count : count_q;
 
   // Raise a dump-lost event only on the loss that sets ERR_STATUS[4]. The registers set the bit
   // from loss_valid_o in this cycle, so a loss in the next cycle already finds it set.
@@ -381,7 +385,7 @@ module az_corr
           event_type: EV_DUMP_LOST,
           channel: loss_o.channel,
           word1: 32'(loss_o.gen),
-          words23: count_q
+          words23: slot_count
       };
     end
   end
@@ -453,5 +457,8 @@ module az_corr
 
   `AZ_COVER(dump_lost_back_to_back, core_clk_i, core_rst_ni,
             dump_lost_raise ##1 loss_valid_o && loss_o.kind == LOSS_DUMP)
+
+  `AZ_COVER(dump_lost_at_slot_start, core_clk_i, core_rst_ni,
+            dump_lost_raise && token_valid_i && token_i.present)
 
 endmodule
