@@ -13,7 +13,7 @@ the bit synchronizer before layout, and each held against the RTL as it then sto
 comes from a reading of the correlator's RTL against the event record, and it held. Rows CR-19 to
 CR-21 come from a cross-unit review of the reset edges. CR-19 and CR-20 held against the RTL as it
 then stood, and CR-21 was a gap in the specification. Rows CR-22 and CR-23 come from a cross-unit
-review of late starts, and both held against the RTL as it then stood. Rows KI-1 to KI-5 come from
+review of late starts, and both held against the RTL as it then stood. Rows KI-1 to KI-7 come from
 the known issues of the finished block, and each held against the RTL as it then stood. KI-5 is
 specified behaviour, which the specification now states in full. Rows TR-1 to TR-12 and HR-1 to
 HR-3 come
@@ -504,6 +504,32 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        model follows it.
      - ``host`` test_dispatch::test_schedule_first_sample_rule, test_schedule_before_first_sample;
        ``model`` test_model_block::test_time_base_before_first_sample
+   * - KI-6
+     - Every channel runs a 2-chip code near half a chip per sample, so each closes a dump every 4
+       or 5 samples, and the slice dump FIFOs are full. A slice kept one loss flag per context, so
+       a second loss of a context while its first waited for the report (up to 104 cycles) was
+       never counted in ``CHAN_LOSS``. The report carried the channel's generation at the time of
+       the report, so a ``DUMP_LOST`` for a loss just before a restart named the new run.
+     - medium
+     - Each context keeps a 3-bit count of its waiting losses and the generation of the first. A
+       report carries both, and ``CHAN_LOSS`` adds the count and saturates. One run's boundaries
+       are at least 4 samples apart (a code of at least 2 chips, below half a chip per sample), a
+       report leaves at most 104 cycles (8 slots) after the first loss it counts, and a restarted
+       run closes no dump before the second slot after the stop's slot, so a report counts at most
+       three losses. An assertion checks that the count never saturates. The specification states
+       how waiting losses are reported and bounds the wait.
+     - ``corr_full`` test_losses_close_together (fails on the former RTL); ``host``
+       test_counters_and_sticky_bits (reports of 3 and 7 losses, one past the limit);
+       ``model`` test_dump_losses_close_together
+   * - KI-7
+     - The 13 contexts of a slice lose dumps one at a time. The loss of context 4 is reported in
+       the first cycle of the next slot, and its ``DUMP_LOST`` took the sample count from a
+       register written at the end of that cycle, so it carried the previous slot's count.
+     - low
+     - In the cycle of a slot's token the event takes the count from the token itself. The
+       specification states that a slot's count holds from its first cycle.
+     - ``corr_meas_loss`` test_dump_lost_at_slot_start (fails on the former RTL; an event in each
+       of the 13 cycles of the slot)
    * - TR-1
      - An ``EPOCH`` whose first sample ``E`` is the next one reaches the time base on the last cycle
        of a slot. The epoch match was registered a cycle ahead from the old schedule, so ``E`` was

@@ -2373,7 +2373,8 @@ Event record (ring 3, 16 bytes)
 ===============================
 
 Word 0 is [15:0] ring sequence, [23:16] event type, [30:24] channel where one applies. Words 2 and 3
-hold the sample count of the slot in which the event was raised, unless the type says otherwise.
+hold the sample count of the slot in which the event was raised, unless the type says otherwise. A
+slot's count holds from the slot's first core cycle, so an event raised in that cycle carries it.
 
 .. list-table::
    :header-rows: 1
@@ -2452,12 +2453,19 @@ front of it, so such an event is lost, counted and flagged only when it finds it
 holding an earlier one. While the events queue is blocked, at most three ring errors of one ring
 therefore wait. The causes of every lost event stay visible in the status bits and counters.
 
-A dump loss raises ``DUMP_LOST`` only when it finds ``ERR_STATUS[4]`` clear, and the bit is set at
-the end of that cycle, so two losses in consecutive cycles raise one event. A loss in the cycle of
-a W1C write that clears the bit keeps the bit set and raises none. The correlator passes each
-``DUMP_LOST`` event on within 8 core cycles, in turn with the events of its slices. If firmware
-clears the bit before the event has passed and another dump is lost in that time, the bit is set
-again without an event, and no lost event is counted.
+The correlator reports dump losses to the registers one channel a cycle, taking the channels in
+turn. The losses of a channel that wait for its turn are reported together, so they count in
+``CHAN_LOSS`` [15:0] and set ``ERR_STATUS[4]`` in one cycle, and a ``DUMP_LOST`` that they raise
+carries the generation of the first of them, even if the channel has been started again since then.
+A loss is reported at most 124 core cycles after the start of the slot of the boundary that closed
+the lost dump, so its event carries a sample count at most 9 above that boundary's.
+
+A report of dump losses raises ``DUMP_LOST`` only when it finds ``ERR_STATUS[4]`` clear, and the
+bit is set at the end of that cycle, so two reports in consecutive cycles raise one event. A report
+in the cycle of a W1C write that clears the bit keeps the bit set and raises none. The correlator
+passes each ``DUMP_LOST`` event on within 8 core cycles, in turn with the events of its slices. If
+firmware clears the bit before the event has passed and another dump is lost in that time, the bit
+is set again without an event, and no lost event is counted.
 
 Requests that meet
 ******************

@@ -63,7 +63,13 @@ Unit tests
        lost), full dump FIFOs, ``DUMP_LOST`` once per rise of ``ERR_STATUS[4]`` (two losses in
        consecutive cycles, clears between losses and one in the cycle of a loss, with the bit
        modeled as the register file sets and clears it), a smoke test at 8 slices of 13 contexts,
-       and one 20 ms dump of full-scale input whose sums must be exact
+       and one 20 ms dump of full-scale input whose sums must be exact. In ``corr_full``
+       ``test_losses_close_together`` (which fails on the former RTL) every channel of the full size
+       loses the dumps of a 2-chip code near half a chip per sample. The loss reports must count
+       each dump that the model closes and that never arrives and carry the generation of the first
+       loss they count, also for two channels restarted between a loss and its report. Each must
+       come within 124 cycles of the start of its first loss's boundary slot, and some must count
+       two losses of one context
    * - ``corr_refill_max``
      - The correlator's refill maximum at the limits of its field: a refill that wraps the slice's
        cycle count and one that saturates at 0xFFFF
@@ -71,11 +77,15 @@ Unit tests
      - The measurement-loss report of the slices at 2 slices of 13 contexts, built with a 4-bit
        pending count (``MEAS_LOSS_COUNT_W=4``) so that it fills within twelve epochs instead of the
        65,535 losses of the shipped width: a group of epochs that must overflow a slice saturates
-       ``MEAS_LOST_COUNT``, and a later group counts exactly
+       ``MEAS_LOST_COUNT``, and a later group counts exactly. At the same size,
+       ``test_dump_lost_at_slot_start`` (fails on the former RTL) has the 13 contexts of a slice lose
+       dumps alone while ``ERR_STATUS[4]`` is cleared in every slot, so that a ``DUMP_LOST`` is
+       raised in each of the 13 cycles of the slot, and each must carry the sample count of its slot
    * - ``host``, ``host_nb1``
      - Register reset values and access types, strobes, latching reads, counters with a clearing
        read in the same cycle, a read and a write of one register offered at offsets of up to three
-       cycles, a slice's measurement-loss overflow, W1C against a new set,
+       cycles, a slice's measurement-loss overflow, dump-loss reports that count several losses,
+       also past the 16-bit limit of ``CHAN_LOSS``, W1C against a new set,
        interrupts, the command FIFO, write address and data offered independently, each ring's
        ``RING_DROP_COUNT`` with drops on one ring at a time, every dispatcher check and rejection
        against stubbed units, the teardown of a stop of a channel without a staged code, and the
@@ -98,7 +108,8 @@ Unit tests
      - The model against galois, Golomb's properties, Gold correlation, Legendre symbols, Weil
        windows at the insertion and the Legendre wrap, the bit-sync worked sequence, the all-ones
        stream, trellis against exhaustive search for up to 10 bits, loss events once per setting
-       of their error bit, the 27 dB-Hz bit-sync target, the thermal-noise PLL jitter, and
+       of their error bit, two lost dumps 4 samples apart counted twice and a loss before a restart
+       raising its event with the old generation, the 27 dB-Hz bit-sync target, the thermal-noise PLL jitter, and
        acquisition detection against the noncentral chi-square law
    * - ``acqfft_forward``, ``acqfft_inverse``
      - The transform in both directions against NumPy's FFT and bit-exact against a model of the
@@ -388,7 +399,7 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        ``ERR_STATUS[5]`` alone, and a third stall follows a clear of both bits, and each must
        raise its event again. The losses found in the ring and the clears are replayed into the
        block model, and each event must carry the channel and generation of the model's event,
-       with a sample count at most 8 samples after the boundary of the dump that raised it.
+       with a sample count at most 9 samples after the boundary of the dump that raised it.
        ``CHAN_LOSS`` must count every missing dump in its own half and read 0 after a read,
        ``IRQ_STATUS[4]`` and ``irq_o`` must follow ``ERR_STATUS`` and stay set after a W1C of
        ``IRQ_STATUS[4]``, each fill must raise one ``RING_FULL`` event, and every dump that

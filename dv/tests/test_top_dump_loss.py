@@ -26,8 +26,9 @@ ERROR_IRQ = 1 << regs.IRQ_ERROR
 RING_FULL_BIT = 8 + regs.RING_DUMP
 SLICE, COPY = 0, 1
 
-# Samples that a loss event may trail the boundary of the dump that raised it
-EVENT_LAG = 8
+# Samples that a loss event may trail the boundary of the dump that raised it, as the
+# specification bounds it (Event record)
+EVENT_LAG = 9
 
 # The second stall loses dumps from 5,300 samples (68,900 core cycles) after the first loss on,
 # past the span of a 16-bit cycle timer, so that an event rearmed by time rather than by the
