@@ -124,7 +124,7 @@ out whole, with the parameters that it has inside the full design. One correlato
 all eight, and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of
 every unit is routed, with no router DRC violation. Slacks are the worst over all paths of the
 corner, including the reset's recovery and removal checks. The wall time is that of the whole
-target on a machine shared with other jobs, so it can differ by a factor of two between runs of the
+target on a machine shared with other jobs, so it can differ several times over between runs of the
 same size.
 
 Every row is from the current RTL, ``syn/unit.sdc`` and ``syn/config.mk``, which keeps a halo
@@ -167,19 +167,19 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - proved, 2 s
      - 71 s
    * - ``make pnr UNIT=az_dma``
-     - 45,349
-     - 67,399 (0)
-     - +235.7, +544.6
-     - +48.7, +19.9
-     - proved, 30 s
-     - 188 s
+     - 45,344
+     - 66,994 (0)
+     - +278.3, +533.6
+     - +48.3, +19.6
+     - proved, 14 s
+     - 102 s
    * - ``make pnr UNIT=az_regs PARAMS="HAS_WEIL=1 HAS_LOOP=1"``
-     - 26,297
-     - 35,287 (7)
-     - +306.5, +567.8
-     - +55.5, +19.8
-     - proved, 60 s
-     - 356 s
+     - 26,143
+     - 35,505 (7)
+     - +239.0, +538.5
+     - +48.4, +19.3
+     - proved, 8 s
+     - 105 s
    * - ``make pnr UNIT=az_dispatch PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1" PNR_CORES=2``
      - 22,663
      - 28,822 (3)
@@ -252,12 +252,12 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - proved, 89 s
      - 659 s
    * - ``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
-     - 71,033
-     - 81,447 (9)
-     - +197.6, +751.7
-     - +50.3, +13.6
-     - proved, 143 s
-     - 838 s
+     - 71,528
+     - 83,313 (9)
+     - +168.1, +738.6
+     - +47.5, +10.6
+     - proved, 27 s
+     - 160 s
    * - ``make pnr UNIT=az_loop``
      - 70,678
      - 94,733 (25)
@@ -373,10 +373,10 @@ Hold is checked with 10 ps of clock uncertainty and repaired to a slack of 20 ps
 global-route estimate and the extracted layout. At the fast corner a register's clock-to-output
 delay is about 40 ps, so register-to-register paths with little logic between them still start
 short of that aim, and the repair adds buffers to each. In ``az_dma`` (``make pnr UNIT=az_dma``)
-9,033 endpoints start short, and the repair after the clock tree adds 14,827 hold buffers, most of
-the growth from 45,349 to 67,399 cells. Under the former constraints, with 40 ps of uncertainty on hold as well as
+9,272 endpoints start short, and the repairs after the clock tree add 14,111 hold buffers, most of
+the growth from 45,344 to 66,994 cells. Under the former constraints, with 40 ps of uncertainty on hold as well as
 setup, and the former RTL, the unit grew from 42,326 to 85,186 cells with 36,735 hold buffers. The
-flow's own hold repair stops at 20% more instances (10,830 buffers in ``az_dma``), so
+flow's own hold repair stops at 20% more instances (10,881 buffers in ``az_dma``), so
 ``pnr/hold.tcl`` repeats the repair with a larger budget after the clock tree, and the flow repairs
 again after global routing. The extracted slack at the fast corner still ends below 20 ps in most
 units, down to 10.3 ps in the inverse transform, but none is negative.

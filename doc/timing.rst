@@ -55,9 +55,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - Cells (registers)
    * - ``az_corr_slice``, one slice of 13 contexts
      - ``make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
-     - -139 ps
-     - +55 ps
-     - 71,033 (19,844)
+     - -44 ps
+     - +6 ps
+     - 71,528 (19,922)
    * - ``az_codeng``
      - ``make synth-unit UNIT=az_codeng``
      - -7 ps
