@@ -142,8 +142,8 @@ Full design
 At the given clock, synthesis judged the full build out of reach and relaxed its aim for every path
 of the clock, so the full build is synthesized with a free period aimed at the core period, with
 area traded against time. A period shorter than 1,880 ps earns nothing, and the slacks below are
-timed at 1,880 ps. ``tools/README.rst`` gives the settings. The figures come from one run on an
-8-core machine shared with other jobs, with two synthesis threads.
+timed at 1,880 ps. ``tools/README.rst`` gives the settings. The figures come from one run on the
+current RTL on an 8-core machine, with two synthesis threads.
 
 .. list-table::
    :header-rows: 1
@@ -152,31 +152,38 @@ timed at 1,880 ps. ``tools/README.rst`` gives the settings. The figures come fro
    * - Figure (``make synth``)
      - Value
    * - Cells (registers)
-     - 957,880 (282,031)
+     - 959,012 (282,666)
    * - Period reached by the layout estimate
-     - 1,880 ps
+     - 2,123 ps
    * - Worst setup slack, netlist before repair
-     - -778 ps, total negative slack -3,272,185 ps
+     - -1,040 ps, total negative slack -3,430,684 ps
    * - Worst setup slack, layout estimate after repair
-     - +71 ps
+     - -243 ps
    * - Wall time
-     - 5 minutes 2 seconds (processor time not recorded)
+     - 3 minutes 29 seconds, 240 processor-seconds
    * - Peak memory
-     - 3.4 GB
+     - 3.3 GB (the same synthesis in ``make gates``)
 
-The full build therefore meets the core clock by the layout estimate of synthesis. Its worst path
-after the estimated repair is the carrier cycle step of a correlator slice
-(``u_datapath.p4_cycle_step_q`` into ``p5_state_q``, +71 ps). The next paths have +98 ps and more.
+The full build therefore misses the core clock by 243 ps in the layout estimate of synthesis. Its
+worst path after the estimated repair is the 48-bit add of the loop filter's third-order step
+(``gen_loop.u_loop.u_filter.term_q`` into ``a_step_q``), which synthesis built as a ripple chain of
+27 full adders that takes 2,031 ps. The loop engine synthesized alone meets the clock (the
+``az_loop`` row above), and the loop engine's RTL is the same in both runs. The RTL before the
+dump-loss count, which differs only in the correlator slices, the register file and the ring
+writer, gave 957,880 cells and met the clock by +71 ps after the estimated repair, at the carrier
+cycle step of a correlator slice, and was 778 ps short before repair at the code RAM's write data.
+How synthesis builds a wide add in the full build therefore turns on small changes elsewhere.
 
-Before repair the netlist is 778 ps short, where the read pointer of the code RAM's write queue
-(``gen_weil.u_weil.u_writes.read_pointer_q``) selects the write data of the 64 macros of a bank
-without buffers (``build/synth/endpoints.txt``). Synthesis leaves such trees to the repair, and the
-estimate counts them as built. The RTL before the late-start and reset-edge fixes gave 961,793
-cells, 990 ps short before repair at the bit synchronizer's secondary search and +16 ps after it,
-and the RTL before the dispatcher's last change gave 960,222 cells, 763 ps short before repair at
-the code RAM's write data and +31 ps after it. An RTL before the last review fixes gave 960,136
-cells, 1,004 ps short before repair at the bit synchronizer's secondary search and +40 ps after
-it.
+Before repair the netlist is 1,040 ps short, where the bit synchronizer's fold flag
+(``u_bsync.u_search.fold_q``) drives 38 loads through one small inverter, and 802 ps short where
+the read pointer of the code RAM's write queue (``gen_weil.u_weil.u_writes.read_pointer_q``) selects
+the write data of the 64 macros of a bank without buffers (``build/synth/endpoints.txt``).
+Synthesis leaves such trees to the repair, and the estimate counts them as built. The RTL before
+the late-start and reset-edge fixes gave 961,793 cells, 990 ps short before repair at the bit
+synchronizer's secondary search and +16 ps after it, and the RTL before the dispatcher's last
+change gave 960,222 cells, 763 ps short before repair at the code RAM's write data and +31 ps after
+it. An RTL before the last review fixes gave 960,136 cells, 1,004 ps short before repair at the bit
+synchronizer's secondary search and +40 ps after it.
 
 At the given clock, an RTL that differed only in the reset wiring of the sample FIFO gave 1,079,513
 cells, 280,972 of them registers, and missed the core clock by 952 ps before repair and 851 ps after
