@@ -28,6 +28,20 @@ UNITS = {
     "az_bsync": (["rtl/az_bsync*.sv"], 3, 2, "bsync_directed test_bsync_directed"),
 }
 
+# Groups of the third band's draw: unit, RTL files, the signals that a line must name, default
+# catching test. A line qualifies when the diff from the revision before the third band adds or
+# changes it, or when it names a signal that such a line declares, and it names one of the
+# group's signals: the per-context band and the band-indexed sample in the correlator, the DC and
+# AGC registers and estimates in the front end.
+THIRD_BAND = {
+    "band select": ("az_corr", ["rtl/az_corr_slice.sv", "rtl/az_corr_control.sv"],
+                    r"\bband(_q|_o|_sample)?\b", "corr_full test_az_corr_full"),
+    "band statistics": ("az_fe", ["rtl/az_fe.sv"],
+                        r"\b(dc_acc_[qd]|dc_estimate|agc_\w+_q)\b", "fe_agc test_mutant_agc"),
+}
+THIRD_BAND_ROWS = 2
+THIRD_BAND_SEED = SEED + "/third band"
+
 COLUMNS = ["id", "unit", "file:line", "class", "old text", "new text", "catching test", "result"]
 
 HEAD = """\
@@ -48,6 +62,18 @@ two rows read "waived" followed by the reason.
 
 The shares of az_weil, az_acqfft, az_acq, az_loop and az_bsync (14 rows) were drawn when each
 unit's own tests first passed.
+
+Rows M41 to M44 cover the third band. They were drawn with ``draw.py --third-band 45d1c9a`` from
+the lines that the third band added or changed since commit 45d1c9a, the release before it. A line
+qualifies when that diff adds or changes it, or when it names a signal that such a line declares,
+and when it also names a signal of one of two groups. The band select group holds the per-context
+band and the band-indexed sample of the correlator (rtl/az_corr_slice.sv and
+rtl/az_corr_control.sv). The band statistics group holds the DC and AGC registers and estimates of
+the front end (rtl/az_fe.sv). The script shuffles each group's lines with shuf and takes the first
+two, with no share of control lines, and each fault is the first operator of the same list that
+applies. Note that the operators apply to only two lines of the band select group, and both act
+only for a band or a context that the build lacks. The front end's lines serve every band through
+its band loop, so no fault of the band statistics group acts on band 2 alone.
 
 """
 
@@ -72,6 +98,8 @@ CHECKS = re.compile(r"`|unused|\b(assert|assume|cover|property|sequence)\b|\$(er
 CONTROL_NAME = re.compile(r"valid|ready|enable|_en\b|state|busy|pending|full|empty|last|start|done|"
                           r"flag|error|req|ack|armed|match|load|take|accept|issue|grant|stall|hold|"
                           r"wait|push|pop|apply|fire|irq|active|running|open|lock|sticky")
+DECLARED = re.compile(r"^(?:(?:input|output|inout)\s+)?(?:logic|wire|reg|bit|[A-Za-z_]\w*_t)\b.*?"
+                      r"([A-Za-z_]\w*)\s*(?:\[[^\]]*\]\s*)*[;,]$")
 KEYWORDS = {"return", "begin", "end", "else", "if", "case", "assign", "default"}
 OPERAND_END = {"&", "|", "^", "~^", "^~", "&&", "||", "?", ":", ",", ";", ")", "]", "}"}
 
@@ -379,17 +407,63 @@ def code_lines(path):
             yield number, line.strip(), code
 
 
+def fault_line(path, number, full, code):
+    """The line's fault as a dict with class and new text, or None."""
+    fault = mutate(code)
+    if not fault:
+        return None
+    return {"where": f"{os.path.relpath(path, ROOT)}:{number}", "class": classify(code),
+            "old": full, "new": (fault[1] + full[len(code):]).strip(), "operator": fault[0]}
+
+
 def candidates(unit):
     """Every line of the unit's RTL that carries a fault, as dicts with class and new text."""
     files = sorted({f for pattern in UNITS[unit][0] for f in glob.glob(os.path.join(ROOT, pattern))})
+    found = [fault_line(path, *line) for path in files for line in code_lines(path)]
+    return [c for c in found if c]
+
+
+def changed_lines(relative, revision):
+    """Numbers of the lines that the diff from the revision adds or changes in the file."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", relative], cwd=ROOT, text=True,
+                          capture_output=True)
+    if diff.returncode:
+        sys.exit(f"git diff {revision} -- {relative}: {diff.stderr.strip()}")
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff.stdout, re.MULTILINE):
+        start = int(hunk.group(1))
+        count = 1 if hunk.group(2) is None else int(hunk.group(2))
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def declared(line):
+    """The signal or port that a declaration line declares, or None."""
+    code = line.split("//", 1)[0].strip()
+    found = DECLARED.match(code)
+    return found.group(1) if found else None
+
+
+def third_band_pool(group, revision):
+    """Fault candidates on the group's lines of the third band (the rule above THIRD_BAND)."""
+    _, files, names, _ = THIRD_BAND[group]
+    pattern = re.compile(names)
     found = []
-    for path in files:
+    for relative in files:
+        path = os.path.join(ROOT, relative)
+        changed = changed_lines(relative, revision)
+        with open(path) as source:
+            text = source.read().split("\n")
+        signals = {declared(text[n - 1]) for n in changed if n <= len(text)}
+        signals = {name for name in signals if name and pattern.search(name)}
         for number, full, code in code_lines(path):
-            fault = mutate(code)
-            if fault:
-                found.append({"where": f"{os.path.relpath(path, ROOT)}:{number}", "class": classify(code),
-                              "old": full, "new": (fault[1] + full[len(code):]).strip(),
-                              "operator": fault[0]})
+            if not pattern.search(code):
+                continue
+            if number not in changed and not set(re.findall(r"[A-Za-z_]\w*", code)) & signals:
+                continue
+            line = fault_line(path, number, full, code)
+            if line:
+                found.append(line)
     return found
 
 
@@ -414,11 +488,13 @@ def shuffle(pool, seed, work):
 
 
 def read_table(path=TABLE):
-    """Return the rows (dicts by column) and the removed-row lines of the table."""
+    """Return the rows (dicts by column), the removed-row lines and the third band's draw lines of
+    the table."""
     rows = []
     removed = []
+    drawn = []
     if not os.path.exists(path):
-        return rows, removed
+        return rows, removed, drawn
     cells = None
     with open(path) as table:
         for line in table:
@@ -429,6 +505,8 @@ def read_table(path=TABLE):
                 cells.append(line[7:].rstrip("\n"))
             elif line.startswith("* ") and re.match(r"\* M\d+ ", line):
                 removed.append(line[2:].strip())
+            elif line.startswith("* ") and line[2:].split(":")[0] in THIRD_BAND:
+                drawn.append(line[2:].strip())
     header = rows.pop(0) if rows else None
     if header and header != COLUMNS:
         sys.exit(f"{path}: unexpected columns {header}")
@@ -438,10 +516,10 @@ def read_table(path=TABLE):
         for column in ("old text", "new text"):
             row[column] = row[column][2:-2] if row[column].startswith("``") else row[column]
         result.append(row)
-    return result, removed
+    return result, removed, drawn
 
 
-def write_table(rows, removed, path=TABLE):
+def write_table(rows, removed, drawn=(), path=TABLE):
     with open(path, "w") as table:
         table.write(HEAD)
         table.write(".. list-table::\n   :header-rows: 1\n\n")
@@ -456,6 +534,10 @@ def write_table(rows, removed, path=TABLE):
         if removed:
             table.write("\nThese rows left the table:\n\n")
             for line in removed:
+                table.write(f"* {line}\n")
+        if drawn:
+            table.write("\nThese rows were drawn from the third band's lines:\n\n")
+            for line in drawn:
                 table.write(f"* {line}\n")
 
 
@@ -499,6 +581,10 @@ def main():
     parser.add_argument("--list", metavar="UNIT", help="print the unit's candidate lines and exit")
     parser.add_argument("--relocate", action="store_true",
                         help="move each row's file:line to where its old text now stands")
+    parser.add_argument("--third-band", metavar="REVISION",
+                        help="draw the rows of each THIRD_BAND group from the lines that the third "
+                             "band added or changed since REVISION")
+    parser.add_argument("--show", action="store_true", help="with --third-band, print the pools and exit")
     args = parser.parse_args()
     work = os.path.join(ROOT, "build", "mutants")
 
@@ -507,8 +593,36 @@ def main():
             print(f"{c['class']:7} {c['where']:34} {c['operator']:20} {c['old']}  ->  {c['new']}")
         return 0
 
-    rows, removed = read_table()
+    rows, removed, drawn = read_table()
     used = {r["file:line"] for r in rows}
+
+    # Draw the third band's rows once, from each group's own pool
+    if args.third_band:
+        revision = subprocess.run(["git", "rev-parse", "--short", args.third_band], cwd=ROOT,
+                                  text=True, capture_output=True).stdout.strip()
+        if not revision:
+            sys.exit(f"no revision {args.third_band}")
+        for group, (unit, _, _, test) in THIRD_BAND.items():
+            pool = [c for c in third_band_pool(group, revision) if c["where"] not in used]
+            print(f"{group} ({unit}): {len(pool)} candidate lines since {revision}")
+            if args.show:
+                for c in pool:
+                    print(f"  {c['class']:7} {c['where']:30} {c['operator']:20} {c['old']}")
+                continue
+            if any(line.split(":")[0] == group for line in drawn):
+                sys.exit(f"{group}: already drawn; only --replace adds rows for it")
+            if len(pool) < THIRD_BAND_ROWS:
+                sys.exit(f"{group}: only {len(pool)} candidate lines")
+            ids = []
+            for picked in shuffle(pool, f"{THIRD_BAND_SEED}/{group}", work)[:THIRD_BAND_ROWS]:
+                ids.append(next_id(rows, removed))
+                rows.append(new_row(ids[-1], unit, picked, test))
+                used.add(picked["where"])
+                print(f"{ids[-1]} {unit} {picked['where']} {picked['class']} ({picked['operator']})")
+            drawn.append(f"{group}: {' '.join(ids)}, from the diff from {revision}")
+        if not args.show:
+            write_table(rows, removed, drawn)
+        return 0
 
     # Follow rows whose text moved, and name those whose line is gone
     if args.relocate:
@@ -520,7 +634,7 @@ def main():
             elif str(number) != old:
                 row["file:line"] = f"{path}:{number}"
                 print(f"{row['id']} moved from line {old} to {row['file:line']}")
-        write_table(rows, removed)
+        write_table(rows, removed, drawn)
         return 0
 
     # Replace one row that left the table
@@ -533,13 +647,23 @@ def main():
             sys.exit(f"{args.replace}: its line is still there and it builds, so it stays")
         new_id = next_id(rows, removed)
         controls = row["class"] == "control"
-        picked = draw(row["unit"], int(controls), int(not controls), f"{SEED}/{row['unit']}/{new_id}",
-                      used, work)[0]
+        group = next((line for line in drawn if args.replace in line.split(",")[0].split()), None)
+        if group:
+            # Replace a row of the third band's draw from its own group's pool
+            name = group.split(":")[0]
+            pool = [c for c in third_band_pool(name, group.split()[-1]) if c["where"] not in used]
+            if not pool:
+                sys.exit(f"{name}: no candidate lines left")
+            picked = shuffle(pool, f"{THIRD_BAND_SEED}/{name}/{new_id}", work)[0]
+            drawn[drawn.index(group)] = group.replace(f" {args.replace}", f" {new_id}", 1)
+        else:
+            picked = draw(row["unit"], int(controls), int(not controls),
+                          f"{SEED}/{row['unit']}/{new_id}", used, work)[0]
         rows.remove(row)
         removed.append(f"{row['id']} {row['unit']} {row['file:line']} ({reason}), replaced by {new_id}")
-        rows.append(new_row(new_id, row["unit"], picked))
+        rows.append(new_row(new_id, row["unit"], picked, row["catching test"] if group else None))
         print(f"{row['id']} left the table ({reason}); {new_id} drawn at {picked['where']}")
-        write_table(rows, removed)
+        write_table(rows, removed, drawn)
         return 0
 
     # Draw each unit's share once
@@ -555,14 +679,14 @@ def main():
             rows.append(new_row(new_id, unit, candidate))
             used.add(candidate["where"])
             print(f"{new_id} {unit} {candidate['where']} {candidate['class']} ({candidate['operator']})")
-    write_table(rows, removed)
+    write_table(rows, removed, drawn)
     return 0
 
 
-def new_row(new_id, unit, candidate):
-    return {"id": new_id, "unit": unit, "file:line": candidate["where"], "class": candidate["class"],
-            "old text": candidate["old"], "new text": candidate["new"], "catching test": UNITS[unit][3],
-            "result": ""}
+def new_row(new_id, unit, picked, test=None):
+    return {"id": new_id, "unit": unit, "file:line": picked["where"], "class": picked["class"],
+            "old text": picked["old"], "new text": picked["new"],
+            "catching test": test or UNITS[unit][3], "result": ""}
 
 
 if __name__ == "__main__":

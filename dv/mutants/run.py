@@ -169,7 +169,7 @@ def main():
     out = os.path.abspath(args.out)
     started = time.time()
 
-    rows, removed = draw.read_table()
+    rows, removed, drawn = draw.read_table()
     chosen = [r for r in rows if not args.only or r["id"] in args.only or r["unit"] in args.only]
     if not chosen:
         sys.exit("no table row matches " + " ".join(args.only))
@@ -255,7 +255,7 @@ def main():
     if waived > 2:
         bad.append(f"{waived} waived rows")
     if args.record:
-        draw.write_table(rows, removed)
+        draw.write_table(rows, removed, drawn)
     with open(os.path.join(out, "results.txt"), "w") as listing:
         for row in chosen:
             listing.write(f"{row['id']} {row['unit']} {row['file:line']} {results[row['id']][0]}"
