@@ -42,7 +42,7 @@ The simulation uses these parts:
    * - Testbench
      - ``dv/tb/az_tb.sv`` and the cocotb environment, unchanged
 
-The wrapper stops the run if the testbench asks for a build other than the full one (two bands,
+The wrapper stops the run if the testbench asks for a build other than the full one (three bands,
 ``az_weil`` and ``az_loop``), because the netlist has no parameters. The testbench reads only its
 own ports and counters, and it reaches the block through the ports of ``az_top`` alone, so every
 signal that the tests use exists at gate level. The concurrent assertions inside the RTL units are
@@ -84,10 +84,10 @@ asserted, which fired on every one of the 90 address transfers of the smoke test
 Results
 =======
 
-The figures come from one run of ``make gates`` on the current RTL, on an 8-core machine that ran
-nothing else at the time. The synthesis used two threads and the simulation one. The netlist is
-synthesized as ``make synth`` does, with the period aimed at the core clock (``doc/timing.rst``),
-and both gave 959,012 cells.
+The figures come from one run of ``make gates`` on the current RTL, the three-band full build, on
+an 8-core machine that ran two other simulations at the time. The synthesis and the simulation used
+two threads each. The netlist is synthesized as ``make synth`` does, with the period aimed at the
+core clock (``doc/timing.rst``), and both wrote the same netlist of 958,824 cells.
 
 .. list-table::
    :header-rows: 1
@@ -98,16 +98,17 @@ and both gave 959,012 cells.
      - Wall time
      - Peak memory
    * - Synthesis of the full build (``make gates``)
-     - 959,012 cells, 282,666 registers, 231 processor-seconds
-     - 2.5 minutes
+     - 958,824 cells, 283,009 registers, 325 processor-seconds
+     - 3.5 minutes
      - 3.3 GB
    * - ``RegisterResetAndAccess`` on the netlist (``make gates``)
-     - passed, 500 cycles checked, no unknown output, 326 processor-seconds
-     - 3.7 minutes
-     - 14.8 GB
+     - passed, 560 cycles checked, no unknown output, 434 processor-seconds
+     - 4.9 minutes
+     - 15.0 GB
 
-The simulation's wall time covers the build of the netlist and the test. The test itself took 201
-seconds for 963 ns of simulated time, about 512 core cycles.
+The simulation's wall time covers the build of the netlist and the test. The test itself took 262
+seconds for 1,075 ns of simulated time, about 572 core cycles. The two-band netlist that the third
+band extends (959,012 cells, 282,666 registers) passed the same test with 500 cycles checked.
 
 An earlier netlist of 1,133,626 cells, synthesized at the given clock before the write path gated
 ``m_axi_wlast_o``, also passed ``RegisterResetAndAccess`` (496 cycles checked, 13 minutes,
@@ -206,9 +207,9 @@ the unit's RTL are not part of the netlist and do not run.
 Results of the routed units
 ---------------------------
 
-The front end's figures come from runs on its current layout (``make pnr UNIT=az_fe``, 5,736
-cells, 35 s), but for ``test_capture_next_sample``, which ran on an earlier layout, before the
-capture-abort fix (5,739 cells). The dispatcher's run is on a layout of its reduced
+The front end's figures come from runs on its current three-band layout (``make pnr UNIT=az_fe
+PNR_CORES=2``, 6,775 cells, 60 s), but for ``test_capture_next_sample``, which ran on an earlier
+two-band layout, before the capture-abort fix (5,739 cells). The dispatcher's run is on a layout of its reduced
 parameters and of the RTL before its last changes (``make pnr UNIT=az_dispatch PNR_CORES=2``,
 20,555 cells and 3 macros), so it does not stand for its current layout row in
 ``doc/layout.rst``, which is of the full build's parameters. Every command ran on an 8-core machine
@@ -222,17 +223,17 @@ shared with other jobs.
      - Tests
      - Result
    * - ``make gates-routed UNIT=az_fe ROUTED_ROWS="fe_phase0 fe_phase_mid fe_phase_end
-       fe_jitter"``
+       fe_jitter" JOBS=1``
      - those rows whole
-     - 4 passed, 0 failed in 2 s, 40,284 to 40,297 cycles checked a test
+     - 4 passed, 0 failed in 7 s, 40,284 to 40,297 cycles checked a test
    * - ``make gates-routed UNIT=az_fe ROUTED_ROWS=fe_agc COCOTB_TEST_FILTER=test_agc_windows``
-     - ``test_agc_windows`` of ``fe_agc``
-     - passed in 23 s, 21,265 cycles checked
+     - ``test_agc_windows`` of ``fe_agc``, three bands
+     - passed in 40 s, 21,564 cycles checked
    * - ``make gates-routed UNIT=az_fe ROUTED_ROWS=fe_capture
        COCOTB_TEST_FILTER=test_discontinuity_fifo_full``
      - ``test_discontinuity_fifo_full`` of ``fe_capture``
-     - passed in 36 s, 33,499 cycles checked
-   * - ``make gates-routed UNIT=az_fe`` on the former layout, ``COCOTB_TEST_FILTER`` naming
+     - passed in 68 s, 33,499 cycles checked
+   * - ``make gates-routed UNIT=az_fe`` on the two-band layout, ``COCOTB_TEST_FILTER`` naming
        ``test_capture_next_sample``
      - ``test_capture_next_sample`` of ``fe_capture``
      - passed in 3,687 s, 536,000 cycles checked

@@ -144,7 +144,8 @@ At the given clock, synthesis judged the full build out of reach and relaxed its
 of the clock, so the full build is synthesized with a free period aimed at the core period, with
 area traded against time. A period shorter than 1,880 ps earns nothing, and the slacks below are
 timed at 1,880 ps. ``tools/README.rst`` gives the settings. The figures come from one run on the
-current RTL on an 8-core machine, with two synthesis threads.
+current RTL, the three-band full build, on an 8-core machine shared with two simulations, with two
+synthesis threads. The synthesis of ``make gates`` wrote the same netlist.
 
 .. list-table::
    :header-rows: 1
@@ -153,30 +154,33 @@ current RTL on an 8-core machine, with two synthesis threads.
    * - Figure (``make synth``)
      - Value
    * - Cells (registers)
-     - 959,012 (282,666)
+     - 958,824 (283,009)
    * - Period reached by the layout estimate
-     - 2,123 ps
+     - 1,956 ps
    * - Worst setup slack, netlist before repair
-     - -1,040 ps, total negative slack -3,430,684 ps
+     - -1,040 ps, total negative slack -4,384,398 ps
    * - Worst setup slack, layout estimate after repair
-     - -243 ps
+     - -76 ps
    * - Wall time
-     - 3 minutes 29 seconds, 240 processor-seconds
+     - 3 minutes 18 seconds, 306 processor-seconds
    * - Peak memory
-     - 3.3 GB (the same synthesis in ``make gates``)
+     - 3.5 GB
 
-The full build therefore misses the core clock by 243 ps in the layout estimate of synthesis. Its
+The full build therefore misses the core clock by 76 ps in the layout estimate of synthesis. Its
 worst path after the estimated repair is the 48-bit add of the loop filter's third-order step
-(``gen_loop.u_loop.u_filter.term_q`` into ``a_step_q``), which synthesis built as a ripple chain of
-27 full adders that takes 2,031 ps. The loop engine synthesized alone meets the clock (the
-``az_loop`` row above), and the loop engine's RTL is the same in both runs. The RTL before the
+(``gen_loop.u_loop.u_filter.term_q`` into ``a_step_q``), which synthesis built with a ripple chain
+of 26 full adders, and the path takes 1,884 ps. The loop engine synthesized alone meets the clock
+(the ``az_loop`` row above), and the loop engine's RTL is the same in every run below. The two-band
+RTL that the third band extends gave 959,012 cells (282,666 registers) and missed the clock by
+243 ps after the estimated repair at the same add, then a chain of 27 full adders of 2,031 ps, and
+by 1,040 ps before repair at the same fold flag. The RTL before the
 dump-loss count, which differs only in the correlator slices, the register file and the ring
 writer, gave 957,880 cells and met the clock by +71 ps after the estimated repair, at the carrier
 cycle step of a correlator slice, and was 778 ps short before repair at the code RAM's write data.
 How synthesis builds a wide add in the full build therefore turns on small changes elsewhere.
 
 Before repair the netlist is 1,040 ps short, where the bit synchronizer's fold flag
-(``u_bsync.u_search.fold_q``) drives 38 loads through one small inverter, and 802 ps short where
+(``u_bsync.u_search.fold_q``) drives 38 loads through one small inverter, and 1,025 ps short where
 the read pointer of the code RAM's write queue (``gen_weil.u_weil.u_writes.read_pointer_q``) selects
 the write data of the 64 macros of a bank without buffers (``build/synth/endpoints.txt``).
 Synthesis leaves such trees to the repair, and the estimate counts them as built. The RTL before

@@ -3,7 +3,7 @@
 `include "az_assert.svh"
 
 `ifndef AZ_NETLIST_NUM_BANDS
-`define AZ_NETLIST_NUM_BANDS 2
+`define AZ_NETLIST_NUM_BANDS 3
 `endif
 `ifndef AZ_NETLIST_HAS_WEIL
 `define AZ_NETLIST_HAS_WEIL 0
@@ -21,7 +21,7 @@
 module az_dispatch
   import az_pkg::*;
 #(
-    parameter int unsigned NUM_BANDS = 2,
+    parameter int unsigned NUM_BANDS = 3,
     parameter bit HAS_WEIL = 1'b0,
     parameter bit HAS_LOOP = 1'b0,
     parameter bit HAS_ACQ = 1'b0,

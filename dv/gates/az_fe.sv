@@ -3,13 +3,13 @@
 `include "az_assert.svh"
 
 `ifndef AZ_NETLIST_NUM_BANDS
-`define AZ_NETLIST_NUM_BANDS 2
+`define AZ_NETLIST_NUM_BANDS 3
 `endif
 
 module az_fe
   import az_pkg::*;
 #(
-    parameter int unsigned NUM_BANDS = 2
+    parameter int unsigned NUM_BANDS = 3
 ) (
     input  logic                                    fe_clk_i,
     input  logic                                    fe_rst_ni,

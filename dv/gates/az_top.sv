@@ -3,7 +3,7 @@
 module az_top
   import az_pkg::*;
 #(
-    parameter int unsigned NUM_BANDS = 2,
+    parameter int unsigned NUM_BANDS = 3,
     parameter bit          HAS_WEIL  = 1'b1,
     parameter bit          HAS_LOOP  = 1'b1
 ) (
