@@ -117,9 +117,9 @@ The folder of each unit holds these results, below ``build/pnr/<unit>/``:
    * - ``equivalence/run.log``
      - the proof
 
-You can reproduce each row with the command in it. The rows of ``az_acq`` with its parts ran with
-``PNR_CORES=4`` added, ``az_codeng``, ``az_time`` and ``az_dispatch`` on 2 cores
-(``PNR_CORES=2``), and the others on the default 3. Every unit but ``az_acq`` was laid
+You can reproduce each row with the command in it. The rows of the transforms and the four parts
+of ``az_acq`` ran with ``PNR_CORES=4`` added, the rows whose command names ``PNR_CORES=2`` on 2
+cores, and the others on the default 3. Every unit but ``az_acq`` was laid
 out whole, with the parameters that it has inside the full design. One correlator slice stands for
 all eight, and ``az_acq`` is laid out as its parts and its top level (see Large units). Every net of
 every unit is routed, with no router DRC violation. Slacks are the worst over all paths of the
@@ -152,20 +152,20 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - +56.3, +17.2
      - proved, 23 s
      - 271 s
-   * - ``make pnr UNIT=az_fe``
-     - 4,631
-     - 5,736 (0)
-     - +353.9, +673.4
-     - +28.8, +14.3
-     - proved, 2 s
-     - 35 s
+   * - ``make pnr UNIT=az_fe PNR_CORES=2``
+     - 5,678
+     - 6,775 (0)
+     - +312.9, +651.6
+     - +31.0, +12.7
+     - proved, 3 s
+     - 60 s
    * - ``make pnr UNIT=az_time PNR_CORES=2``
-     - 3,529
-     - 4,688 (0)
-     - +95.3, +857.3
-     - +25.6, +16.2
-     - proved, 2 s
-     - 71 s
+     - 3,554
+     - 4,760 (0)
+     - +95.0, +880.6
+     - +27.7, +15.0
+     - proved, 1 s
+     - 45 s
    * - ``make pnr UNIT=az_dma``
      - 45,344
      - 66,994 (0)
@@ -173,20 +173,20 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - +48.3, +19.6
      - proved, 14 s
      - 102 s
-   * - ``make pnr UNIT=az_regs PARAMS="HAS_WEIL=1 HAS_LOOP=1"``
-     - 26,143
-     - 35,505 (7)
-     - +239.0, +538.5
-     - +48.4, +19.3
-     - proved, 8 s
-     - 105 s
+   * - ``make pnr UNIT=az_regs PARAMS="HAS_WEIL=1 HAS_LOOP=1" PNR_CORES=2``
+     - 26,226
+     - 35,514 (7)
+     - +280.7, +552.3
+     - +69.6, +18.6
+     - proved, 15 s
+     - 134 s
    * - ``make pnr UNIT=az_dispatch PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1" PNR_CORES=2``
-     - 22,663
-     - 28,822 (3)
-     - +212.9, +552.6
-     - +40.6, +16.9
-     - proved, 32 s
-     - 280 s
+     - 22,635
+     - 28,886 (3)
+     - +207.7, +579.7
+     - +39.3, +20.2
+     - proved, 8 s
+     - 106 s
    * - ``make pnr UNIT=az_acqfft PARAMS="INVERSE=0"``
      - 62,778
      - 69,784 (29)
@@ -230,13 +230,13 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - proved, 8 s
      - 170 s
    * - ``make pnr UNIT=az_acq PNR_BOXES="az_acq_feed az_acqfft az_acq_product az_acq_accum
-       az_acq_peak"``
-     - 14,269
-     - 19,249 (0)
-     - +480.0, +604.1
-     - +28.5, +22.2
-     - proved, 18 s
-     - 153 s
+       az_acq_peak" PNR_CORES=2``
+     - 14,301
+     - 19,832 (0)
+     - +428.8, +649.2
+     - +36.3, +22.2
+     - proved, 9 s
+     - 90 s
    * - ``make pnr UNIT=az_bsync``
      - 145,724
      - 175,167 (126)
@@ -251,13 +251,14 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - +60.7, +21.5
      - proved, 89 s
      - 659 s
-   * - ``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
-     - 71,528
-     - 83,313 (9)
-     - +168.1, +738.6
-     - +47.5, +10.6
-     - proved, 27 s
-     - 160 s
+   * - ``make pnr UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=3"
+       PNR_CORES=2``
+     - 71,475
+     - 83,631 (9)
+     - +200.6, +749.9
+     - +44.4, +9.9
+     - proved, 31 s
+     - 180 s
    * - ``make pnr UNIT=az_loop``
      - 70,678
      - 94,733 (25)
@@ -278,10 +279,10 @@ latency left out and no hold check, as in ``syn/constraints.sdc``. The bound kee
 pointer bits below one read period, and it makes a word settle before the write pointer that covers
 it has passed the two synchronizer stages. Both reset ports (``fe_rst_ni`` and ``core_port_rst_ni``)
 reach the reset synchronizers of both sides of the sample FIFO, and only those paths are cut. The
-timer finds no constraint gap. The worst crossing into the core clock is the FIFO word into the DC
-removal accumulator, with 591.2 ps to spare at the slow corner and 1,254.1 ps at the fast corner,
-and the worst into the front-end clock is a read pointer bit, with 24,310.0 ps and 24,380.9 ps
-(``make pnr UNIT=az_fe``).
+timer finds no constraint gap. The worst crossing into the core clock is the FIFO word into band 2's DC
+removal accumulator, with 568.3 ps to spare at the slow corner and 1,246.8 ps at the fast corner,
+and the worst into the front-end clock is a read pointer bit, with 24,299.7 ps and 24,377.6 ps
+(``make pnr UNIT=az_fe PNR_CORES=2``).
 
 The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373
 um and a clock tree of about 300 ps at the slow corner and 180 ps at the fast corner, while the
@@ -379,7 +380,7 @@ setup, and the former RTL, the unit grew from 42,326 to 85,186 cells with 36,735
 flow's own hold repair stops at 20% more instances (10,881 buffers in ``az_dma``), so
 ``pnr/hold.tcl`` repeats the repair with a larger budget after the clock tree, and the flow repairs
 again after global routing. The extracted slack at the fast corner still ends below 20 ps in most
-units, down to 10.3 ps in the inverse transform, but none is negative.
+units, down to 9.9 ps in the correlator slice, but none is negative.
 
 Large units
 ===========
@@ -391,7 +392,7 @@ UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=5 NUM_BANDS=2"``, setup +170.7
 hold +37.2 ps and +12.0 ps).
 
 ``az_acq`` is laid out as its parts and its own top level. With both transforms inside it
-synthesizes to 163,356 cells (``make synth-unit UNIT=az_acq``), and it was not laid out whole,
+synthesizes to 163,725 cells (``make synth-unit UNIT=az_acq``), and it was not laid out whole,
 because the flow places only the platform's RAM macros and cannot take a laid-out transform as a
 macro. These parts have rows in the table:
 

@@ -12,7 +12,7 @@ Unit synthesis
 ``make synth-unit`` synthesizes one unit at the core clock. You name the unit and give it the
 parameters that it has inside the full design, for example::
 
-    make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"
+    make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=3"
 
 The unit's constraints are in ``syn/unit.sdc``. They put one clock of 1,880 ps with 40 ps of
 setup uncertainty on the unit's clock port (and a front-end clock of 13 periods on a unit that has
@@ -54,10 +54,10 @@ macros, and counters that synthesis merged across pipeline stages.
      - Worst slack, layout estimate
      - Cells (registers)
    * - ``az_corr_slice``, one slice of 13 contexts
-     - ``make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=2"``
-     - -44 ps
-     - +6 ps
-     - 71,528 (19,922)
+     - ``make synth-unit UNIT=az_corr_slice PARAMS="SLICE_INDEX=7 CONTEXTS=13 NUM_BANDS=3"``
+     - -22 ps
+     - +17 ps
+     - 71,475 (19,944)
    * - ``az_codeng``
      - ``make synth-unit UNIT=az_codeng``
      - -7 ps
@@ -80,9 +80,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - 65,741 (11,498)
    * - ``az_acq`` with both transforms
      - ``make synth-unit UNIT=az_acq``
-     - -259 ps
-     - +40 ps
-     - 163,356 (33,744)
+     - -198 ps
+     - +23 ps
+     - 163,725 (33,754)
    * - ``az_acq_product``
      - ``make synth-unit UNIT=az_acq_product``
      - -80 ps
@@ -105,15 +105,16 @@ macros, and counters that synthesis merged across pipeline stages.
      - 145,724 (35,975)
 
 The ``az_acq`` row is from the current RTL, with the product's 18-bit parts. Its worst path before
-repair is a twiddle multiply in stage 6 of the forward transform.
+repair is a twiddle multiply in stage 12 of the inverse transform.
 
-The front end meets the clock in the netlist before repair by 18 ps and by the layout estimate by
-16 ps (``make synth-unit UNIT=az_fe``, 4,631 cells). Its closest path runs from the sample FIFO's
-read pointer through the FIFO word into the DC removal accumulator. The dispatcher, with the parameters of the full build, misses it before repair by 180 ps
-and meets it by 17 ps after the estimated repair (``make synth-unit UNIT=az_dispatch
-PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1"``, 22,663 cells). Its worst path before
+The front end with its three bands misses the clock in the netlist before repair by 37 ps and
+meets it by 6 ps after the estimated repair (``make synth-unit UNIT=az_fe``, 5,678 cells). Its
+worst path before repair runs from the sample FIFO's read pointer through the FIFO word into
+band 0's DC removal accumulator. The dispatcher, with the parameters of the full build, misses it before repair by 111 ps
+and meets it by 37 ps after the estimated repair (``make synth-unit UNIT=az_dispatch
+PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1"``, 22,635 cells). Its worst path before
 repair is the 64-bit increment of the sample count from the input port. Its layout meets the clock
-with 212.9 ps to spare (``make pnr UNIT=az_dispatch PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1
+with 207.7 ps to spare (``make pnr UNIT=az_dispatch PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1
 HAS_BSYNC=1" PNR_CORES=2``).
 
 Synthesis spends spare time on area, so the slack of a unit that meets the clock ends close to zero.
