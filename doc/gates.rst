@@ -167,7 +167,7 @@ which ``make pnr`` records from ``PARAMS``. ``make pnr UNIT=az_dispatch`` lays o
 with its default parameters, without ``az_weil``, ``az_loop``, ``az_acq`` and ``az_bsync``, which
 is the build of row ``host``. The dispatcher of the full build is laid out with
 ``PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1"`` and runs row ``host_units``
-(``ROUTED_ROWS=host_units``), which has not been run.
+(``ROUTED_ROWS=host_units``), of which only ``test_reserved_bits`` has been run.
 
 The capture test reads the cause of a sample discontinuity from the front end's register
 ``discontinuity_cause_q``. The wrapper takes it from the three register cells of that name in the
@@ -212,7 +212,8 @@ PNR_CORES=2``, 6,775 cells, 60 s), but for ``test_capture_next_sample``, which r
 two-band layout, before the capture-abort fix (5,739 cells). The dispatcher's run is on a layout of its reduced
 parameters and of the RTL before its last changes (``make pnr UNIT=az_dispatch PNR_CORES=2``,
 20,555 cells and 3 macros), so it does not stand for its current layout row in
-``doc/layout.rst``, which is of the full build's parameters. Every command ran on an 8-core machine
+``doc/layout.rst``, which is of the full build's parameters. That row's layout ran
+``test_reserved_bits`` of row ``host_units``. Every command ran on an 8-core machine
 shared with other jobs.
 
 .. list-table::
@@ -243,6 +244,11 @@ shared with other jobs.
        ``test_first_access_after_reset``, below the former minimum of 50 checked cycles. With the
        minimum at 10 it passed alone, with ``COCOTB_TEST_FILTER=test_first_access_after_reset``,
        ``ROUTED_TESTS=test_regs`` and ``ROUTED_OUT=build/gates_routed/az_dispatch_rerun``.
+   * - ``make gates-routed UNIT=az_dispatch ROUTED_ROWS=host_units
+       ROUTED_TESTS=test_reserved_bits JOBS=1`` on the current layout row
+     - ``test_reserved_bits`` of row ``host_units``, 13 tests, three bands
+     - 13 passed, 0 failed in 513 s (568 processor-seconds), from 764 to 4,432 cycles checked a
+       test
 
 The front end's run of ``test_capture_next_sample`` also used the former minimum, which it passed
 many times over.
@@ -266,7 +272,7 @@ What was not run
 - The smoke test, and every other top-level test, to completion on the netlist.
 - Any run with timing (SDF) annotation.
 - On a routed netlist: seven of the nine tests of ``fe_capture``, the dispatcher with the full
-  build's parameters (row ``host_units``), the rows ``host_nb1`` and ``host_units_nb1``, and every
+  build's parameters but for ``test_reserved_bits`` (row ``host_units``), the rows ``host_nb1`` and ``host_units_nb1``, and every
   unit other than the front end and the dispatcher. Rows ``fe_phase0_verilator`` and
   ``host_verilator`` run in Verilator, which has no X state.
 - The reduced builds (``NUM_BANDS=1``, ``HAS_WEIL=0``, ``HAS_LOOP=0``), which are not synthesized by

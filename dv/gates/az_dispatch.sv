@@ -38,6 +38,7 @@ module az_dispatch
     output logic             reject_o,
 
     input logic         [     COUNT_W-1:0] sample_count_i,
+    input logic         [SLOT_PHASE_W-1:0] slot_phase_i,
     input chan_status_t [NUM_CHANNELS-1:0] chan_status_i,
 
     output logic        codeng_cmd_valid_o,
@@ -133,6 +134,7 @@ module az_dispatch
       .opcode_o           (opcode_o),
       .reject_o           (reject_o),
       .sample_count_i     (sample_count_i),
+      .slot_phase_i       (slot_phase_i),
       .chan_status_i      (chan_status_i),
       .codeng_cmd_valid_o (codeng_cmd_valid_o),
       .codeng_cmd_o       (codeng_cmd_o),
