@@ -770,4 +770,9 @@ module az_loop
   `AZ_COVER(rate_write_dropped, core_clk_i, core_rst_ni,
             token_valid_q[AT_RATE] && token_q[AT_RATE].process && token_q[AT_RATE].quiet)
 
+  // Check that the filter write-back never falls in a cycle of a filter read, which takes the port
+  if ((AT_FILTER_WRITE - AT_FILTER_READ) % SLOT == 0) begin : gen_filter_port_check
+    $error("az_loop: the filter write-back meets the filter read of a later job");
+  end
+
 endmodule

@@ -36,7 +36,7 @@ module az_loop_filter
   localparam int unsigned COEFFICIENTS = ERRORS + 1;
   localparam int unsigned ROUNDED = COEFFICIENTS + 3;
   localparam int unsigned TERMS_READY = ROUNDED + 1;
-  localparam int unsigned STEPS = TERMS_READY + 1;
+  localparam int unsigned CARRY_SAVE = TERMS_READY + 1;
   localparam int unsigned STATE_OUT = AT_FILTER_WRITE;
   localparam int unsigned AID_INPUT = STATE_OUT + 1;
   localparam int unsigned AIDED = AID_INPUT + 3;
@@ -49,6 +49,10 @@ module az_loop_filter
   localparam int unsigned PRODUCT_W = MANTISSA_W + ERROR_W;
   localparam int unsigned CODE_PRODUCT_W = MANTISSA_W + CODE_ERROR_W;
   localparam int unsigned AID_W = PHASE_W + 1 + AIDING_W + 1;
+  localparam int unsigned PART_W = 16;
+  localparam int unsigned PARTS = STATE_W / PART_W;
+  localparam int unsigned RESOLVED = CARRY_SAVE + PARTS;
+  localparam int unsigned TOTALS = 3;
 
   typedef enum int unsigned {
     TERM_K1 = 0,
@@ -57,6 +61,12 @@ module az_loop_filter
     TERM_F1 = 3,
     TERM_F2 = 4
   } term_e;
+
+  typedef enum int unsigned {
+    TOTAL_A       = 0,
+    TOTAL_V       = 1,
+    TOTAL_CARRIER = 2
+  } total_e;
 
   // Move an angle outside a quarter cycle by half a cycle
   function automatic logic signed [ERROR_W-1:0] fold(logic signed [ERROR_W-1:0] value);
@@ -78,6 +88,15 @@ module az_loop_filter
     return (shift == '0) ? '0 : (PRODUCT_W + 1)'(1) <<< (shift - 1'b1);
   endfunction
 
+  // Reduce three addends to two without a carry chain
+  function automatic loop_pair_t compress(logic [STATE_W-1:0] x, logic [STATE_W-1:0] y,
+                                          logic [STATE_W-1:0] z);
+    loop_pair_t result;
+    result.partial = x ^ y ^ z;
+    result.carry   = ((x & y) | (x & z) | (y & z)) << 1;
+    return result;
+  endfunction
+
   logic                              process_q         [         FIRST+1:RATE_OUT];
   logic                              pilot_q;
   logic                              fll_q;
@@ -89,15 +108,23 @@ module az_loop_filter
   logic signed  [    MANTISSA_W-1:0] mantissa_q        [                    TERMS];
   logic signed  [       ERROR_W-1:0] error_q           [                    TERMS];
   logic signed  [     PRODUCT_W-1:0] product           [                    TERMS];
-  logic         [ COEFF_SHIFT_W-1:0] shift_q           [     COEFFICIENTS:ROUNDED] [TERMS];
+  logic         [ COEFF_SHIFT_W-1:0] shift_q           [     COEFFICIENTS:ROUNDED] [ TERMS];
   logic signed  [       PRODUCT_W:0] rounded_q         [                    TERMS];
   logic signed  [       STATE_W-1:0] term_q            [                    TERMS];
-  logic signed  [       STATE_W-1:0] a_step_q;
-  logic signed  [       STATE_W-1:0] v_step_q          [            STEPS:STEPS+2];
-  logic signed  [       STATE_W-1:0] carrier_term_q    [        STEPS:STATE_OUT-1];
-  logic signed  [       STATE_W-1:0] a_new_q           [      STEPS+1:STATE_OUT-1];
-  logic signed  [       STATE_W-1:0] v_partial_q;
-  logic signed  [       STATE_W-1:0] v_new_q;
+  logic signed  [       STATE_W-1:0] step_k3;
+  logic signed  [       STATE_W-1:0] step_f2;
+  loop_pair_t                        a_pair;
+  loop_pair_t                        v_pair;
+  loop_pair_t                        v_mixed;
+  loop_pair_t                        v_total;
+  loop_pair_t                        carrier_mixed;
+  // The carry half of a total is dropped part by part as the parts resolve
+  /* verilator lint_off UNUSEDSIGNAL */
+  loop_pair_t                        total_q           [      CARRY_SAVE:RESOLVED] [TOTALS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              part_carry_q      [  CARRY_SAVE+1:RESOLVED-1] [TOTALS];
+  logic signed  [       STATE_W-1:0] a_new;
+  logic signed  [       STATE_W-1:0] v_new;
   // The rate drops the 16 fraction bits
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed  [       STATE_W-1:0] carrier_full;
@@ -230,40 +257,72 @@ module az_loop_filter
     end
   end
 
-  // Update the third-order state, then the second-order state
-  always_ff @(posedge clk_i) begin
-    a_step_q <= third_order_q[TERMS_READY] ? term_q[TERM_K3] + term_q[TERM_F2] : '0;
-    v_step_q[STEPS] <= term_q[TERM_K2] + term_q[TERM_F1];
-    carrier_term_q[STEPS] <= term_q[TERM_K1] + STATE_W'(1 << 15);
+  // Gather the new states and the carrier in carry-save form
+  //   The third-order state a' = a + k3 + f2, the second-order state v' = v + a' + k2 + f1 and the
+  //   carrier v' + k1 + 2^15 are each reduced to a partial sum and a carry word, so that no 48-bit
+  //   carry chain has to settle in one cycle. All three wrap at 48 bits, as the model does.
+  always_comb begin
+    step_k3       = third_order_q[TERMS_READY] ? term_q[TERM_K3] : '0;
+    step_f2       = third_order_q[TERMS_READY] ? term_q[TERM_F2] : '0;
+    a_pair        = compress(state_q[TERMS_READY].a, step_k3, step_f2);
+    v_pair        = compress(state_q[TERMS_READY].v, term_q[TERM_K2], term_q[TERM_F1]);
+    v_mixed       = compress(a_pair.partial, a_pair.carry, v_pair.partial);
+    v_total       = compress(v_mixed.partial, v_mixed.carry, v_pair.carry);
+    carrier_mixed = compress(v_total.partial, v_total.carry, term_q[TERM_K1]);
   end
 
   always_ff @(posedge clk_i) begin
-    a_new_q[STEPS+1] <= state_q[STEPS].a + a_step_q;
-    v_step_q[STEPS+1] <= v_step_q[STEPS];
-    carrier_term_q[STEPS+1] <= carrier_term_q[STEPS];
+    total_q[CARRY_SAVE][TOTAL_A] <= a_pair;
+    total_q[CARRY_SAVE][TOTAL_V] <= v_total;
+    total_q[CARRY_SAVE][TOTAL_CARRIER] <= compress(
+        carrier_mixed.partial, carrier_mixed.carry, STATE_W'(1 << 15)
+    );
   end
 
-  always_ff @(posedge clk_i) begin
-    v_partial_q <= state_q[STEPS+1].v + a_new_q[STEPS+1];
-    a_new_q[STEPS+2] <= a_new_q[STEPS+1];
-    v_step_q[STEPS+2] <= v_step_q[STEPS+1];
-    carrier_term_q[STEPS+2] <= carrier_term_q[STEPS+1];
+  // Resolve one 16-bit part of each total per stage, low part first
+  for (genvar s = CARRY_SAVE + 1; s <= RESOLVED; s++) begin : gen_part
+    localparam int unsigned LOW = (s - CARRY_SAVE - 1) * PART_W;
+
+    for (genvar t = 0; t < TOTALS; t++) begin : gen_total
+      // The top part's carry out is dropped, since the state wraps
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [PART_W:0] part;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic            carry_in;
+
+      if (s == CARRY_SAVE + 1) begin : gen_first
+        assign carry_in = 1'b0;
+      end else begin : gen_next
+        assign carry_in = part_carry_q[s-1][t];
+      end
+
+      assign part = (PART_W + 1)'(total_q[s-1][t].partial[LOW+:PART_W]) +
+          (PART_W + 1)'(total_q[s-1][t].carry[LOW+:PART_W]) + (PART_W + 1)'(carry_in);
+
+      always_ff @(posedge clk_i) begin
+        total_q[s][t] <= total_q[s-1][t];
+        total_q[s][t].partial[LOW+:PART_W] <= part[PART_W-1:0];
+      end
+
+      // Pass the carry to the next part
+      if (s < RESOLVED) begin : gen_carry
+        always_ff @(posedge clk_i) begin
+          part_carry_q[s][t] <= part[PART_W];
+        end
+      end
+    end
   end
 
-  always_ff @(posedge clk_i) begin
-    v_new_q <= v_partial_q + v_step_q[STEPS+2];
-    a_new_q[STATE_OUT-1] <= a_new_q[STATE_OUT-2];
-    carrier_term_q[STATE_OUT-1] <= carrier_term_q[STATE_OUT-2];
-  end
-
-  assign carrier_full = v_new_q + carrier_term_q[STATE_OUT-1];
+  assign a_new        = total_q[RESOLVED][TOTAL_A].partial;
+  assign v_new        = total_q[RESOLVED][TOTAL_V].partial;
+  assign carrier_full = total_q[RESOLVED][TOTAL_CARRIER].partial;
 
   // Hand back the new state and carrier rate
   always_ff @(posedge clk_i) begin
     state_out_q <= state_q[STATE_OUT-1];
     if (process_q[STATE_OUT-1]) begin
-      state_out_q.v <= v_new_q;
-      state_out_q.a <= a_new_q[STATE_OUT-1];
+      state_out_q.v <= v_new;
+      state_out_q.a <= a_new;
       state_out_q.theta <= theta_carry_q[STATE_OUT-1];
       state_out_q.theta_valid <= 1'b1;
     end else begin
@@ -392,5 +451,10 @@ module az_loop_filter
                                                           == 1'b1 |-> code_error_q == '0)
 
   `AZ_COVER(third_order_step, clk_i, rst_ni, process_q[STATE_OUT] && third_order_q[TERMS_READY])
+
+  // Check that the totals resolve by the stage before the state leaves
+  if (RESOLVED != STATE_OUT - 1 || PARTS * PART_W != STATE_W) begin : gen_part_check
+    $error("az_loop_filter: the state parts must resolve by the stage before the state leaves");
+  end
 
 endmodule

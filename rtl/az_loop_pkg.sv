@@ -137,6 +137,12 @@ package az_loop_pkg;
     logic                 quiet;
   } loop_token_t;
 
+  // Filter total as two words that add up to it
+  typedef struct packed {
+    logic [STATE_W-1:0] partial;
+    logic [STATE_W-1:0] carry;
+  } loop_pair_t;
+
   // Rates a channel's filter last computed or was seeded with
   typedef struct packed {
     logic [PHASE_W-1:0] carrier;
