@@ -84,10 +84,10 @@ asserted, which fired on every one of the 90 address transfers of the smoke test
 Results
 =======
 
-The figures come from one run of ``make gates`` on the current RTL, on an 8-core machine that ran
-nothing else at the time. The synthesis used two threads and the simulation one. The netlist is
-synthesized as ``make synth`` does, with the period aimed at the core clock (``doc/timing.rst``),
-and both gave 959,012 cells.
+The figures come from one run of ``make gates`` on an RTL before the loop filter resolved its
+state update in parts, on an 8-core machine that ran nothing else at the time. The synthesis used
+two threads and the simulation one. The netlist is synthesized as ``make synth`` does, with the
+period aimed at the core clock (``doc/timing.rst``), and both gave 959,012 cells.
 
 .. list-table::
    :header-rows: 1

@@ -259,12 +259,12 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - proved, 27 s
      - 160 s
    * - ``make pnr UNIT=az_loop``
-     - 70,678
-     - 94,733 (25)
-     - +89.5, +535.3
-     - +39.0, +14.2
-     - proved, 143 s
-     - 725 s
+     - 69,343
+     - 93,952 (25)
+     - +157.4, +453.8
+     - +41.6, +14.3
+     - proved, 23 s
+     - 164 s
 
 Every routed netlist was proved equal to its RTL. The RTL of ``az_dma``, ``az_regs``,
 ``az_dispatch``, ``az_bsync``, ``az_weil``, ``az_corr_slice``, ``az_loop`` and ``az_acq`` leaves
@@ -312,8 +312,9 @@ lies 0.021 um short of a track, so the track crosses the pins off their middle. 
 these register files, keep that offset.
 
 The macro placer alone had left 3 violations at two pins of the third register file, where its
-nearest track lay 34 nm inside the edge. These runs of the current RTL led to the placement file.
-The first four were run without it.
+nearest track lay 34 nm inside the edge. The runs in the table led to the placement file. The first
+four were run without it, and all but the last two on the RTL before the loop filter resolved its
+state update in parts.
 
 .. list-table::
    :header-rows: 1
@@ -353,13 +354,13 @@ The first four were run without it.
      - not run
    * - Placement file as it stands (the row of the table above)
      - 0
-     - +89.5, +535.3
-     - +39.0, +14.2
+     - +157.4, +453.8
+     - +41.6, +14.3
      - proved
-   * - Placement file as it stands, ``OR_SEED=3`` (94,733 cells)
+   * - Placement file as it stands, ``OR_SEED=3`` (93,952 cells)
      - 0
-     - +88.9, +535.3
-     - +39.0, +14.2
+     - +157.4, +453.7
+     - +41.6, +14.3
      - proved
 
 A run whose route leaves a short gives no slacks, because the extraction of the final report

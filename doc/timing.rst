@@ -95,9 +95,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - 13,886 (3,458)
    * - ``az_loop``
      - ``make synth-unit UNIT=az_loop``
-     - -86 ps
-     - +41 ps
-     - 70,678 (22,042)
+     - -245 ps
+     - +17 ps
+     - 69,343 (22,281)
    * - ``az_bsync``
      - ``make synth-unit UNIT=az_bsync``
      - -931 ps
@@ -124,7 +124,10 @@ transform it is a twiddle multiply, in the loop engine the lock monitor's 24 by 
 bit synchronizer the empty flag of the input queue, the path-metric adds and a 29 by 7 multiply, each
 in a stage of its own. The path-metric adds take the trellis state and the branch costs straight from
 registers, because the state is read from the RAM and each alignment's costs are selected a stage
-earlier. The bit synchronizer's 38-bit margin subtraction is split over two stages.
+earlier. The bit synchronizer's 38-bit margin subtraction is split over two stages. The loop
+filter reduces its new states and carrier sum to carry-save form in one stage and resolves them in
+16-bit parts over the next three, with the carry between parts registered, so none of its 48-bit
+adds has to settle in one cycle.
 
 The macros of the acquisition units and the bit synchronizer are large. The transform scales each
 frame inside the pipeline, so its delay lines hold 20-bit parts, 327,640 bits in each direction and
@@ -144,7 +147,7 @@ At the given clock, synthesis judged the full build out of reach and relaxed its
 of the clock, so the full build is synthesized with a free period aimed at the core period, with
 area traded against time. A period shorter than 1,880 ps earns nothing, and the slacks below are
 timed at 1,880 ps. ``tools/README.rst`` gives the settings. The figures come from one run on the
-current RTL on an 8-core machine, with two synthesis threads.
+current RTL on an 8-core machine that other jobs shared, with two synthesis threads.
 
 .. list-table::
    :header-rows: 1
@@ -153,30 +156,38 @@ current RTL on an 8-core machine, with two synthesis threads.
    * - Figure (``make synth``)
      - Value
    * - Cells (registers)
-     - 959,012 (282,666)
+     - 969,367 (282,837)
    * - Period reached by the layout estimate
-     - 2,123 ps
+     - 1,880 ps
    * - Worst setup slack, netlist before repair
-     - -1,040 ps, total negative slack -3,430,684 ps
+     - -1,063 ps, total negative slack -3,449,640 ps
    * - Worst setup slack, layout estimate after repair
-     - -243 ps
+     - +2.7 ps
    * - Wall time
-     - 3 minutes 29 seconds, 240 processor-seconds
+     - 3 minutes 28 seconds, 315 processor-seconds
    * - Peak memory
-     - 3.3 GB (the same synthesis in ``make gates``)
+     - 3.6 GB
 
-The full build therefore misses the core clock by 243 ps in the layout estimate of synthesis. Its
-worst path after the estimated repair is the 48-bit add of the loop filter's third-order step
+The full build therefore meets the core clock in the layout estimate of synthesis. Its worst path
+after the estimated repair is the 34-bit add-subtract of the CORDIC's second stage
+(``gen_loop.u_loop.u_cordic.y_q[1]`` into ``x_q[2]``), which synthesis built mostly as a ripple
+chain of 22 full adders. Because synthesis spends spare time on area, the 2.7 ps show that the path
+fits the period, not how much margin it leaves.
+
+The RTL before the loop filter resolved its state update in parts, which differs only in the
+filter, gave 958,096 cells and reached a period of 2,089 ps, so it missed the core clock by 209 ps
+after the estimated repair (1,042 ps short before repair, at the bit synchronizer's fold flag). Its
+worst path after the estimated repair was the 48-bit add of the filter's third-order step
 (``gen_loop.u_loop.u_filter.term_q`` into ``a_step_q``), which synthesis built as a ripple chain of
-27 full adders that takes 2,031 ps. The loop engine synthesized alone meets the clock (the
-``az_loop`` row above), and the loop engine's RTL is the same in both runs. The RTL before the
-dump-loss count, which differs only in the correlator slices, the register file and the ring
-writer, gave 957,880 cells and met the clock by +71 ps after the estimated repair, at the carrier
-cycle step of a correlator slice, and was 778 ps short before repair at the code RAM's write data.
-How synthesis builds a wide add in the full build therefore turns on small changes elsewhere.
+27 full adders that took 1,998 ps, although the loop engine synthesized alone met the clock. The RTL
+before the front end's capture-rule changes missed by 243 ps at the same add (959,012 cells), and
+the RTL before the dump-loss count, which differs from that only in the correlator slices, the
+register file and the ring writer, gave 957,880 cells and met the clock by +71 ps after the
+estimated repair. How synthesis builds a wide add in the full build therefore turns on small changes
+elsewhere, so the filter's adds now resolve 16 bits a stage.
 
-Before repair the netlist is 1,040 ps short, where the bit synchronizer's fold flag
-(``u_bsync.u_search.fold_q``) drives 38 loads through one small inverter, and 802 ps short where
+Before repair the netlist is 1,063 ps short, where the bit synchronizer's fold flag
+(``u_bsync.u_search.fold_q``) drives 39 loads through one small inverter, and 807 ps short where
 the read pointer of the code RAM's write queue (``gen_weil.u_weil.u_writes.read_pointer_q``) selects
 the write data of the 64 macros of a bank without buffers (``build/synth/endpoints.txt``).
 Synthesis leaves such trees to the repair, and the estimate counts them as built. The RTL before
