@@ -84,10 +84,10 @@ asserted, which fired on every one of the 90 address transfers of the smoke test
 Results
 =======
 
-The figures come from one run of ``make gates`` on an RTL before the loop filter resolved its
-state update in parts, on an 8-core machine that ran nothing else at the time. The synthesis used
-two threads and the simulation one. The netlist is synthesized as ``make synth`` does, with the
-period aimed at the core clock (``doc/timing.rst``), and both gave 959,012 cells.
+The figures come from one run of ``make gates`` on the current RTL, on an 8-core machine that
+also ran two Verilator simulations at the time. The synthesis used two threads and the simulation
+one. The netlist is synthesized as ``make synth`` does, with the period aimed at the core clock
+(``doc/timing.rst``), and both gave 969,367 cells.
 
 .. list-table::
    :header-rows: 1
@@ -98,15 +98,15 @@ period aimed at the core clock (``doc/timing.rst``), and both gave 959,012 cells
      - Wall time
      - Peak memory
    * - Synthesis of the full build (``make gates``)
-     - 959,012 cells, 282,666 registers, 231 processor-seconds
-     - 2.5 minutes
+     - 969,367 cells, 282,837 registers, 305 processor-seconds
+     - 3.3 minutes
      - 3.3 GB
    * - ``RegisterResetAndAccess`` on the netlist (``make gates``)
-     - passed, 500 cycles checked, no unknown output, 326 processor-seconds
-     - 3.7 minutes
-     - 14.8 GB
+     - passed, 500 cycles checked, no unknown output, 393 processor-seconds
+     - 4.2 minutes
+     - 15.7 GB
 
-The simulation's wall time covers the build of the netlist and the test. The test itself took 201
+The simulation's wall time covers the build of the netlist and the test. The test itself took 227
 seconds for 963 ns of simulated time, about 512 core cycles.
 
 An earlier netlist of 1,133,626 cells, synthesized at the given clock before the write path gated
