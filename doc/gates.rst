@@ -84,10 +84,10 @@ asserted, which fired on every one of the 90 address transfers of the smoke test
 Results
 =======
 
-The figures come from one run of ``make gates`` on the current RTL, the three-band full build, on
-an 8-core machine that ran two other simulations at the time. The synthesis and the simulation used
-two threads each. The netlist is synthesized as ``make synth`` does, with the period aimed at the
-core clock (``doc/timing.rst``), and both wrote the same netlist of 958,824 cells.
+The figures come from one run of ``make gates`` on the current RTL, on an 8-core machine that
+also ran two Verilator simulations at the time. The synthesis used two threads and the simulation
+one. The netlist is synthesized as ``make synth`` does, with the period aimed at the core clock
+(``doc/timing.rst``), and both gave 969,367 cells.
 
 .. list-table::
    :header-rows: 1
@@ -98,17 +98,16 @@ core clock (``doc/timing.rst``), and both wrote the same netlist of 958,824 cell
      - Wall time
      - Peak memory
    * - Synthesis of the full build (``make gates``)
-     - 958,824 cells, 283,009 registers, 325 processor-seconds
-     - 3.5 minutes
+     - 969,367 cells, 282,837 registers, 305 processor-seconds
+     - 3.3 minutes
      - 3.3 GB
    * - ``RegisterResetAndAccess`` on the netlist (``make gates``)
-     - passed, 560 cycles checked, no unknown output, 434 processor-seconds
-     - 4.9 minutes
-     - 15.0 GB
+     - passed, 500 cycles checked, no unknown output, 393 processor-seconds
+     - 4.2 minutes
+     - 15.7 GB
 
-The simulation's wall time covers the build of the netlist and the test. The test itself took 262
-seconds for 1,075 ns of simulated time, about 572 core cycles. The two-band netlist that the third
-band extends (959,012 cells, 282,666 registers) passed the same test with 500 cycles checked.
+The simulation's wall time covers the build of the netlist and the test. The test itself took 227
+seconds for 963 ns of simulated time, about 512 core cycles.
 
 An earlier netlist of 1,133,626 cells, synthesized at the given clock before the write path gated
 ``m_axi_wlast_o``, also passed ``RegisterResetAndAccess`` (496 cycles checked, 13 minutes,
