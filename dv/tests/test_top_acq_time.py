@@ -33,11 +33,10 @@ class AcqLoadTest(AcqTopTest):
         return chips
 
     async def start_channels(self):
-        band1 = 1 if self.num_bands > 1 else 0
         start = await self.sample_count() + 6000
         for channel in range(regs.NUM_CHANNELS):
             await self.start_channel(channel, codes.gps_ca(channel % 32 + 1), start,
-                                     band=channel % 2 * band1, code_rate=CHIPS_PER_SAMPLE,
+                                     band=channel % self.num_bands, code_rate=CHIPS_PER_SAMPLE,
                                      carrier_rate=(channel * 7919) << 12, chip=0,
                                      spacing=channel % 16)
         await self.axil.wait_dispatcher_idle()
