@@ -43,6 +43,7 @@ module az_fe_tb #(
   logic epoch_cfg_valid = 1'b0;
   epoch_cfg_t epoch_cfg = '0;
   logic [EPOCH_NUMBER_W-1:0] epoch_number;
+  logic [NUM_BANDS_MAX-1:0][15:0] dc;
 
   // Drive the clocks with a programmable phase between them
   initial begin
@@ -96,7 +97,7 @@ module az_fe_tb #(
       .discontinuity_o (discontinuity),
       .agc_mag_o       (),
       .agc_sat_o       (),
-      .dc_o            (),
+      .dc_o            (dc),
       .ev_valid_o      (),
       .ev_o            (),
       .ev_ready_i      (1'b1),
@@ -147,6 +148,8 @@ module az_fe_tb #(
   int unsigned errors = 0;
   longint first_delay = -1;
   longint pps_expected = -1;
+  logic dc_followed = 1'b1;
+  int unsigned dc_checks = 0;
 
   always @(posedge fe_clk) begin
     if (fe_rst_n && sent < SAMPLES) begin
@@ -183,8 +186,17 @@ module az_fe_tb #(
     return cleaned;
   endfunction
 
+  // Give the DC estimates that the model holds, zero for a band that the build lacks
+  function automatic logic [15:0] dc_expected(int band);
+    if (band >= int'(BANDS)) return '0;
+    return {8'(dc_model[band][1] >>> 11), 8'(dc_model[band][0] >>> 11)};
+  endfunction
+
   // Check every slot against the recorded samples
   always @(posedge core_clk) begin
+    // Stop following the DC estimates at the first slot past the recorded samples
+    if (slot_start && received >= sent) dc_followed = 1'b0;
+
     // Sampled at the edge that ends the slot's first cycle
     if (slot_start && received < sent) begin
       longint delay;
@@ -229,6 +241,18 @@ module az_fe_tb #(
       $error("unexpected discontinuity");
       errors++;
     end
+
+    // Compare every band's DC estimate with the model, in every cycle out of reset
+    if (core_rst_n && dc_followed) begin
+      for (int band = 0; band < int'(NUM_BANDS_MAX); band++) begin
+        if (dc[band] !== dc_expected(band)) begin
+          $error("sample %0d: band %0d DC estimate %h, expected %h", received, band, dc[band],
+                 dc_expected(band));
+          errors++;
+        end
+      end
+      dc_checks++;
+    end
   end
 
   function automatic int unsigned skipped_gaps();
@@ -268,6 +292,10 @@ module az_fe_tb #(
       $error("%0d gaps seen, %0d sent", gaps_seen, gaps_sent);
       errors++;
     end
+    if (dc_checks < 13 * (SAMPLES - 8)) begin
+      $error("DC estimates checked in only %0d cycles", dc_checks);
+      errors++;
+    end
     if (pps_seen != pps_expected) begin
       $error("PPS rose at %0d ps, expected %0d ps", pps_seen, pps_expected);
       errors++;
@@ -275,6 +303,8 @@ module az_fe_tb #(
     if (errors == 0) $display("PASS");
     $display("az_fe_tb offset %0d: %0d samples, delay %0d ps, %0d gaps, %0d errors", fe_offset,
              received, first_delay, gaps_seen, errors);
+    $display("az_fe_tb DC estimates: %h %h %h, checked in %0d cycles", dc[0], dc[1], dc[2],
+             dc_checks);
     if (errors != 0) $fatal(1, "az_fe_tb failed");
     $finish;
   end

@@ -78,6 +78,19 @@ async def test_agc_windows(dut):
     await ClockCycles(dut.fe_clk_i, 4)
     dut.fe_rst_ni.value = 1
     await ClockCycles(dut.core_clk_i, 3)
+    seen = []
+    reset_values = []
+
+    # Read every band's statistics and DC estimate in each cycle from the end of reset until the
+    # first window is one sample short of complete
+    async def watch_reset_values():
+        while len(seen) < WINDOW - 1:
+            await RisingEdge(dut.core_clk_i)
+            if int(dut.core_rst_ni.value):
+                reset_values.append((int(dut.agc_mag_o.value), int(dut.agc_sat_o.value),
+                                     int(dut.dc_o.value)))
+
+    reset_watch = cocotb.start_soon(watch_reset_values())
     dut.core_rst_ni.value = 1
     dut.core_port_rst_ni.value = 1
 
@@ -85,7 +98,6 @@ async def test_agc_windows(dut):
     await ClockCycles(dut.fe_clk_i, 20)
     valid_words = []
     total = WINDOWS * WINDOW + WINDOW // 2
-    seen = []
     checked = []
 
     async def watch_slots():
@@ -117,6 +129,20 @@ async def test_agc_windows(dut):
     await FallingEdge(dut.fe_clk_i)
     dut.fe_valid_i.value = 0
     await ClockCycles(dut.fe_clk_i, 20)
+
+    # Expect FE_AGC_MAG, FE_AGC_SAT and FE_DC of every band at their reset value of 0 until the
+    # first window ends, the DC estimates because DC removal is off
+    assert reset_watch.done(), "the first window did not fill"
+    assert len(reset_values) > WINDOW * 13, f"read the reset values in only {len(reset_values)} cycles"
+    dut._log.info("reset values read in %d cycles before the first window ended", len(reset_values))
+    for cycle, (mags, sats, dc) in enumerate(reset_values):
+        for band in range(BANDS):
+            magnitude = (mags >> (32 * band)) & 0xFFFFFFFF
+            saturated = (sats >> (32 * band)) & 0xFFFFFFFF
+            estimate = (dc >> (16 * band)) & 0xFFFF
+            assert (magnitude, saturated, estimate) == (0, 0, 0), \
+                f"cycle {cycle} after reset: band {band} magnitude {magnitude}, saturated " \
+                f"{saturated}, DC {estimate:#06x}, expected 0 before the first window ends"
 
     # With DC removal off every valid sample reaches its slot unchanged
     assert seen == valid_words, "the slots do not carry the valid samples in order"
