@@ -25,9 +25,13 @@
 `ifdef AZ_CHECK_REFILL
 `define AZ_BIND_REFILL
 `endif
+`ifdef AZ_CHECK_BAND
+`define AZ_BIND_BAND
+`endif
 `else
 `define AZ_BIND_ROTATION
 `define AZ_BIND_REFILL
+`define AZ_BIND_BAND
 `endif
 
 `ifdef AZ_BIND_ROTATION
@@ -45,6 +49,20 @@ bind az_corr_slice az_corr_rotation_check #(
     .write_back_context_i (u_datapath.p5_context_q),
     .state_write_i        (state_write),
     .state_write_context_i(state_write_context)
+);
+`endif
+
+`ifdef AZ_BIND_BAND
+bind az_corr_slice az_corr_band_check #(
+    .CONTEXTS (CONTEXTS),
+    .NUM_BANDS(NUM_BANDS)
+) u_band_check (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .select_context_i(sequence_context_q),
+    .select_band_i   (band[sequence_context_q]),
+    .sample_valid_i  (p3_valid_q),
+    .sum_write_i     (u_datapath.p7_valid_q)
 );
 `endif
 

@@ -5,6 +5,7 @@ module az_corr_fv_env
 #(
     parameter int unsigned NUM_SLICES = 2,
     parameter int unsigned CONTEXTS_PER_SLICE = 2,
+    parameter int unsigned NUM_BANDS = 2,
     parameter int unsigned TOKEN_SPACING = SLOT_CYCLES,
     parameter int unsigned REQUEST_WAIT = 4,
     parameter int unsigned RESPONSE_LATENCY = 8,
@@ -63,7 +64,7 @@ module az_corr_fv_env
   az_corr #(
       .NUM_SLICES        (NUM_SLICES),
       .CONTEXTS_PER_SLICE(CONTEXTS_PER_SLICE),
-      .NUM_BANDS         (2)
+      .NUM_BANDS         (NUM_BANDS)
   ) u_corr (
       .core_clk_i        (clk_i),
       .core_rst_ni       (rst_ni),
@@ -176,6 +177,7 @@ module az_corr_fv_env
           assume (cmd_i.gen == status[cmd_i.channel].gen + 1'b1);
           assume (!cmd_i.code_rate[PHASE_W-1] && cmd_i.dump_periods != '0);
           assume (cmd_i.length != '0 && cmd_i.start_chip < cmd_i.length);
+          assume (32'(cmd_i.band) < NUM_BANDS);
         end
         if (cmd_i.op == CHAN_OP_UPDATE) begin
           assume (status[cmd_i.channel].active && cmd_i.gen == status[cmd_i.channel].gen);
