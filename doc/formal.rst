@@ -3,7 +3,8 @@ Formal proofs
 
 The formal proofs check the correlator's context rotation and window refill at 2 slices by 2
 contexts, the smallest size at which two slices share the refill port and two contexts share a
-slice. Every property is proved unbounded, that is in every reachable state.
+slice. A third proof checks the slice's band select at 1 slice of 3 contexts in a build of 3
+bands. Every property is proved unbounded, that is in every reachable state.
 
 You run them with ``make formal``. It runs each task of every ``.sby`` file in ``formal/`` with
 SymbiYosys, writes each run to its own folder in ``build/formal/``, and fails unless every task
@@ -11,7 +12,7 @@ passes. A failed property, an error, an undecided proof and a time-out all fail 
 each task stops after 600 seconds. ``make -j2 formal`` runs two tasks at a time. You can run one
 task with ``make formal-az_corr_refill.taps`` or ``make formal-az_corr_rotation``.
 
-``make test`` runs the same eight tasks as jobs of its own pool, beside the simulations, so CI runs
+``make test`` runs the same nine tasks as jobs of its own pool, beside the simulations, so CI runs
 the proofs as part of its test stage. ``FORMAL_ALSO`` in ``mk/formal.mk`` hands each task's command
 to ``dv/run_tests.py``, which runs it from the top of the tree and passes it only on exit 0. When
 ``TESTS`` names rows or modules, ``make test`` leaves the proofs out.
@@ -26,13 +27,14 @@ guarantees.
 
 - Slot tokens come at least 13 cycles apart.
 - A command names a channel that exists and is legal as the dispatcher checks it. A start names an
-  idle channel and its next generation, and an update names a running channel and its current
-  generation.
+  idle channel, its next generation and a band of the build, and an update names a running
+  channel and its current generation.
 - Loop rates stay below half a chip per sample.
 - The code memory takes a refill request within W cycles and answers each taken request once,
   with the channel, generation and half that it asked for, within L cycles.
 
-Both proofs use W = 4 and L = 8. A memory that is faster in either respect is one of the memories
+The environment builds the correlator with 2 bands for the rotation and refill proofs and with 3
+for the band select proof. The proofs use W = 4 and L = 8. A memory that is faster in either respect is one of the memories
 that the environment allows, so the proofs cover it too.
 
 The environment does not hold a waiting command or secondary phase stable, and it does not model
@@ -379,8 +381,8 @@ of the free, when the trailing tap is at most 7 chips into its half.
 Results
 =======
 
-``make formal`` ran every task, one after another, on the current RTL and on a machine of 8 cores
-shared with other jobs. It passed all 8 tasks in 113 seconds of wall-clock time and 81 seconds of
+``make -j2 formal`` ran every task, two at a time, on the current RTL and on a machine of 8 cores
+shared with other jobs. It passed all 9 tasks in 32 seconds of wall-clock time and 64 seconds of
 CPU time (user and system). The table gives each task's verdict and the CPU and wall-clock times
 that SymbiYosys reports for it.
 
@@ -396,47 +398,54 @@ that SymbiYosys reports for it.
    * - ``make formal-az_corr_rotation``
      - ABC PDR
      - all 8 rotation properties proved in both slices
-     - 11 s
-     - 17 s
+     - 8 s
+     - 7 s
    * - ``make formal-az_corr_refill.slot``
      - ABC PDR
      - proved
-     - 12 s
-     - 14 s
+     - 6 s
+     - 6 s
    * - ``make formal-az_corr_refill.port``
      - ABC PDR
      - proved
-     - 15 s
-     - 18 s
+     - 10 s
+     - 10 s
    * - ``make formal-az_corr_refill.timing``
      - k-induction, k = 4
      - proved
-     - 7 s
-     - 11 s
+     - 4 s
+     - 4 s
    * - ``make formal-az_corr_refill.window``
      - k-induction, k = 3
      - proved
-     - 6 s
-     - 9 s
+     - 4 s
+     - 4 s
    * - ``make formal-az_corr_refill.start``
      - k-induction, k = 3
      - proved
-     - 10 s
-     - 15 s
+     - 7 s
+     - 7 s
    * - ``make formal-az_corr_refill.age``
      - k-induction, k = 3
      - proved, ``refill_freed_half`` and ``refill_within_bound`` included
-     - 7 s
-     - 11 s
+     - 4 s
+     - 4 s
    * - ``make formal-az_corr_refill.taps``
      - k-induction, k = 3
      - proved, ``refill_taps_loaded`` included
+     - 5 s
+     - 5 s
+   * - ``make formal-az_corr_band``
+     - ABC PDR
+     - all 3 band select properties proved
+     - 8 s
      - 7 s
-     - 12 s
 
 No property failed, and no counterexample was found in this run. Each concurrent assertion of
-the checkers was also seen to fail in the ``corr_2x2`` test once its consequent was made false in
-a copy of the checkers, so the test reaches and checks every one of them.
+the rotation and refill checkers was also seen to fail in the ``corr_2x2`` test once its
+consequent was made false in a copy of the checkers, so the test reaches and checks every one of
+them. The band select checker is bound in the same test, where it passes, but it was not run
+against a planted fault in simulation.
 
 Earlier forms of the proofs
 ===========================
@@ -487,10 +496,57 @@ A start gives a channel a new run with both halves free, so the count now restar
 refill left from the old run is bounded on its own by ``refill_answer_bound``. With that change
 the property holds with N = 98 for W = 4 and L = 8.
 
+Band select
+===========
+
+Each slice keeps a band code for every context entry and picks the sample of that band for the
+context that it reads. The entries are a power of two, so a slice of 3 contexts has a fourth,
+padding entry whose band is tied to 0. The band code is 2 bits wide, so a build of 3 bands has a
+code 3 whose sample is tied to 0. Neither value should ever reach a correlator sum, and the proof
+``az_corr_band`` shows that at the smallest size where both exist (1 slice, 3 contexts, 3 bands).
+
+The checker ``az_corr_band_check`` follows the band code of every read down the slice's pipeline,
+to the stage where the sample enters the datapath (three cycles after the read) and to the write of
+the sums that the sample is added to (seven cycles after it).
+
+.. list-table:: Band select, for each slice
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - What it says
+   * - ``band_entry_in_range``
+     - In every cycle the slice reads the band of a context below ``CONTEXTS``, so it never reads a
+       padding entry.
+   * - ``band_sample_in_build``
+     - A sample that enters the datapath as valid was picked with a band code below ``NUM_BANDS``.
+   * - ``band_sum_in_build``
+     - A write of the correlator sums adds a sample that was picked with a band code below
+       ``NUM_BANDS``.
+
+The only assumption added for this proof is the slice's own input contract, the band of a start
+below ``NUM_BANDS``, which the dispatcher checks and the slice's assertion ``band_in_build``
+states. Without it the proof fails, as it should, with a start of band 3.
+
+The proof shows that the planted faults M41 and M42 of the fault table are equivalent to the
+design. M41 ties the padding entries' band to 3, and ``band_entry_in_range`` shows that the slice
+never reads it. M42 gives band code 3 a sample of all ones. The sample of a read goes only down
+the datapath pipeline into the sums memory, from which the dumps are read, so
+``band_sum_in_build`` shows that the changed sample never reaches an output. That last step, that
+the sample has no other path, was checked by reading the RTL and is not part of the proof.
+
+The first two properties were seen to fail on faults planted in a copy of the RTL or the
+environment: ``band_entry_in_range`` on a sequencer that runs one context too far, and
+``band_sample_in_build`` on a start that stores its band plus one and on the environment without
+the band assumption. With ``band_sum_in_build`` alone on the start fault, ABC PDR found no
+counterexample before it was stopped after 300 seconds, so that property has not been seen to
+fail.
+
 What the proofs leave out
 =========================
 
-- Sizes other than 2 by 2. The full correlator has 8 slices of 13 contexts. ``refill_issue_order``
+- Sizes other than 2 by 2, and for the band select other than 1 slice of 3 contexts. The full
+  correlator has 8 slices of 13 contexts. ``refill_issue_order``
   and the link checker's binding hold for 2 contexts a slice and 2 slices only.
 - Code memories slower than W = 4 and L = 8. The proofs' N is therefore 98 cycles, not the
   design's refill deadline of 1,456 cycles, which the ``corr_2x2`` unit test checks with the same
