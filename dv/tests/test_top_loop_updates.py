@@ -188,8 +188,8 @@ class UpdatesWhileTracking(FullTest):
                                 code_phase_chips=BAND1_CHIP_OFFSET)
         await self.bring_up(samples=frontend.sample_words(*band0, *band1))
         config = await self.axil.read(regs.CONFIG)
-        assert self.num_bands == 2 and config >> 3 & 1, \
-            f"CONFIG 0x{config:08x}: the test needs both bands and az_loop"
+        assert self.num_bands >= 2 and config >> 3 & 1, \
+            f"CONFIG 0x{config:08x}: the test needs bands 0 and 1 and az_loop"
         await self.load_secondary(SECONDARY_SLOT, SECONDARY)
 
     async def start_channels(self):
