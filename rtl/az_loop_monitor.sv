@@ -42,6 +42,13 @@ module az_loop_monitor
   localparam int unsigned SCALED = DECIBELS + 1;
   localparam int unsigned LAST = SCALED + 1;
   localparam int unsigned PRODUCT_W = POWER_W + 1;
+  localparam int unsigned PART_W = 20;
+
+  // Wide-band sum as two words that add up to it
+  typedef struct packed {
+    logic [DIFF_W-1:0] partial;
+    logic [DIFF_W-1:0] carry;
+  } pair_t;
 
   // Bit length of a magnitude
   function automatic logic [BITS_W-1:0] bit_length(logic [ACC_W-1:0] magnitude);
@@ -69,6 +76,15 @@ module az_loop_monitor
       return SCALED_W'(LOW);
     end
     return SCALED_W'(value);
+  endfunction
+
+  // Reduce three addends to two without a carry chain
+  function automatic pair_t compress(logic [DIFF_W-1:0] x, logic [DIFF_W-1:0] y,
+                                     logic [DIFF_W-1:0] z);
+    pair_t result;
+    result.partial = x ^ y ^ z;
+    result.carry   = ((x & y) | (x & z) | (y & z)) << 1;
+    return result;
   endfunction
 
   // Position of the leading one, 0 for zero
@@ -166,18 +182,18 @@ module az_loop_monitor
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Control travelling with each stage
-  logic                            valid_q                [    FIRST:LAST];
-  logic                            process_q              [    FIRST:LAST];
-  logic                            last_q                 [    FIRST:LAST];
-  loop_control_t                   control_q              [    FIRST:LAST];
-  logic                            estimate_q             [    FIRST:LAST];
-  logic                            pilot_q                [   FIRST:SCALE];
+  logic                            valid_q                 [    FIRST:LAST];
+  logic                            process_q               [    FIRST:LAST];
+  logic                            last_q                  [    FIRST:LAST];
+  loop_control_t                   control_q               [    FIRST:LAST];
+  logic                            estimate_q              [    FIRST:LAST];
+  logic                            pilot_q                 [   FIRST:SCALE];
   logic          [     WINDOW_W:0] window_length_q;
-  logic signed   [     DIFF_W-1:0] difference_q           [ WIDE+1:POWERS];
-  logic          [   WINDOW_W-1:0] window_q               [  FIRST:NARROW];
-  logic          [THRESHOLD_W-1:0] phase_threshold_q      [    FIRST:WIDE];
-  logic          [THRESHOLD_W-1:0] code_threshold_q       [    FIRST:WIDE];
-  logic          [   LENGTH_W-1:0] length_q               [ FIRST:COMPARE];
+  logic signed   [     DIFF_W-1:0] difference_q            [ WIDE+1:POWERS];
+  logic          [   WINDOW_W-1:0] window_q                [  FIRST:NARROW];
+  logic          [THRESHOLD_W-1:0] phase_threshold_q       [    FIRST:WIDE];
+  logic          [THRESHOLD_W-1:0] code_threshold_q        [    FIRST:WIDE];
+  logic          [   LENGTH_W-1:0] length_q                [ FIRST:COMPARE];
 
   // Datapath registers named by the cycle that uses them
   logic signed   [      ACC_W-1:0] prompt_i_q;
@@ -189,8 +205,19 @@ module az_loop_monitor
   logic          [ 2*SCALED_W-1:0] square_q_q;
   logic signed   [   NARROW_W-1:0] add_i_q;
   logic signed   [   NARROW_W-1:0] add_q_q;
-  logic          [   2*SCALED_W:0] power_q;
-  logic signed   [   2*SCALED_W:0] skew_q;
+  // The wide sum's pair has one bit more than the sum
+  /* verilator lint_off UNUSEDSIGNAL */
+  pair_t                           wide_pair;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pair_t                           difference_pair;
+  logic          [       PART_W:0] wide_low;
+  logic          [       PART_W:0] difference_low;
+  logic          [WIDE_W-1:PART_W] wide_partial_q;
+  logic          [WIDE_W-1:PART_W] wide_carry_q;
+  logic          [DIFF_W-1:PART_W] difference_partial_q;
+  logic          [DIFF_W-1:PART_W] difference_carry_q;
+  logic                            wide_part_carry_q;
+  logic                            difference_part_carry_q;
   logic signed   [  PRODUCT_W-1:0] narrow_i_square;
   logic signed   [  PRODUCT_W-1:0] narrow_q_square;
   logic signed   [  PRODUCT_W-1:0] window_wide;
@@ -202,15 +229,15 @@ module az_loop_monitor
   logic signed   [  PRODUCT_W-1:0] code_limit_q;
   logic signed   [  PRODUCT_W-1:0] numerator_q;
   logic signed   [  PRODUCT_W-1:0] denominator_q;
-  logic                            phase_lock_q           [  COMPARE:LAST];
-  logic                            code_lock_q            [  COMPARE:LAST];
+  logic                            phase_lock_q            [  COMPARE:LAST];
+  logic                            code_lock_q             [  COMPARE:LAST];
   logic          [ POSITION_W-1:0] numerator_position_q;
   logic          [ POSITION_W-1:0] denominator_position_q;
   logic          [ POSITION_W-1:0] length_position_q;
   logic          [    POWER_W-1:0] numerator_value_q;
   logic          [    POWER_W-1:0] denominator_value_q;
   logic          [    POWER_W-1:0] length_value_q;
-  logic          [            1:0] special_q              [POSITIONS:LAST];
+  logic          [            1:0] special_q               [POSITIONS:LAST];
   logic          [      LOG_W-1:0] numerator_log_q;
   logic          [      LOG_W-1:0] denominator_log_q;
   logic          [      LOG_W-1:0] length_log_q;
@@ -337,18 +364,39 @@ module az_loop_monitor
     end
   end
 
-  // Accumulate the narrow-band sums
+  // Gather the wide-band sums in carry-save form
+  //   Each sum resolves its low 20 bits here and its high bits a stage later, with the carry
+  //   between the parts registered, so that no wide carry chain settles in one cycle. The
+  //   difference adds the complement of q^2, and its low part adds the one that negates it.
+  always_comb begin
+    wide_pair = compress(DIFF_W'(control_q[SQUARE].wide), DIFF_W'(square_i_q), DIFF_W'(square_q_q));
+    difference_pair =
+        compress(control_q[SQUARE].difference, DIFF_W'(square_i_q), ~DIFF_W'(square_q_q));
+  end
+
+  assign wide_low = (PART_W + 1)'(wide_pair.partial[PART_W-1:0]) +
+      (PART_W + 1)'(wide_pair.carry[PART_W-1:0]);
+  assign difference_low = (PART_W + 1)'(difference_pair.partial[PART_W-1:0]) +
+      (PART_W + 1)'(difference_pair.carry[PART_W-1:0]) + (PART_W + 1)'(1);
+
+  // Accumulate the narrow-band sums and the wide-band low parts
   always_ff @(posedge clk_i) begin
-    power_q <= {1'b0, square_i_q} + {1'b0, square_q_q};
-    skew_q <= $signed({1'b0, square_i_q}) - $signed({1'b0, square_q_q});
     control_q[NARROW] <= control_q[SQUARE];
+    wide_partial_q <= wide_pair.partial[WIDE_W-1:PART_W];
+    wide_carry_q <= wide_pair.carry[WIDE_W-1:PART_W];
+    wide_part_carry_q <= wide_low[PART_W];
+    difference_partial_q <= difference_pair.partial[DIFF_W-1:PART_W];
+    difference_carry_q <= difference_pair.carry[DIFF_W-1:PART_W];
+    difference_part_carry_q <= difference_low[PART_W];
     if (process_q[SQUARE]) begin
       control_q[NARROW].sum_i <= control_q[SQUARE].sum_i + add_i_q;
       control_q[NARROW].sum_q <= control_q[SQUARE].sum_q + add_q_q;
+      control_q[NARROW].wide[PART_W-1:0] <= wide_low[PART_W-1:0];
+      control_q[NARROW].difference[PART_W-1:0] <= difference_low[PART_W-1:0];
     end
   end
 
-  // Accumulate the wide-band sums and count the window
+  // Resolve the wide-band high parts and count the window
   assign window_length = (window_q[NARROW] == '0) ? (WINDOW_W + 1)'(1) : {1'b0, window_q[NARROW]};
 
   always_ff @(posedge clk_i) begin
@@ -359,8 +407,10 @@ module az_loop_monitor
     control_q[WIDE] <= control_q[NARROW];
     last_q[WIDE] <= 1'b0;
     if (process_q[NARROW]) begin
-      control_q[WIDE].wide <= control_q[NARROW].wide + WIDE_W'(power_q);
-      control_q[WIDE].difference <= control_q[NARROW].difference + DIFF_W'(skew_q);
+      control_q[WIDE].wide[WIDE_W-1:PART_W] <= wide_partial_q + wide_carry_q +
+          (WIDE_W - PART_W)'(wide_part_carry_q);
+      control_q[WIDE].difference[DIFF_W-1:PART_W] <= difference_partial_q + difference_carry_q +
+          (DIFF_W - PART_W)'(difference_part_carry_q);
       control_q[WIDE].window_count <= control_q[NARROW].window_count + 1'b1;
       last_q[WIDE] <= {1'b0, control_q[NARROW].window_count} + 1'b1 >= window_length;
     end
