@@ -84,9 +84,9 @@ asserted, which fired on every one of the 90 address transfers of the smoke test
 Results
 =======
 
-The figures come from one run of ``make gates`` on the current RTL, on an 8-core machine that
-also ran two Verilator simulations at the time. The synthesis used two threads and the simulation
-one. The netlist is synthesized as ``make synth`` does, with the period aimed at the core clock
+The figures come from one run of ``make gates`` on the RTL before the lock monitor resolved its
+wide-band sums in parts, on an 8-core machine that also ran two Verilator simulations at the time.
+The synthesis used two threads and the simulation one. The netlist is synthesized as ``make synth`` does, with the period aimed at the core clock
 (``doc/timing.rst``), and both gave 969,367 cells.
 
 .. list-table::

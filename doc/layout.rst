@@ -1,7 +1,7 @@
 Layout
 ######
 
-The design is laid out unit by unit on ASAP7, because the full build synthesizes to 959,012
+The design is laid out unit by unit on ASAP7, because the full build synthesizes to 964,617
 cells (``make synth``). ``make pnr`` takes one unit at a time from its RTL to a routed layout with
 GDS, checks its timing at the slow and the fast corner, and proves the routed netlist equal to the
 RTL. Every unit uses the same layout configuration (``syn/config.mk``) and the same constraints
@@ -260,12 +260,12 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - proved, 31 s
      - 180 s
    * - ``make pnr UNIT=az_loop``
-     - 69,343
-     - 93,952 (25)
-     - +157.4, +453.8
-     - +41.6, +14.3
-     - proved, 23 s
-     - 164 s
+     - 69,655
+     - 95,268 (25)
+     - +106.3, +428.7
+     - +32.7, +6.3
+     - proved, 26 s
+     - 162 s
 
 Every routed netlist was proved equal to its RTL. The RTL of ``az_dma``, ``az_regs``,
 ``az_dispatch``, ``az_bsync``, ``az_weil``, ``az_corr_slice``, ``az_loop`` and ``az_acq`` leaves
@@ -315,7 +315,8 @@ these register files, keep that offset.
 The macro placer alone had left 3 violations at two pins of the third register file, where its
 nearest track lay 34 nm inside the edge. The runs in the table led to the placement file. The first
 four were run without it, and all but the last two on the RTL before the loop filter resolved its
-state update in parts.
+state update in parts. The last was run on the RTL before the lock monitor resolved its wide-band
+sums in parts.
 
 .. list-table::
    :header-rows: 1
@@ -355,8 +356,8 @@ state update in parts.
      - not run
    * - Placement file as it stands (the row of the table above)
      - 0
-     - +157.4, +453.8
-     - +41.6, +14.3
+     - +106.3, +428.7
+     - +32.7, +6.3
      - proved
    * - Placement file as it stands, ``OR_SEED=3`` (93,952 cells)
      - 0
@@ -381,7 +382,7 @@ setup, and the former RTL, the unit grew from 42,326 to 85,186 cells with 36,735
 flow's own hold repair stops at 20% more instances (10,881 buffers in ``az_dma``), so
 ``pnr/hold.tcl`` repeats the repair with a larger budget after the clock tree, and the flow repairs
 again after global routing. The extracted slack at the fast corner still ends below 20 ps in most
-units, down to 9.9 ps in the correlator slice, but none is negative.
+units, down to 6.3 ps in the loop engine, but none is negative.
 
 Large units
 ===========

@@ -95,9 +95,9 @@ macros, and counters that synthesis merged across pipeline stages.
      - 13,886 (3,458)
    * - ``az_loop``
      - ``make synth-unit UNIT=az_loop``
-     - -245 ps
-     - +17 ps
-     - 69,343 (22,281)
+     - -57 ps
+     - +62 ps
+     - 69,655 (22,265)
    * - ``az_bsync``
      - ``make synth-unit UNIT=az_bsync``
      - -931 ps
@@ -121,14 +121,17 @@ Synthesis spends spare time on area, so the slack of a unit that meets the clock
 The figures show that every path fits the period, not how much margin the logic leaves. In the slice
 the closest paths are the 32-bit adds of the carrier phase and the carrier cycle count, and the 28-bit
 accumulate. In the code engine they are the restart counters of the 32-step LFSR jump. In the
-transform it is a twiddle multiply, in the loop engine the lock monitor's 24 by 24 square, and in the
-bit synchronizer the empty flag of the input queue, the path-metric adds and a 29 by 7 multiply, each
-in a stage of its own. The path-metric adds take the trellis state and the branch costs straight from
+transform it is a twiddle multiply. In the loop engine they are the dump length, which subtracts
+the control record's previous count as it leaves the register file, the CORDIC's 34-bit
+add-subtracts and the final add of the monitor's code-limit product. In the bit synchronizer they
+are the empty flag of the input queue, the path-metric adds and a 29 by 7 multiply, each in a stage
+of its own. The path-metric adds take the trellis state and the branch costs straight from
 registers, because the state is read from the RAM and each alignment's costs are selected a stage
 earlier. The bit synchronizer's 38-bit margin subtraction is split over two stages. The loop
 filter reduces its new states and carrier sum to carry-save form in one stage and resolves them in
 16-bit parts over the next three, with the carry between parts registered, so none of its 48-bit
-adds has to settle in one cycle.
+adds has to settle in one cycle. The lock monitor does the same with its 39-bit power sum and
+40-bit difference sum in 20-bit parts over two stages.
 
 The macros of the acquisition units and the bit synchronizer are large. The transform scales each
 frame inside the pipeline, so its delay lines hold 20-bit parts, 327,640 bits in each direction and
@@ -148,7 +151,8 @@ At the given clock, synthesis judged the full build out of reach and relaxed its
 of the clock, so the full build is synthesized with a free period aimed at the core period, with
 area traded against time. A period shorter than 1,880 ps earns nothing, and the slacks below are
 timed at 1,880 ps. ``tools/README.rst`` gives the settings. The figures come from one run on the
-current RTL on an 8-core machine that other jobs shared, with two synthesis threads.
+current RTL, with three bands, on an 8-core machine that other jobs loaded heavily, with two
+synthesis threads.
 
 .. list-table::
    :header-rows: 1
@@ -157,23 +161,32 @@ current RTL on an 8-core machine that other jobs shared, with two synthesis thre
    * - Figure (``make synth``)
      - Value
    * - Cells (registers)
-     - 969,367 (282,837)
+     - 964,617 (283,312)
    * - Period reached by the layout estimate
      - 1,880 ps
    * - Worst setup slack, netlist before repair
-     - -1,063 ps, total negative slack -3,449,640 ps
+     - -1,051 ps, total negative slack -3,280,226 ps
    * - Worst setup slack, layout estimate after repair
-     - +2.7 ps
+     - +79.3 ps
    * - Wall time
-     - 3 minutes 28 seconds, 315 processor-seconds
+     - 7 minutes 54 seconds, 327 processor-seconds
    * - Peak memory
-     - 3.6 GB
+     - 3.5 GB
 
 The full build therefore meets the core clock in the layout estimate of synthesis. Its worst path
-after the estimated repair is the 34-bit add-subtract of the CORDIC's second stage
+after the estimated repair is a path-metric add of the bit synchronizer's trellis
+(``u_bsync.u_trellis.d_stay_minus_cost_q[2]`` into ``e_minus_minus_q[0][35]``), with 79.3 ps to
+spare. The closest path of the loop engine is the 34-bit add-subtract of the CORDIC's second stage
 (``gen_loop.u_loop.u_cordic.y_q[1]`` into ``x_q[2]``), which synthesis built mostly as a ripple
-chain of 22 full adders. Because synthesis spends spare time on area, the 2.7 ps show that the path
-fits the period, not how much margin it leaves.
+chain of 21 full adders, with 86.7 ps to spare. Because synthesis spends spare time on area, these
+figures show that the paths fit the period, not how much margin the logic leaves.
+
+The three-band RTL before the lock monitor resolved its wide-band sums in parts, which differs only
+in the monitor, reached a period of 1,905 ps, so it missed the core clock by 25 ps after the
+estimated repair. Its worst path was the 40-bit add of the monitor's power difference sum
+(``gen_loop.u_loop.u_monitor.control_q[6]`` into ``control_q[7]``), which synthesis built as a
+ripple chain of 27 full adders. The monitor now reduces its power and difference sums to carry-save
+form in the stage after the squares and resolves them in 20-bit parts over that stage and the next.
 
 The RTL before the loop filter resolved its state update in parts, which differs only in the
 filter, gave 958,096 cells and reached a period of 2,089 ps, so it missed the core clock by 209 ps
@@ -187,13 +200,14 @@ register file and the ring writer, gave 957,880 cells and met the clock by +71 p
 estimated repair. How synthesis builds a wide add in the full build therefore turns on small changes
 elsewhere, so the filter's adds now resolve 16 bits a stage.
 
-Before repair the netlist is 1,063 ps short, where the bit synchronizer's fold flag
-(``u_bsync.u_search.fold_q``) drives 39 loads through one small inverter, and 807 ps short where
-the read pointer of the code RAM's write queue (``gen_weil.u_weil.u_writes.read_pointer_q``) selects
-the write data of the 64 macros of a bank without buffers (``build/synth/endpoints.txt``).
-Synthesis leaves such trees to the repair, and the estimate counts them as built. The RTL before
-the late-start and reset-edge fixes gave 961,793 cells, 990 ps short before repair at the bit
-synchronizer's secondary search and +16 ps after it, and the RTL before the dispatcher's last
+Before repair the netlist is 1,051 ps short, where the bit synchronizer's fold flag
+(``u_bsync.u_search.fold_q``) drives 39 loads through one small inverter, and all 20 endpoints of
+``build/synth/endpoints.txt`` start at that flag. An earlier RTL was also 807 ps short where the
+read pointer of the code RAM's write queue (``gen_weil.u_weil.u_writes.read_pointer_q``) selects
+the write data of the 64 macros of a bank without buffers. Synthesis leaves such trees to the
+repair, and the estimate counts them as built. The RTL before the late-start and reset-edge fixes
+gave 961,793 cells, 990 ps short before repair at the bit synchronizer's secondary search and
++16 ps after it, and the RTL before the dispatcher's last
 change gave 960,222 cells, 763 ps short before repair at the code RAM's write data and +31 ps after
 it. An RTL before the last review fixes gave 960,136 cells, 1,004 ps short before repair at the bit
 synchronizer's secondary search and +40 ps after it.
