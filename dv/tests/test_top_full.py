@@ -241,7 +241,8 @@ class FullTest(CodesTest):
             return
         bands = [self.harness.samples(model.count, upto - model.count, band)
                  for band in range(self.num_bands)]
-        model.run(*[part for band in bands for part in band])
+        bands += [(None, None)] * (3 - self.num_bands)
+        model.run(*bands[0], *bands[1], i2=bands[2][0], q2=bands[2][1])
 
     def compare_loop_channels(self, upto, now, lossy=False):
         """Every dump, measurement and LOCK event of the loop channels equals the model's. Those
