@@ -258,7 +258,7 @@ The package functions ``carrier_cos`` and ``carrier_sin`` of ``az_pkg.sv``, ``lo
 branches of ``lowest_slot``. The exclusion of ``context_entries`` is therefore reported as not
 applied, because no model that ran holds a point in its file.
 
-The RTL carries 112 cover points, and every one was hit. The test plan names seven of them:
+The RTL carries 114 cover points, and every one was hit. The test plan names seven of them:
 
 .. list-table::
    :header-rows: 1
@@ -570,13 +570,16 @@ What was run
      - Result
      - Wall and CPU time
    * - ``.ci/run`` on a clean clone with an empty ``HOME``, 8 jobs, test stage
-     - 727 passed, 0 failed, 1 skipped, in 305 jobs, the 8 proofs passed
-     - 884 s, 6,940 CPU seconds
+     - 843 passed, 0 failed, 1 skipped, in 320 jobs, the 8 proofs passed
+     - 886 s, 4,716 CPU seconds
    * - the coverage stage of that run, the figures above
-     - passed: 99.1% of lines, 97.9% of branches, all 112 cover points hit
-     - 5 s, 5 CPU seconds
+     - passed: 99.1% of lines, 97.9% of branches, all 114 cover points hit
+     - 3 s, 3 CPU seconds
    * - the whole of that run
      - passed, 28 of 30 planted faults killed and 2 waived
+     - 16 minutes 58 seconds, 5,158 CPU seconds
+   * - ``.ci/run`` on a clean clone, 8 jobs, on fewer tests and another machine of the same kind
+     - 727 passed, 0 failed, 1 skipped, coverage 99.1% of lines and 97.9% of branches
      - 17 minutes 26 seconds, 7,617 CPU seconds
    * - ``make ci JOBS=3`` from an empty ``build/``, on fewer tests, on a shared machine
      - 684 passed, 0 failed, 1 skipped, coverage 99.1% of lines and 98.0% of branches
