@@ -84,10 +84,10 @@ asserted, which fired on every one of the 90 address transfers of the smoke test
 Results
 =======
 
-The figures come from one run of ``make gates`` on the RTL before the lock monitor resolved its
-wide-band sums in parts, on an 8-core machine that also ran two Verilator simulations at the time.
-The synthesis used two threads and the simulation one. The netlist is synthesized as ``make synth`` does, with the period aimed at the core clock
-(``doc/timing.rst``), and both gave 969,367 cells.
+The figures come from one run of ``make gates`` on the current RTL, the three-band full build, on
+an 8-core machine that also ran a CI run and two Verilator simulations at the time. The synthesis
+used two threads and the simulation one. The netlist is synthesized as ``make synth`` does, with the
+period aimed at the core clock (``doc/timing.rst``), and both gave 964,617 cells.
 
 .. list-table::
    :header-rows: 1
@@ -98,16 +98,17 @@ The synthesis used two threads and the simulation one. The netlist is synthesize
      - Wall time
      - Peak memory
    * - Synthesis of the full build (``make gates``)
-     - 969,367 cells, 282,837 registers, 305 processor-seconds
-     - 3.3 minutes
-     - 3.3 GB
+     - 964,617 cells, 283,312 registers, 327 processor-seconds
+     - 8.1 minutes
+     - 3.7 GB
    * - ``RegisterResetAndAccess`` on the netlist (``make gates``)
-     - passed, 500 cycles checked, no unknown output, 393 processor-seconds
-     - 4.2 minutes
-     - 15.7 GB
+     - passed, 560 cycles checked, no unknown output, 432 processor-seconds
+     - 8.2 minutes
+     - 14.5 GB
 
-The simulation's wall time covers the build of the netlist and the test. The test itself took 227
-seconds for 963 ns of simulated time, about 512 core cycles.
+The simulation's wall time covers the build of the netlist and the test. The test itself took 399
+seconds for 1,075 ns of simulated time, about 572 core cycles. The two-band netlist of version 1.0
+(969,367 cells, 282,837 registers) passed the same test with 500 cycles checked.
 
 An earlier netlist of 1,133,626 cells, synthesized at the given clock before the write path gated
 ``m_axi_wlast_o``, also passed ``RegisterResetAndAccess`` (496 cycles checked, 13 minutes,
