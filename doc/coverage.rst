@@ -258,7 +258,7 @@ The package functions ``carrier_cos`` and ``carrier_sin`` of ``az_pkg.sv``, ``lo
 branches of ``lowest_slot``. The exclusion of ``context_entries`` is therefore reported as not
 applied, because no model that ran holds a point in its file.
 
-The RTL carries 114 cover points, and every one was hit. The test plan names seven of them:
+The RTL carries 119 cover points, and every one was hit. The test plan names seven of them:
 
 .. list-table::
    :header-rows: 1
@@ -570,13 +570,17 @@ What was run
      - Result
      - Wall and CPU time
    * - ``.ci/run`` on a clean clone with an empty ``HOME``, 8 jobs, test stage
-     - 843 passed, 0 failed, 1 skipped, in 320 jobs, the 8 proofs passed
-     - 886 s, 4,716 CPU seconds
+     - 855 passed, 0 failed, 1 skipped, in 326 jobs, the 9 proofs passed
+     - 635 s, 4,426 CPU seconds
    * - the coverage stage of that run, the figures above
-     - passed: 99.1% of lines, 97.9% of branches, all 114 cover points hit
-     - 3 s, 3 CPU seconds
+     - passed: 99.1% of lines, 97.9% of branches, all 119 cover points hit
+     - 2 s, 2 CPU seconds
    * - the whole of that run
-     - passed, 28 of 30 planted faults killed and 2 waived
+     - passed, of 34 planted faults 30 killed, 2 waived and 2 accepted as equivalent
+     - 12 minutes 15 seconds, 4,828 CPU seconds
+   * - ``.ci/run`` on a clean clone, 8 jobs, on the two-band release 1.0
+     - 843 passed, 0 failed, 1 skipped, coverage 99.1% of lines and 97.9% of branches, all 114
+       cover points hit
      - 16 minutes 58 seconds, 5,158 CPU seconds
    * - ``.ci/run`` on a clean clone, 8 jobs, on fewer tests and another machine of the same kind
      - 727 passed, 0 failed, 1 skipped, coverage 99.1% of lines and 97.9% of branches
