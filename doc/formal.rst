@@ -20,10 +20,10 @@ to ``dv/run_tests.py``, which runs it from the top of the tree and passes it onl
 Harness
 =======
 
-Each proof's top level, ``az_corr_rotation_fv`` or ``az_corr_refill_fv``, makes the correlator's
-inputs free inputs and passes them to the environment ``az_corr_fv_env``. The environment holds
-reset low for the first two cycles and high from then on, and assumes what the rest of the chip
-guarantees.
+Each proof's top level, ``az_corr_free_fv`` (with the sizes of its proof) or ``az_corr_refill_fv``,
+makes the correlator's inputs free inputs and passes them to the environment ``az_corr_fv_env``. The
+environment holds reset low for the first two cycles and high from then on, and assumes what the
+rest of the chip guarantees.
 
 - Slot tokens come at least 13 cycles apart.
 - A command names a channel that exists and is legal as the dispatcher checks it. A start names an

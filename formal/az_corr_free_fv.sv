@@ -1,6 +1,10 @@
-// Band select proof harness
+// Free-input proof harness
 
-module az_corr_band_fv (
+module az_corr_free_fv #(
+    parameter int unsigned NUM_SLICES = 2,
+    parameter int unsigned CONTEXTS_PER_SLICE = 2,
+    parameter int unsigned NUM_BANDS = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -28,11 +32,11 @@ module az_corr_band_fv (
     input logic                                                  ev_ready_i
 );
 
-  // Give the slice a padding context entry and no band code 3
+  // Leave every input free, bounded only by the environment's assumptions
   az_corr_fv_env #(
-      .NUM_SLICES        (1),
-      .CONTEXTS_PER_SLICE(3),
-      .NUM_BANDS         (3)
+      .NUM_SLICES        (NUM_SLICES),
+      .CONTEXTS_PER_SLICE(CONTEXTS_PER_SLICE),
+      .NUM_BANDS         (NUM_BANDS)
   ) u_env (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
