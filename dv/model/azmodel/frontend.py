@@ -24,31 +24,32 @@ def _wrap16(x):
     return ((x + 0x8000) & 0xFFFF) - 0x8000
 
 
+# Run the DC accumulator over one component, keeping the estimate after each sample if asked
+def _dc_run(x, acc, trace):
+    y = np.empty_like(x)
+    d_after = np.empty_like(x) if trace else None
+    a = acc
+    for n, v in enumerate(x.tolist()):
+        d = a >> DC_SHIFT
+        y[n] = min(max(v - d, SAMPLE_MIN), SAMPLE_MAX)
+        a = _wrap16(a + v - d)
+        if trace:
+            d_after[n] = a >> DC_SHIFT
+    return y, d_after, a
+
+
 # Remove DC from one component the way the front end does
 def dc_remove(x, enable=True, acc=0):
     x = np.asarray(x, dtype=np.int64)
     if not enable:
         return x.copy(), acc
-    y = np.empty_like(x)
-    a = acc
-    for n, v in enumerate(x.tolist()):
-        d = a >> DC_SHIFT
-        y[n] = min(max(v - d, SAMPLE_MIN), SAMPLE_MAX)
-        a = _wrap16(a + v - d)
+    y, _, a = _dc_run(x, acc, trace=False)
     return y, a
 
 
 # Remove DC and give the estimate d that follows each sample
 def dc_trace(x, acc=0):
-    x = np.asarray(x, dtype=np.int64)
-    y = np.empty_like(x)
-    d_after = np.empty_like(x)
-    a = acc
-    for n, v in enumerate(x.tolist()):
-        d = a >> DC_SHIFT
-        y[n] = min(max(v - d, SAMPLE_MIN), SAMPLE_MAX)
-        a = _wrap16(a + v - d)
-        d_after[n] = a >> DC_SHIFT
+    y, d_after, _ = _dc_run(np.asarray(x, dtype=np.int64), acc, trace=True)
     return y, d_after
 
 
