@@ -158,19 +158,21 @@ DC removal and AGC statistics
 =============================
 
 Each band's I and Q pass through DC removal, enabled per band by ``FE_CTRL``. For each component
-x (4-bit) a signed 16-bit accumulator ``a`` is updated on every sample::
+x (4-bit) a signed 16-bit accumulator ``a`` is updated once for each valid sample popped into a
+slot::
 
     d = a >>> 11                    (arithmetic shift)
     y = saturate(x - d, -8, 7)
     a = a + x - d
 
-With DC removal off, y = x and ``a`` holds. An invalid sample stays zero and leaves ``a`` as it is.
-``a`` resets to 0. ``FE_DC`` shows d for I and Q.
+With DC removal off, y = x and ``a`` holds. An invalid sample stays zero. Only the core reset
+clears ``a``, so a front-end reset leaves it as it stands. ``FE_DC`` shows d for I and Q.
 
 AGC statistics are kept per band over windows of 2^``FE_CTRL.AGC_LOG2`` valid samples (after DC
 removal):
 ``FE_AGC_MAG`` holds the sum of abs(I) + abs(Q) of the last complete window, and ``FE_AGC_SAT``
-the number of components equal to -8 or 7 in it.
+the number of components equal to -8 or 7 in it. Windows follow each other from the first valid
+sample after the core reset, and a front-end reset does not restart them.
 
 Slot sequencer
 ==============
@@ -190,16 +192,17 @@ after t), but the delay is fixed from the alignment until the next reset, and ev
 alignment has the same delay.
 
 If the FIFO is empty at a slot start or full at a push, a sample is lost. The sequencer then raises
-``SAMPLE_DISCONTINUITY``, counts it in ``DISCONTINUITY_COUNT``, empties the FIFO and realigns. The
-event of an empty slot carries the count of the last sample popped before it, the value that
-``SAMPLE_COUNT`` reads until the next sample arrives. A push refused by a full FIFO marks the next
-sample that the FIFO takes, and refused pushes in a row mark that one sample only, so they raise one
-event. A sample dropped while the FIFO is held in reset is not a refused push and marks nothing,
-and a reset of either domain clears a mark that no sample has taken yet. The samples ahead of the
-marked one are popped as usual. The marked sample is discarded at its slot start, where the event
-is raised with the count of the last sample popped before it, and the FIFO is emptied behind it. After the realignment, counting resumes with the first sample whose slot
-starts after it, and the samples between are lost uncounted. This cannot happen with locked clocks and is reported, never hidden. It
-also ends an acquisition job whose capture it meets, with status 3 (`Snapshot capture`_).
+``SAMPLE_DISCONTINUITY``, empties the FIFO and realigns. The event of an empty slot carries the
+count of the last sample popped before it, the value that ``SAMPLE_COUNT`` reads until the next
+sample arrives. A push refused by a full FIFO marks the next sample that the FIFO takes, and refused
+pushes in a row mark that one sample only, so they raise one event. A sample dropped while the FIFO
+is held in reset is not a refused push and marks nothing, and a reset of either domain clears a mark
+that no sample has taken yet. The samples ahead of the marked one are popped as usual. The marked
+sample is discarded at its slot start, where the event is raised with the count of the last sample
+popped before it, and the FIFO is emptied behind it. After the realignment, counting resumes with
+the first sample whose slot starts after it, and the samples between are lost uncounted. This cannot
+happen with locked clocks and is reported, never hidden. It also ends an acquisition job whose
+capture it meets, with status 3 (`Snapshot capture`_).
 
 Sample numbering
 ================
@@ -330,7 +333,9 @@ Global registers
      - ``DISCONTINUITY_COUNT``
      - RC
      - 0
-     - Sample discontinuities
+     - Sample discontinuities. Every ``SAMPLE_DISCONTINUITY`` event that is raised, that of a
+       front-end reset included, counts here and sets ``ERR_STATUS[2]``, even when the event
+       itself is lost.
    * - 0x068
      - ``EVENTS_LOST_COUNT``
      - RC
@@ -358,7 +363,8 @@ Global registers
      - ``TIME_MARK_PHASE``
      - RO
      - 0
-     - [3:0] core cycle within the slot (0 to 12) of the last time mark
+     - [3:0] core cycle within the slot (0 to 12) of the time mark, latched by the last read of
+       ``TIME_MARK_LO``
    * - 0x07C
      - ``CODE_REFILL_MAX``
      - RC
@@ -653,7 +659,8 @@ several runs of the same code.
      - secondary slot (0 to 3)
    * - ARG0
      - [24:20], [29:25], [30]
-     - LFSR A stages (2 to 17), B stages (2 to 17), B enable (Gold code A XOR B)
+     - LFSR A stages (2 to 17), B stages (2 to 17), B enable (Gold code A XOR B). LFSR codes
+       only. B stages is read only with B enable.
    * - ARG1
      - [16:0]
      - code length L in chips (2 to 131,071). LFSR and memory codes: any length in range. Weil:
@@ -702,8 +709,8 @@ several runs of the same code.
      - first code RAM slot
 
 Secondary codes use a length given by ``SECONDARY_LOAD`` for the slot. Rejections: ``BAD_CHANNEL``,
-``BAD_ARGUMENT`` (stages, lengths, prime or a slot range beyond the RAM), ``UNIT_ABSENT`` (Weil or
-memory without az_weil), ``CHANNEL_BUSY``.
+``BAD_ARGUMENT`` (the A stages of an LFSR code and its B stages with B enable, lengths, prime or a
+slot range beyond the RAM), ``UNIT_ABSENT`` (Weil or memory without az_weil), ``CHANNEL_BUSY``.
 
 CHAN_START
 ==========
@@ -787,10 +794,10 @@ CHAN_STOP
 ARG0 [6:0] names channel c (0 to 103). The channel stops at the first slot that starts after the
 command reaches the correlator, at most two slots after the dispatcher takes it. The dispatcher
 takes the next command only after that slot, so a command right behind the stop finds the channel
-stopped. A dump that closed
-before that slot is still delivered. The running dump is discarded and not delivered, its measurement stops, and any bit sync or
-secondary search on it ends with an ``ABORTED`` status event. Stopping a stopped channel has no
-effect. Rejection: ``BAD_CHANNEL``.
+stopped. A dump that closed before that slot is still delivered. Whether the dump that the sample of
+that slot closes is delivered is free. Any other running dump is discarded and not delivered. The
+channel's measurement stops, and any bit sync or secondary search on it ends with an ``ABORTED``
+status event. Stopping a stopped channel has no effect. Rejection: ``BAD_CHANNEL``.
 
 CHAN_UPDATE
 ===========
@@ -838,11 +845,11 @@ enable bit is clear keep their values.
      - dump periods (1 to 255), spacing minus one, secondary index of the period that starts at the
        boundary
 
-Each ``CHAN_UPDATE`` takes the next value of the channel's 8-bit update tag. When it applies, the
-context's tag becomes that value, and every dump that starts at or after the boundary carries it.
-Two updates that reach the same boundary apply together: a field set by both takes the later value,
-and the dumps carry the later tag. Rejections: ``BAD_CHANNEL``, ``BAD_ARGUMENT``, ``CHANNEL_IDLE``,
-``UNIT_ABSENT`` (loop settings without az_loop).
+Each accepted ``CHAN_UPDATE`` takes the next value of the channel's 8-bit update tag. When it
+applies, the context's tag becomes that value, and every dump that starts at or after the boundary
+carries it. Two updates that reach the same boundary apply together: a field set by both takes the
+later value, and the dumps carry the later tag. Rejections: ``BAD_CHANNEL``, ``BAD_ARGUMENT``,
+``CHANNEL_IDLE``, ``UNIT_ABSENT`` (loop settings without az_loop).
 
 An update that sets the carrier or code rate also reseeds the channel's loop filter at the boundary
 where it applies, so a running loop continues from the commanded rates instead of overwriting them
@@ -936,6 +943,10 @@ SECONDARY_LOAD
 Copies a secondary code of m chips (1 to 2,048) into secondary slot q (0 to 3), in the same bit order
 as ``CODE_LOAD``. ARG0 [1:0] q, ARG1 and ARG2 ``src``, ARG3 [11:0] m - 1. Rejections:
 ``BAD_ARGUMENT`` (``src`` not 8-byte aligned, or m above 2,048), ``SLOT_IN_USE``, ``LOAD_ERROR``.
+
+A slot has length 0 after a core reset and after a load that ends with ``LOAD_ERROR``, so a
+``CHAN_START`` whose code enables the secondary code on that slot is rejected with
+``BAD_ARGUMENT`` until a load of the slot succeeds.
 
 LEGENDRE_BUILD
 ==============
@@ -1073,13 +1084,14 @@ dispatcher runs a command, so leave a margin for the commands queued ahead of it
 PPS
 ===
 
-ARG0 and ARG1 give the sample count ``P`` of the first edge, ARG2 [3:0] the core-cycle phase phi (0 to
-12) within that sample's slot, ARG2 [8] stops the output when set, ARG3 the period in samples (0 means
-40,920,000), ARG4 [15:0] the pulse width in samples (1 to 65,535, below the period). ``pps_o`` rises
-phi + 1 core cycles after the start of the slot of sample ``P`` (`Slot sequencer`_), stays high for
-width samples, and rises again every period. Unless ARG2 [8] is set, a phase above 12, a width of 0,
-a width at or above the period, or a ``P`` that is not greater than the count against which `EPOCH`_
-judges ``E`` is rejected with ``BAD_ARGUMENT``. An accepted ``P`` therefore always rises.
+ARG0 and ARG1 give the sample count ``P`` of the first edge, ARG2 [3:0] the core-cycle phase phi (0
+to 12) within that sample's slot, ARG2 [8] stops the output when set, ARG3 the period in samples (0
+means 40,920,000), ARG4 [15:0] the pulse width in samples (1 to 65,535, below the period). ``pps_o``
+rises phi + 1 core cycles after the start of the slot of sample ``P`` (`Slot sequencer`_), stays
+high for width samples and falls phi + 1 core cycles after the start of the slot of sample
+``P`` + width. It rises again every period. Unless ARG2 [8] is set, a phase above 12, a width of 0, a width
+at or above the period, or a ``P`` that is not greater than the count against which `EPOCH`_ judges
+``E`` is rejected with ``BAD_ARGUMENT``. An accepted ``P`` therefore always rises.
 
 A ``PPS`` command, a stop included, replaces the running schedule when it reaches the time base. A
 pulse in progress ends there (``pps_o`` falls in the next core cycle), and an edge of the old
@@ -2218,12 +2230,12 @@ The search stays busy after its last correlated dump, through the correlation pa
 set, the phase write, until its event has been accepted. A ``STOP`` of its channel (or a ``BITSYNC``
 of a new generation) aborts it until the pass has ended or, with apply set, up to and including the
 cycle in which the correlator takes the phase write. A write that is already offered cannot be
-withdrawn, so it still completes, but the event then reports status aborted with the applied bit,
-the phase and the magnitude 0. The correlator takes a phase write only for a channel that runs in
-the write's generation, so the write of a stopped or restarted channel is discarded there. A write
-that reaches the correlator before the ``STOP`` is cleared by the stop with the rest of the channel,
-and a new run starts with the secondary settings of its own ``CHAN_START``. A ``STOP`` that arrives
-after the write was taken leaves the event as found and applied.
+withdrawn, so it still completes, but the event then reports status aborted. The correlator takes a
+phase write only for a channel that runs in the write's generation, so the write of a stopped or
+restarted channel is discarded there. A write that reaches the correlator before the ``STOP`` is
+cleared by the stop with the rest of the channel, and a new run starts with the secondary settings
+of its own ``CHAN_START``. A ``STOP`` that arrives after the write was taken leaves the event as
+found and applied.
 
 az_bsync keeps its own copy of the four secondary slots from the ``SECONDARY_LOAD`` writes that it
 snoops, so a slot must be loaded before it is searched.
@@ -2259,11 +2271,12 @@ that finds its FIFO full is lost and sets ``ERR_STATUS[4]``.
 
 The write index advances only after every beat of a record has been answered OKAY, or after it has
 failed. Responses return in order (one AXI ID), so indexes advance in record order. When the ring
-has a write-index copy, the new index is written as a 4-byte write at base + copy offset after the
-register advances. Copies can be merged, so memory may skip intermediate values but never shows an
-index ahead of the register. A write-index copy that gets SLVERR or DECERR is not retried. It counts in
-``RING_FAIL_COUNT`` and sets ``ERR_STATUS[8+r]``, but leaves ``RING_LAST_FAIL`` as it is and raises
-no event, and the next publication writes the copy again.
+has a write-index copy, the new index is written as one beat of ``AxSIZE`` 3 with ``WSTRB`` 0x0F at
+base + copy offset after the register advances. Copies can be merged, so memory may skip
+intermediate values but never shows an index ahead of the register. A write-index copy that gets
+SLVERR or DECERR is not retried. It counts in ``RING_FAIL_COUNT`` and sets ``ERR_STATUS[8+r]``, but
+leaves ``RING_LAST_FAIL`` as it is and raises no event, and the next publication writes the copy
+again.
 
 Every record starts with a 32-bit header word: [15:0] per-ring sequence number (0 for the first
 record after the ring is enabled, counting every record including failed ones), [23:16] record type,
@@ -2416,9 +2429,12 @@ Acquisition record (ring 2, 64 bytes)
 Event record (ring 3, 16 bytes)
 ===============================
 
-Word 0 is [15:0] ring sequence, [23:16] event type, [30:24] channel where one applies. Words 2 and 3
-hold the sample count of the slot in which the event was raised, unless the type says otherwise. A
-slot's count holds from the slot's first core cycle, so an event raised in that cycle carries it.
+Word 0 is [15:0] ring sequence, [23:16] event type, [30:24] channel where one applies. In a
+``CMD_REJECTED`` event the channel is ARG0 [6:0] of the command for ``CHAN_CODE``, ``CHAN_START``,
+``CHAN_STOP``, ``CHAN_UPDATE``, ``CHAN_LOOP``, ``BITSYNC`` and ``SECONDARY_SEARCH``, and 0 for every
+other command. Words 2 and 3 hold the sample count of the slot in which the event was raised, unless
+the type says otherwise. A slot's count holds from the slot's first core cycle, so an event raised
+in that cycle carries it.
 
 .. list-table::
    :header-rows: 1
@@ -2475,7 +2491,7 @@ slot's count holds from the slot's first core cycle, so an event raised in that 
    * - 0x32
      - ``SECONDARY``
      - [10:0] phase found, [11] applied, [13:12] status (1 found, 3 aborted), [31:16] correlation
-       magnitude (saturating)
+       magnitude (saturating). An aborted search reports phase, applied bit and magnitude 0.
    * - 0x40
      - ``EPOCH``
      - [15:0] epoch number (as in the measurement record); words 2 and 3: epoch sample count
@@ -2550,7 +2566,9 @@ Requests that meet
      - The order between rings is free. Records of one ring are written and published in order.
    * - An AXI4-Lite read and write in the same cycle
      - Both proceed. A read of a register written in the same cycle returns the old value, and a
-       read taken in the next cycle returns the new one.
+       read taken in the next cycle returns the new one. The cycle of a write is the one before its
+       response is first presented on B, and that of a read the one before its data is first
+       presented on R.
    * - A disable of a ring and its queued or issued records
      - Issued records publish, queued ones are dropped and counted, as "Disabling a ring" states.
    * - A firmware write of ``RING_READ_INDEX`` and a record publication
@@ -2584,6 +2602,6 @@ Requests that meet
      - The earlier sums still run. The slot reports decided if one of them decides, and aborted
        otherwise (`Sums`_).
    * - A ``STOP`` and a secondary search's phase write
-     - The write completes. The event reports aborted with applied 0 if the stop reaches az_bsync
-       before or in the cycle in which the correlator takes the write, and the correlator discards
-       the write of a stopped or restarted channel (`Secondary search`_).
+     - The write completes. The event reports aborted if the stop reaches az_bsync before or in the
+       cycle in which the correlator takes the write, and the correlator discards the write of a
+       stopped or restarted channel (`Secondary search`_).
