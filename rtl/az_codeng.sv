@@ -662,8 +662,11 @@ module az_codeng
 
   assign setup_offered = cmd_valid_i && cmd_i.op == CODENG_SETUP;
   assign setup_length_ok = cmd_i.cfg.length >= 2 && cmd_i.first_chip < cmd_i.cfg.length;
+
+  // Check register B's stage count only with B enabled, as the dispatcher does. An m-sequence
+  // leaves it 0, and the generator then never reads register B.
   assign setup_stages_ok = cmd_i.cfg.a_stages >= 2 && 32'(cmd_i.cfg.a_stages) <= LFSR_W &&
-      cmd_i.cfg.b_stages >= 2 && 32'(cmd_i.cfg.b_stages) <= LFSR_W;
+      (!cmd_i.cfg.b_enable || (cmd_i.cfg.b_stages >= 2 && 32'(cmd_i.cfg.b_stages) <= LFSR_W));
 
   `AZ_ASSERT(table_setup_in_range, core_clk_i, core_rst_ni,
              setup_offered && cmd_i.cfg.code_type != CODE_LFSR |-> setup_length_ok)
