@@ -13,7 +13,6 @@ module az_fe
     input  logic          [  NUM_BANDS*8-1:0]       fe_sample_i,
     input  logic                                    core_clk_i,
     input  logic                                    core_rst_ni,
-    input  logic                                    core_port_rst_ni,
     input  logic          [NUM_BANDS_MAX-1:0]       dc_enable_i,
     input  logic          [              3:0]       agc_log2_i,
     input  logic          [      COUNT_W-1:0]       sample_count_i,
@@ -102,10 +101,10 @@ module az_fe
 
   assign fe_entry = '{lost_before: fe_lost_q, word: fe_word};
 
-  // Remember a push refused by a full FIFO. The full flag is also high while the write side is
-  // held in reset and in its first cycle after, with the level at 0, so only a full level marks,
-  // and a core reset alone clears the mark through the FIFO's own reset synchronizer. The level
-  // never exceeds the depth, so its top bit alone means full.
+  // Remember a push refused by a full FIFO. The full flag is also high while either side of the
+  // FIFO is held in reset, with the level at 0, so only a full level marks, and a reset of either
+  // domain clears a mark that no sample has taken yet. The level never exceeds the depth, so its
+  // top bit alone means full.
   always_ff @(posedge fe_clk_i or negedge fe_rst_n) begin
     if (!fe_rst_n) begin
       fe_lost_q <= 1'b0;
@@ -114,8 +113,9 @@ module az_fe
     end
   end
 
-  // Cross into the core clock. The FIFO synchronizes both resets into each of its sides, so it
-  // takes them as they arrive at the ports.
+  // Cross into the core clock. Each side of the FIFO takes its own domain's synchronized reset
+  // and sees the other one through a handshake, so the front-end reset reaches the core only at
+  // core clock edges.
   logic core_pop;
   fe_entry_t core_entry;
   logic core_empty;
@@ -125,30 +125,20 @@ module az_fe
       .WIDTH     ($bits(fe_entry_t)),
       .DEPTH_LOG2(FE_FIFO_DEPTH_LOG2)
   ) u_fifo (
-      .wr_clk_i  (fe_clk_i),
-      .wr_rst_ni (fe_rst_ni),
-      .wr_push_i (!fe_full),
-      .wr_data_i (fe_entry),
-      .wr_full_o (fe_full),
-      .wr_level_o(fe_level),
-      .rd_clk_i  (core_clk_i),
-      .rd_rst_ni (core_port_rst_ni),
-      .rd_pop_i  (core_pop),
-      .rd_data_o (core_entry),
-      .rd_empty_o(core_empty),
-      .rd_level_o(core_level)
+      .wr_clk_i         (fe_clk_i),
+      .wr_rst_ni        (fe_rst_n),
+      .wr_push_i        (!fe_full),
+      .wr_data_i        (fe_entry),
+      .wr_full_o        (fe_full),
+      .wr_level_o       (fe_level),
+      .rd_clk_i         (core_clk_i),
+      .rd_rst_ni        (core_rst_ni),
+      .rd_pop_i         (core_pop),
+      .rd_data_o        (core_entry),
+      .rd_empty_o       (core_empty),
+      .rd_level_o       (core_level),
+      .rd_writer_reset_o(fe_in_reset_o)
   );
-
-  // See the front-end reset in the core clock
-  logic fe_reset_core_n;
-
-  az_reset_sync u_fe_reset_core_sync (
-      .clk_i (core_clk_i),
-      .rst_ni(fe_rst_ni),
-      .rst_no(fe_reset_core_n)
-  );
-
-  assign fe_in_reset_o = !fe_reset_core_n;
 
   // Slot sequencer
   seq_state_e state_q;
@@ -217,9 +207,11 @@ module az_fe
 
     // Stop at once on a front-end reset and report it when samples return
     if (fe_in_reset_o) begin
-      state_d  = SEQ_IDLE;
-      phase_d  = '0;
+      state_d = SEQ_IDLE;
+      phase_d = '0;
       core_pop = 1'b0;
+      discontinuity = 1'b0;
+      discontinuity_cause = '0;
     end else if (state_q == SEQ_IDLE && ran_q) begin
       discontinuity = 1'b1;
       discontinuity_cause[CAUSE_FE_RESET] = 1'b1;

@@ -125,7 +125,6 @@ module az_top
       .fe_sample_i            (fe_sample_i),
       .core_clk_i             (core_clk_i),
       .core_rst_ni            (core_rst_n),
-      .core_port_rst_ni       (core_rst_ni),
       .dc_enable_i            (dc_enable),
       .agc_log2_i             (agc_log2),
       .sample_count_i         (sample_count),

@@ -96,7 +96,6 @@ module az_fe_capture_tb #(
       .fe_sample_i            (fe_sample),
       .core_clk_i             (core_clk),
       .core_rst_ni            (core_rst_n),
-      .core_port_rst_ni       (core_rst_n),
       .dc_enable_i            (DC_ENABLE),
       .agc_log2_i             (4'd8),
       .sample_count_i         (sample_count),

@@ -362,14 +362,30 @@ async def test_request_in_last_reset_cycle(dut):
     snapshot sample, like a request taken earlier in the reset."""
     bench = CaptureBench(dut)
     await bench.start()
-    await FallingEdge(dut.core_clk)
-    dut.fe_rst_n.value = 0
-    await ClockCycles(dut.core_clk, 20)
-    await FallingEdge(dut.core_clk)
-    dut.fe_rst_n.value = 1
 
-    # Request in the cycle after the release, the last that sees the reset through two stages
-    await FallingEdge(dut.core_clk)
+    async def reset_front_end():
+        """Hold the front end in reset for 20 core cycles from a fixed phase of its clock and
+        return at the falling core edge of the release."""
+        await RisingEdge(dut.fe_clk)
+        await FallingEdge(dut.core_clk)
+        dut.fe_rst_n.value = 0
+        await ClockCycles(dut.core_clk, 20)
+        await FallingEdge(dut.core_clk)
+        dut.fe_rst_n.value = 1
+
+    # Count the cycles from the release until the core no longer sees the reset
+    await reset_front_end()
+    seen_for = 0
+    while int(dut.u_fe.fe_in_reset_o.value):
+        seen_for += 1
+        assert seen_for < 13 * 8, "the front-end reset is still seen 8 front-end periods on"
+        await FallingEdge(dut.core_clk)
+    dut._log.info("the core sees the reset for %d cycles after the release", seen_for)
+    await bench.wait_new_count(bench.last_count)
+
+    # Request in the last cycle that sees the same reset again
+    await reset_front_end()
+    await ClockCycles(dut.core_clk, seen_for - 1, rising=False)
     dut.capture_valid.value = 1
     dut.capture_band.value = 0
     dut.capture_lo_rate.value = 0x0123_4567
@@ -495,10 +511,8 @@ async def test_reset_meets_discontinuity(dut):
     raised = alone["discontinuity"]
     dut._log.info("with the front end stopped, the discontinuity is raised in cycle %d", raised)
 
-    # Assert the reset at cycles around the discontinuity. The reset reaches fe_in_reset
-    # asynchronously in the middle of a cycle and is read here after the next edge, while the
-    # discontinuity is read after the edge that raises it, so the two share a cycle when the reset
-    # is read one edge later.
+    # Assert the reset at cycles around the discontinuity. Both are read after the edge that
+    # raises them, so they share a cycle when both are read in the same one.
     outcomes = []
     for reset_at in range(raised - 3, raised + 4):
         seen, pulses = await cut_capture(bench, reset_at)
@@ -509,12 +523,12 @@ async def test_reset_meets_discontinuity(dut):
                       "discontinuity" if seen.get("cause") else "reset")
         assert pulses == 1, f"{pulses} abort pulses with the reset in cycle {reset_at}"
         assert reset is not None, "the reset was never seen"
-        want = 1 if disc is not None and disc + 1 < reset else 0
+        want = 1 if disc is not None and disc < reset else 0
         assert seen.get("cause") == want, (f"reset seen in cycle {reset}, discontinuity in {disc}: "
                                            f"abort marked {seen.get('cause')}")
-    assert any(o[2] is not None and o[2] + 1 == o[1] for o in outcomes), \
+    assert any(o[2] is not None and o[2] == o[1] for o in outcomes), \
         f"the reset was never seen in the cycle of the discontinuity: {outcomes}"
-    assert any(o[2] is not None and o[2] + 1 < o[1] for o in outcomes), \
+    assert any(o[2] is not None and o[2] < o[1] for o in outcomes), \
         f"the discontinuity never came first: {outcomes}"
 
 

@@ -78,7 +78,6 @@ class FullBench:
         dut.core_clk_i.value = Immediate(0)
         dut.fe_rst_ni.value = Immediate(1)
         dut.core_rst_ni.value = Immediate(1)
-        dut.core_port_rst_ni.value = Immediate(1)
         dut.fe_valid_i.value = 1
         dut.fe_sample_i.value = 0
         dut.dc_enable_i.value = 0
@@ -92,7 +91,6 @@ class FullBench:
         await Timer(1, unit="ns")
         dut.fe_rst_ni.value = 0
         dut.core_rst_ni.value = 0
-        dut.core_port_rst_ni.value = 0
         await Timer(1, unit="ns")
         cocotb.start_soon(self.core_clock())
         cocotb.start_soon(self.fe_clock())
@@ -100,7 +98,6 @@ class FullBench:
         dut.fe_rst_ni.value = 1
         await ClockCycles(dut.core_clk_i, 3)
         dut.core_rst_ni.value = 1
-        dut.core_port_rst_ni.value = 1
         cocotb.start_soon(self.feed())
         cocotb.start_soon(self.watch())
 
@@ -178,14 +175,12 @@ async def test_core_reset_after_refused_pushes(dut):
 
     # Reset the core alone while pushes are refused, and run its clock in the reset
     dut.core_rst_ni.value = 0
-    dut.core_port_rst_ni.value = 0
     await ClockCycles(dut.fe_clk_i, 3)
     bench.core_running = True
     await ClockCycles(dut.core_clk_i, 20)
     await FallingEdge(dut.core_clk_i)
     released = get_sim_time(unit="ps")
     dut.core_rst_ni.value = 1
-    dut.core_port_rst_ni.value = 1
     await RisingEdge(dut.core_clk_i)
     core_edge = get_sim_time(unit="ps")
     await ClockCycles(dut.fe_clk_i, 80)

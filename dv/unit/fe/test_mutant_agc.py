@@ -55,7 +55,6 @@ async def test_agc_windows(dut):
     dut.core_clk_i.value = Immediate(0)
     dut.fe_rst_ni.value = Immediate(1)
     dut.core_rst_ni.value = Immediate(1)
-    dut.core_port_rst_ni.value = Immediate(1)
     dut.fe_valid_i.value = 0
     dut.fe_sample_i.value = 0
     dut.dc_enable_i.value = 0
@@ -71,7 +70,6 @@ async def test_agc_windows(dut):
     await Timer(1, unit="ns")
     dut.fe_rst_ni.value = 0
     dut.core_rst_ni.value = 0
-    dut.core_port_rst_ni.value = 0
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.core_clk_i, CORE_PERIOD_PS, unit="ps").start())
     cocotb.start_soon(Clock(dut.fe_clk_i, FE_PERIOD_PS, unit="ps").start())
@@ -92,7 +90,6 @@ async def test_agc_windows(dut):
 
     reset_watch = cocotb.start_soon(watch_reset_values())
     dut.core_rst_ni.value = 1
-    dut.core_port_rst_ni.value = 1
 
     # Send invalid entries until the sequencer runs, then a stream with some invalid entries
     await ClockCycles(dut.fe_clk_i, 20)
