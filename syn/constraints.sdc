@@ -28,20 +28,23 @@ set_output_delay -min [expr {-0.05 * $core_period}] -clock core_clk $core_output
 set_input_delay -max [expr {0.30 * $fe_period}] -clock fe_clk $fe_inputs
 set_input_delay -min [expr {0.05 * $fe_period}] -clock fe_clk $fe_inputs
 
-# Cut the reset crossings into the reset synchronizers (instances named u_*reset*_sync). Both
-# reset ports reach the reset synchronizers of the two sides of the sample FIFO directly.
+# Cut each reset port into its own reset synchronizer (instances named u_*reset*_sync), which
+# takes it asynchronously. A reset reaches the other clock domain only through the sample FIFO's
+# handshake flags, bounded below.
 set_false_path -from [get_clocks fe_clk] -to [get_cells -hierarchical *_reset*_sync.*]
 set_false_path -from [get_clocks core_clk] -to [get_cells -hierarchical *_reset*_sync.*]
 
-# Bound the Gray pointers and the sample FIFO word by one period of the reading clock instead of
-# cutting them. Every pointer bit then reaches its synchronizer within one read period, so the
-# read side never sees two bits change, and a word settles before the write pointer that covers
-# it passes the two synchronizer stages. Clock latency is left out and hold is not checked,
-# because the phase between the clocks is unknown.
+# Bound the sample FIFO's crossings by one core period instead of cutting them: the Gray pointers,
+# the hold and echo flags of its reset handshake, and the word. A pointer can change once per
+# period of its own clock, and the read pointer does so in every core cycle while the sequencer
+# flushes, so the bound is the core period in both directions. Every pointer bit then reaches its
+# synchronizer before the next change, so the other side never sees two bits change, and a word
+# settles before the write pointer that covers it passes the two synchronizer stages. Clock
+# latency is left out and hold is not checked, because the phase between the clocks is unknown.
 set_max_delay -ignore_clock_latency $core_period -from [get_clocks fe_clk] \
-  -to [get_cells -hierarchical *_wr_gray_sync.*]
-set_max_delay -ignore_clock_latency $fe_period -from [get_clocks core_clk] \
-  -to [get_cells -hierarchical *_rd_gray_sync.*]
+  -to [get_cells -hierarchical {*_wr_gray_sync.* *_wr_held_sync.* *_rd_echo_sync.*}]
+set_max_delay -ignore_clock_latency $core_period -from [get_clocks core_clk] \
+  -to [get_cells -hierarchical {*_rd_gray_sync.* *_rd_held_sync.* *_wr_echo_sync.*}]
 set_max_delay -ignore_clock_latency $core_period -from [get_clocks fe_clk] \
   -through [get_pins -hierarchical *memory_q*/Q*] -to [get_clocks core_clk]
 set_false_path -hold -from [get_clocks fe_clk] -to [get_clocks core_clk]
