@@ -55,7 +55,8 @@ Unit tests
        in traffic
    * - ``codeng_stages``
      - Tap and initial-state bits above a register's stage count, which must not change a chip of
-       Gold or single-register codes
+       Gold or single-register codes. Single-register codes with B enable 0 and B stages 0, 1, 18
+       and 31 must be set up with no assertion and give the chips of galois's A register alone
    * - ``corr_2x2``, ``corr_full``, ``corr_fullscale``
      - Correlator dumps and measurements bit-exact against the channel model, with channels on
        each of the three bands: every spacing, BOC,
@@ -408,7 +409,10 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        ``UNIT_ABSENT`` without az_weil, for the acquisition pseudo-channel too.
        ``CODE_REFILL_MAX`` with 104 channels refilling at 10.23 Mcps (half on Weil codes where
        az_weil is built) is 0 before any channel runs, between 1 and the 1,456-cycle refill
-       deadline while they run and after they stop, and 0 on the read after that
+       deadline while they run and after they stop, and 0 on the read after that.
+       ``UnreadBStages`` starts the C/A G1 m-sequence with B enable 0 and B stages 0, 1, 18 and 31,
+       and a C/A Gold code, each on a played signal that carries its code. Every command must be
+       taken with no assertion and every dump must equal the model's
    * - ``test_top_loop``
      - Loops closing on a synthetic signal and holding lock, bit sync and the secondary search on a
        tracked channel, and a loop update at the coincidence of a short-cycle wrap, a secondary wrap

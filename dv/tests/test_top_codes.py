@@ -1,4 +1,6 @@
-# Top-level tests of Weil and memory codes
+# Top-level tests of LFSR, Weil and memory codes
+
+import dataclasses
 
 import galois
 import numpy as np
@@ -7,7 +9,7 @@ from cocotb.triggers import ClockCycles
 
 from env import regs
 from env.env import AzTest
-from azmodel import acq, codes, commands, records
+from azmodel import acq, codes, commands, frontend, records
 
 PRIME = 10_223
 WEIL_LENGTH = PRIME + 7
@@ -227,6 +229,89 @@ class CodesTest(AzTest):
         self.progress("job %d: peak %s, noise floor %d, %s", got.job_id, got.peaks[0],
                       got.noise_floor, "as the model" if not diff else "DIFFERS from the model")
         assert not diff, f"job {got.job_id}: " + "; ".join(diff)
+
+
+# The C/A code's G1 register alone as an m-sequence, staged with B stages values that B enable
+# 0 leaves unread, next to a C/A Gold code whose B register is read
+G1_SEQUENCE = codes.lfsr(10, codes.GPS_G1_TAPS, 0x3FF, length=1023)
+UNREAD_B_STAGES = {5: 0, 18: 1, 31: 18, 44: 31}
+GOLD_CHANNEL = 57
+GOLD_PRN = 7
+LFSR_RATE = 0.45
+SIGNAL_HZ = 250.0
+
+# Chip of both bands' codes at the first played word. The channels start about 540 words in,
+# about 120 chips before the period end, so that the second dump closes early.
+SIGNAL_FIRST_CHIP = 660
+
+
+@pyuvm.test(timeout_time=3_000, timeout_unit="us")
+class UnreadBStages(CodesTest):
+    """The G1 m-sequence with B enable 0 and B stages 0, 1, 18 and 31 beside a C/A Gold code,
+    each channel started on a played signal that carries its code, with every command taken and
+    every dump bit-exact."""
+
+    def signal_words(self, n):
+        """Noise with the m-sequence on band 0 and the Gold code on band 1."""
+        rng = np.random.default_rng(self.seed)
+        bands = [frontend.signal(rng, n, codes.code_chips(code),
+                                 chip_rate=LFSR_RATE * frontend.FS, cn0_dbhz=66.0,
+                                 doppler_hz=SIGNAL_HZ, code_phase_chips=SIGNAL_FIRST_CHIP)
+                 for code in (G1_SEQUENCE, codes.gps_ca(GOLD_PRN))]
+        return frontend.sample_words(bands[0][0], bands[0][1], bands[1][0], bands[1][1])
+
+    def on_signal(self, count, length):
+        """Start settings that put a channel on the played signal at sample count."""
+        segment = self.harness.segments[-1]
+        index = segment["zero_edge"] + count - segment["first_edge"]
+        assert 0 <= index < segment["length"], f"sample {count} outside the first play"
+        position = SIGNAL_FIRST_CHIP + index * LFSR_RATE
+        return dict(chip=int(position) % length, fraction=int(position % 1 * 2**32),
+                    code_rate=rate(LFSR_RATE), carrier_rate=round(SIGNAL_HZ / frontend.FS * 2**32),
+                    carrier_phase=int(SIGNAL_HZ * index / frontend.FS % 1 * 2**32))
+
+    async def body(self):
+        await self.bring_up(samples=self.signal_words(1 << 14))
+        band1 = 1 if self.num_bands > 1 else 0
+        start = await self.sample_count() + 512
+
+        # Stage and start each channel on its own signal
+        plan = [(channel, dataclasses.replace(G1_SEQUENCE, b_stages=stages), 0)
+                for channel, stages in UNREAD_B_STAGES.items()]
+        plan.append((GOLD_CHANNEL, codes.gps_ca(GOLD_PRN), band1))
+        boundaries = {}
+        for channel, code, band in plan:
+            boundaries[channel] = await self.start_code(channel, code, start, band=band,
+                                                        spacing=7,
+                                                        **self.on_signal(start, code.length))
+            self.progress("channel %d: band %d, B enable %d, B stages %d", channel, band,
+                          code.b_enable, code.b_stages)
+        await self.expect_taken()
+        self.progress("%d CHAN_CODE and CHAN_START commands taken", 2 * len(plan))
+
+        # Run to the second boundary and compare every dump
+        period = int(np.ceil(G1_SEQUENCE.length / LFSR_RATE))
+        await self.wait_count(max(boundaries.values()) + period + 64)
+        compared = await self.check_dumps()
+        counts = {c: len(self.scoreboard.dumps[(c, 1)]) for c, *_ in plan}
+        self.progress("dumps per channel: %s", counts)
+        assert all(n >= 2 for n in counts.values()), f"a channel delivered too few dumps: {counts}"
+        for channel, boundary in boundaries.items():
+            first = self.scoreboard.dumps[(channel, 1)][0]
+            assert first.short and first.boundary_count == boundary, \
+                f"channel {channel}: first dump {first}, expected a short dump closed at {boundary}"
+
+        # Check that each channel on a band that carries its code sits on the correlation peak
+        carried = [c for c, _, band in plan if c != GOLD_CHANNEL or band == 1]
+        for channel in carried:
+            dumps = self.scoreboard.dumps[(channel, 1)]
+            prompt = np.mean([abs(d.tap("prompt")) ** 2 for d in dumps])
+            late = np.mean([abs(d.tap("very_late")) ** 2 for d in dumps])
+            assert prompt > 2 * late, \
+                f"channel {channel} shows no correlation peak: prompt power {prompt:.0f}, " \
+                f"very late {late:.0f}"
+        self.progress("%d dumps bit-exact on %d channels, %d of them on their correlation peak",
+                      compared, len(plan), len(carried))
 
 
 # Weil channels: channel, band, table slot, shift, insertion, inserted chips, start chip, rate,
