@@ -493,6 +493,17 @@ than for a fixed time, and fails when they have not arrived within a set limit.
        ``TimeMarkRightAfterCoreReset`` raises the mark after the release, first high at the third
        core clock edge, where the time base first samples it, and then at the fourth. Only the
        second must set ``IRQ_STATUS[6]``
+   * - ``test_top_reset_phases``
+     - ``FrontEndResetEachSlotPhase`` asserts a front-end reset of 40 to 80 core cycles in each of
+       the 13 core cycles of the slot, which az_fe's slot phase at each fall must confirm, while
+       valid samples flow, a channel tracks and a capture runs. Each reset must raise exactly one
+       ``SAMPLE_DISCONTINUITY`` event (word 1 0x1) and end its capture with the model's record of
+       status 2, ``DISCONTINUITY_COUNT`` must read 13, and the channel's dumps across the resets,
+       numbered on from each frozen count, must equal the model's. ``ShortCoreResets`` asserts
+       core resets of 1 to 12 core cycles at four offsets from a front-end edge, and after each
+       the first read must complete at the fifth core clock edge, ``SAMPLE_COUNT`` must read 0,
+       the first alignment must raise no discontinuity and a channel started after it must dump
+       bit-exact against the model
    * - ``test_top_refill``
      - ``CODE_REFILL_MAX`` equals the longest refill that the testbench times at the slice ports
        over the same interval, with 104 channels on Weil codes at 10.23 Mcps and a code load
