@@ -169,22 +169,29 @@ module az_async_fifo #(
   assign wr_binary_d = wr_binary_q + LEVEL_WIDTH'(wr_push);
   assign wr_level_d = wr_binary_d - from_gray(rd_gray_synced);
 
-  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
-    if (!wr_rst_ni) begin
+  // Clear the pointers at clock edges only, never asynchronously, so that the storage address and
+  // the other side's synchronizers see them change only at this side's edges, no earlier than the
+  // hold flag that announces the clear. The own reset clears them through the hold flag.
+  always_ff @(posedge wr_clk_i) begin
+    if (wr_clear) begin
       wr_binary_q <= '0;
       wr_gray_q   <= '0;
-      wr_level_q  <= '0;
-      wr_full_q   <= 1'b0;
-    end else if (wr_clear) begin
-      wr_binary_q <= '0;
-      wr_gray_q   <= '0;
-      wr_level_q  <= '0;
-      wr_full_q   <= 1'b0;
     end else begin
       wr_binary_q <= wr_binary_d;
       wr_gray_q   <= to_gray(wr_binary_d);
-      wr_level_q  <= wr_level_d;
-      wr_full_q   <= (wr_level_d == FULL_LEVEL);
+    end
+  end
+
+  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
+    if (!wr_rst_ni) begin
+      wr_level_q <= '0;
+      wr_full_q  <= 1'b0;
+    end else if (wr_clear) begin
+      wr_level_q <= '0;
+      wr_full_q  <= 1'b0;
+    end else begin
+      wr_level_q <= wr_level_d;
+      wr_full_q  <= (wr_level_d == FULL_LEVEL);
     end
   end
 
@@ -199,22 +206,26 @@ module az_async_fifo #(
   assign rd_binary_d = rd_binary_q + LEVEL_WIDTH'(rd_pop);
   assign rd_level_d = from_gray(wr_gray_synced) - rd_binary_d;
 
-  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
-    if (!rd_rst_ni) begin
+  always_ff @(posedge rd_clk_i) begin
+    if (rd_clear) begin
       rd_binary_q <= '0;
       rd_gray_q   <= '0;
-      rd_level_q  <= '0;
-      rd_empty_q  <= 1'b1;
-    end else if (rd_clear) begin
-      rd_binary_q <= '0;
-      rd_gray_q   <= '0;
-      rd_level_q  <= '0;
-      rd_empty_q  <= 1'b1;
     end else begin
       rd_binary_q <= rd_binary_d;
       rd_gray_q   <= to_gray(rd_binary_d);
-      rd_level_q  <= rd_level_d;
-      rd_empty_q  <= (rd_level_d == '0);
+    end
+  end
+
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
+      rd_level_q <= '0;
+      rd_empty_q <= 1'b1;
+    end else if (rd_clear) begin
+      rd_level_q <= '0;
+      rd_empty_q <= 1'b1;
+    end else begin
+      rd_level_q <= rd_level_d;
+      rd_empty_q <= (rd_level_d == '0);
     end
   end
 
