@@ -39,10 +39,10 @@ if {[llength $fe_clock_port] > 0} {
   set_input_delay -min [expr {0.05 * $fe_period}] -clock fe_clk $fe_inputs
 
   # Cut each reset port into its own reset synchronizer (instances named u_*reset*_sync), which
-  # takes it asynchronously. A reset reaches the other clock domain only through the sample FIFO's
-  # handshake flags, bounded below.
-  set_false_path -from [get_clocks fe_clk] -to [get_cells -hierarchical *_reset*_sync.*]
-  set_false_path -from [get_clocks core_clk] -to [get_cells -hierarchical *_reset*_sync.*]
+  # takes it asynchronously. The paths between the synchronizer's stages stay timed. A reset
+  # reaches the other clock domain only through the sample FIFO's handshake flags, bounded below.
+  set_false_path -from [get_ports -quiet {fe_rst_ni core_rst_ni}] \
+    -to [get_cells -hierarchical *_reset*_sync.*]
 
   # Bound the sample FIFO's crossings by one core period instead of cutting them: the Gray pointers,
   # the hold and echo flags of its reset handshake, and the word. A pointer can change once per
