@@ -478,20 +478,16 @@ also seeds Verilator's random start. Their coverage data was not merged or repor
 Those runs found three causes of assertion reports at the first edges, one in the RTL and two in
 the testbenches:
 
-- The sample FIFO resets the synchronizers of each side from the AND of its two reset inputs. The
-  front end used to feed it the output of its own reset synchronizer and the synchronized core
-  reset. A synchronizer output that starts low never falls when the reset ports assert, so the
-  AND gave no edge, and the FIFO's side synchronizers kept their random outputs until their first
-  clock edge, where the FIFO's assertions sampled the random side. The read side reported at the
-  first core edge on seed 1 (``fe_*`` rows), and the write side at the first front-end edge on
-  seeds 2, 4 and 5 (``fe_capture``, ``fe_agc``). The front end now gives the FIFO the reset ports
-  themselves (``fe_rst_ni``, and the block's ``core_rst_ni`` on its port ``core_port_rst_ni``),
-  so every reset synchronizer takes its reset from ports, never from another synchronizer.
-  Silicon resets either form, because a flop's asynchronous reset acts on its level, but an
-  ``always_ff`` block reacts only to the edge. With the former wiring put back in a copy of the RTL,
-  the current benches still report on seed 1 (``fe_phase0``) and seed 2 (every test of
-  ``fe_capture``). The simulator's random start gave no report with the former wiring on seed 1.
-  ``make test`` now runs every one of these rows in Verilator on seed 1.
+- A reset formed by logic from the outputs of reset synchronizers gives no edge when those outputs
+  start low, so the flops behind it keep their random values until their first clock edge, where
+  assertions sample them. The sample FIFO once reset the synchronizers of each side from the AND of
+  two synchronized resets, and its assertions reported at the first core edge on seed 1 (``fe_*``
+  rows) and at the first front-end edge on seeds 2, 4 and 5 (``fe_capture``, ``fe_agc``). Each
+  side of the FIFO now takes its own domain's synchronized reset with no logic in between, and
+  sees the other domain's reset only through synchronizers clocked by its own clock. Silicon resets
+  either form, because a flop's asynchronous reset acts on its level, but an ``always_ff`` block
+  reacts only to the edge. The simulator's random start gave no report with the former wiring on
+  seed 1. ``make test`` runs every one of these rows in Verilator on seed 1.
 - A bench that started its clock in the same instant as it asserted the reset gave the design a
   rising edge there, at which the state from before the reset was sampled. The address checks of
   the register file in ``az_fifo_ram``, which has no reset, reported at that edge on seeds 2 and 3.

@@ -495,11 +495,11 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
        flop's asynchronous reset acts on its level. The simulator's random two-state start did not
        show it.
      - low
-     - The front end gives the FIFO the reset ports themselves (``fe_rst_ni``, and the block's
-       ``core_rst_ni`` on its port ``core_port_rst_ni``), so every reset synchronizer takes its
-       reset from ports. The front-end and wrapper testbenches write clocks low and resets high
-       before the first evaluation, and the wrapper testbenches start their clocks 1 ns after the
-       resets assert.
+     - Each side of the sample FIFO takes its own domain's synchronized reset with no logic in
+       between, and that synchronizer takes its reset from a port, so each side is held from the
+       moment the port asserts. The front-end and wrapper testbenches write clocks low and resets
+       high before the first evaluation, and the wrapper testbenches start their clocks 1 ns after
+       the resets assert.
      - ``fe_phase0_verilator`` (Verilator's random initial state on seed 1 in ``make test``,
        which fails on the former wiring with an assertion of the sample FIFO);
        ``wrap_async_fifo_verilator`` (the FIFO alone from the same start); ``make pnr UNIT=az_fe``

@@ -109,7 +109,14 @@ Clocks and resets
 *****************
 
 The two clocks come from one reference, so the core clock is exactly 13 sample periods but the phase
-between them is unknown. Each reset is synchronized into its own clock domain and into the other one.
+between them is unknown. Each reset is synchronized into its own clock domain, where it asserts at
+once and is released at a clock edge. It reaches the other domain only through the sample FIFO,
+whose two sides exchange a handshake at their own clock edges. A side held by its own reset stays
+held after the release until the other side has emptied its half of the FIFO, so a reset of any
+length, even a single core cycle, empties the FIFO and is seen by both domains. The core sees a
+front-end reset from the second core clock edge after ``fe_rst_ni`` falls until two core clock
+edges after the front-end side has left reset, which is the third front-end clock edge after
+``fe_rst_ni`` rises once the reset has lasted two front-end cycles.
 
 .. list-table::
    :header-rows: 1
@@ -119,8 +126,8 @@ between them is unknown. Each reset is synchronized into its own clock domain an
      - Effect
    * - ``core_rst_ni`` alone
      - Every register, queue, channel, job and counter returns to its reset value. The sample FIFO
-       is held empty, so samples arriving in the front-end clock are dropped until the core leaves
-       reset. The sample counter restarts at 0 with the first sample after reset. No AXI4-Lite
+       is held empty, so samples arriving in the front-end clock are dropped until the front-end
+       side of the FIFO has seen the release, a few front-end cycles after it. The sample counter restarts at 0 with the first sample after reset. No AXI4-Lite
        transfer is accepted while the reset is asserted or in the four core cycles after it is
        released. The AXI4 master issues nothing during that time. The attached interconnect ports
        (AXI4-Lite and AXI4) must be reset by the same reset, because a burst that is open when
@@ -147,7 +154,8 @@ Sample path
 Front-end FIFO
 ==============
 
-In every front-end cycle out of reset, one entry is pushed into a 16-deep asynchronous FIFO: every
+In every front-end cycle in which neither side of the FIFO is held in reset, one entry is pushed
+into a 16-deep asynchronous FIFO: every
 band's sample and the ``fe_valid_i`` bit. All bands share the front-end clock, its reset and
 ``fe_valid_i``, so one sample count and one epoch cover every band. A cycle with ``fe_valid_i`` low pushes an entry marked
 invalid, whose samples are taken as zero. An invalid sample is counted and processed exactly like a
