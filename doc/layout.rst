@@ -153,12 +153,12 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - proved, 23 s
      - 271 s
    * - ``make pnr UNIT=az_fe PNR_CORES=2``
-     - 5,678
-     - 6,775 (0)
-     - +312.9, +651.6
-     - +31.0, +12.7
-     - proved, 3 s
-     - 60 s
+     - 5,722
+     - 6,944 (0)
+     - +339.7, +651.3
+     - +27.9, +13.9
+     - proved, 4 s
+     - 59 s
    * - ``make pnr UNIT=az_time PNR_CORES=2``
      - 3,554
      - 4,760 (0)
@@ -273,16 +273,33 @@ values open, so those proofs let the netlist take any value there. The proof of 
 clocks and leaves out the guard against glitches.
 
 ``az_fe`` is timed in both of its clocks. Its front-end side (``fe_clk_i``) is clocked at 13 core
-periods. The Gray pointers and the word of the sample FIFO are bounded by one period of the clock
-that reads them (1,880 ps into the core clock, 24,440 ps into the front-end clock), with clock
-latency left out and no hold check, as in ``syn/constraints.sdc``. The bound keeps the skew between
-pointer bits below one read period, and it makes a word settle before the write pointer that covers
-it has passed the two synchronizer stages. Both reset ports (``fe_rst_ni`` and ``core_port_rst_ni``)
-reach the reset synchronizers of both sides of the sample FIFO, and only those paths are cut. The
-timer finds no constraint gap. The worst crossing into the core clock is the FIFO word into band 2's DC
-removal accumulator, with 568.3 ps to spare at the slow corner and 1,246.8 ps at the fast corner,
-and the worst into the front-end clock is a read pointer bit, with 24,299.7 ps and 24,377.6 ps
-(``make pnr UNIT=az_fe PNR_CORES=2``).
+periods. Every crossing of the sample FIFO is bounded by one core period (1,880 ps) in both
+directions, with clock latency left out and no hold check, as in ``syn/constraints.sdc``. The bound
+covers the Gray pointers, the hold and echo flags of the FIFO's reset handshake, and the word. The
+read pointer can change in every core cycle while the sequencer flushes, so the skew between its
+bits must stay below one core period, and the write pointer and the flags take the same bound. The
+bound also makes a word settle before the write pointer that covers it has passed the two
+synchronizer stages. The front-end reset port (``fe_rst_ni``) reaches only the front end's reset
+synchronizer, and only that path is cut. The core reset (``core_rst_ni``) arrives
+synchronized and is timed as a core-clock input. Each side of the FIFO sees the other side's reset
+only through the handshake flags. The timer finds no constraint gap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 13 13
+
+   * - Crossing (``make pnr UNIT=az_fe PNR_CORES=2``)
+     - Worst path
+     - Slack, slow (ps)
+     - Slack, fast (ps)
+   * - Into the core clock
+     - the FIFO word into band 1's DC removal accumulator (``dc_acc_q``)
+     - +569.8
+     - +1,241.3
+   * - Into the front-end clock
+     - the top bit of the read pointer into its synchronizer
+     - +1,724.7
+     - +1,808.4
 
 The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373
 um and a clock tree of about 300 ps at the slow corner and 180 ps at the fast corner, while the
