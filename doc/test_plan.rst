@@ -18,9 +18,31 @@ Unit tests
 
    * - Rows
      - What they check
+   * - ``wrap_async_fifo``
+     - Asynchronous FIFO with the read clock 13 times the write clock, as in the front end, and with
+       the write clock 13 times the read clock. Throughout every test, each output must change only
+       at a rising edge of its own side's clock or when its own side's reset asserts, except that
+       ``rd_data_o`` may change while ``rd_empty_o`` is high. ``traffic_read_fast`` and
+       ``traffic_write_fast`` check random traffic against a Python queue for order, content, both
+       levels, full and empty, and a word must count on the read side by the third read edge after
+       its push. ``write_reset_phases_read_fast``, ``read_reset_phases_read_fast``,
+       ``write_reset_phases_write_fast`` and ``read_reset_phases_write_fast`` assert each reset
+       alone in mid-traffic in each of the 13 fast cycles of a slow period, and release it one edge
+       later, just before, at or just after the round trip, or long after it. The other side must
+       clear at exactly its second edge after the assertion. The reset side must stay held until
+       its first edge after both its release and its second edge after the other side's clearing
+       edge, and the other side must leave its clear two of its own edges later, so that after a
+       long write reset the first push is taken at the second write edge after the release. The
+       first push and pop must come at the first chance, and no word pushed before the reset may
+       come out after it. ``one_edge_read_reset`` and ``one_edge_write_reset`` hold the fast side's
+       reset over a single one of its edges. ``overlapping_resets_read_fast`` and
+       ``overlapping_resets_write_fast`` assert both resets together and overlapping in both
+       orders, nested and staggered. Each side must then be clear while its own reset is asserted,
+       and from its second edge after the other side's assertion to its second edge after the other
+       side's earliest exit, and the FIFO must resume with correct data
    * - ``wrap_*``
-     - Asynchronous FIFO with each side reset alone in mid-traffic, synchronous and RAM-backed FIFOs,
-       skid buffer, RAM and register-file wrappers against a Python memory, macro selection
+     - Synchronous and RAM-backed FIFOs, skid buffer, RAM and register-file wrappers against a
+       Python memory, macro selection
    * - ``fe_phase0``, ``fe_phase_mid``, ``fe_phase_end``, ``fe_jitter``
      - Front end and time base on three bands: every sample reaches its slot in order, the
        sample-to-slot delay at three clock phases and under 150 ps of front-end jitter, random
