@@ -80,12 +80,15 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Time the bounded crossings of a unit with both clocks, which the worst slack can hide
+# Time the bounded crossings of a unit with both clocks, which the worst slack can hide. Every
+# crossing is bounded by the core period, so an endpoint with that much slack or more has a looser
+# bound.
 if {[llength [get_clocks -quiet fe_clk]] > 0} {
+  set core_period [get_property [get_clocks core_clk] period]
   foreach corner $::env(CORNERS) {
     foreach {from to} {fe_clk core_clk core_clk fe_clk} {
       set paths [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] \
-        -path_delay max -corner $corner]
+        -path_delay max -corner $corner -group_path_count 100000 -endpoint_path_count 1]
       if {[llength $paths] == 0} {
         record $channel "crossing_${from}_$corner" missing
         lappend misses "no timed crossing from $from to $to at $corner"
@@ -96,6 +99,16 @@ if {[llength [get_clocks -quiet fe_clk]] > 0} {
       if {$slack < 0} {
         lappend misses [format "crossing from %s at %s short by %.1f ps" $from $corner \
           [expr {-$slack}]]
+      }
+      set loose 0
+      foreach path $paths {
+        if {[get_property $path slack] >= $core_period} {
+          incr loose
+        }
+      }
+      record $channel "crossing_${from}_loose_$corner" $loose
+      if {$loose > 0} {
+        lappend misses "$loose crossing endpoints from $from at $corner bounded looser than the core period"
       }
       report_checks -from [get_clocks $from] -to [get_clocks $to] -path_delay max \
         -corner $corner -format full -fields {net fanout} -digits 1 \
