@@ -114,9 +114,9 @@ once and is released at a clock edge. It reaches the other domain only through t
 whose two sides exchange a handshake at their own clock edges. A side held by its own reset stays
 held after the release until the other side has emptied its half of the FIFO, so a reset of any
 length, even a single core cycle, empties the FIFO and is seen by both domains. The core sees a
-front-end reset from the second core clock edge after ``fe_rst_ni`` falls until two core clock
-edges after the front-end side has left reset, which is the third front-end clock edge after
-``fe_rst_ni`` rises once the reset has lasted two front-end cycles.
+front-end reset from the second core clock edge after ``fe_rst_ni`` falls until the second core
+clock edge after the front-end side leaves reset, which it does at the fifth front-end clock edge
+after ``fe_rst_ni`` rises.
 
 .. list-table::
    :header-rows: 1
