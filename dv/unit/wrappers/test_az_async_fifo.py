@@ -38,12 +38,16 @@ def now_ps():
 
 
 class Handshake:
-    """Each side's own hold and its synchronized views of the other side.
+    """Each side's own hold, its synchronized view of the other side's hold, its cleared flag and
+    its synchronized view of the other side's cleared flag.
 
-    A side's hold is set when its own reset asserts and ends at the first own edge at which its
-    reset is released and it has the other side's acknowledgement. Each view passes through
-    SYNC_STAGES flops of the viewing side's clock. A side is in clear while it is held or sees
-    the other side held.
+    A side's hold is set when its own reset asserts and ends at the first own edge at which it has
+    the other side's acknowledgement. Each view passes through SYNC_STAGES flops of the viewing
+    side's clock. A side records at each own edge whether it saw the other side held, which it
+    has then cleared for, and the other side takes that record as its acknowledgement. A side's
+    own reset holds its views and its record at zero, so after the release the acknowledgement
+    must pass the synchronizer afresh. A side is in clear while it is held or sees the other side
+    held.
     """
 
     def __init__(self):
@@ -53,6 +57,7 @@ class Handshake:
         self.asserted = {WRITE: False, READ: False}
         self.held = {WRITE: False, READ: False}
         self.sees = {side: [False] * SYNC_STAGES for side in OTHER}
+        self.cleared = {WRITE: False, READ: False}
         self.acknowledged = {side: [False] * SYNC_STAGES for side in OTHER}
 
     def in_clear(self, side):
@@ -61,15 +66,21 @@ class Handshake:
     def assert_reset(self, side):
         self.asserted[side] = True
         self.held[side] = True
+        self.sees[side] = [False] * SYNC_STAGES
+        self.cleared[side] = False
+        self.acknowledged[side] = [False] * SYNC_STAGES
 
     def release(self, side):
         self.asserted[side] = False
 
     def edge(self, side):
+        if self.asserted[side]:
+            return
         other = OTHER[side]
-        leave = self.held[side] and not self.asserted[side] and self.acknowledged[side][-1]
+        leave = self.held[side] and self.acknowledged[side][-1]
+        self.cleared[side] = self.sees[side][-1]
         self.sees[side] = [self.held[other]] + self.sees[side][:-1]
-        self.acknowledged[side] = [self.sees[other][-1]] + self.acknowledged[side][:-1]
+        self.acknowledged[side] = [self.cleared[other]] + self.acknowledged[side][:-1]
         if leave:
             self.held[side] = False
 
@@ -488,23 +499,25 @@ class Bench:
             assert self.value("rd_empty_o") == 1 and self.value("rd_level_o") == 0, (
                 "read side not clear at its reset's assertion")
 
-        # Release one own edge after the assertion, or relative to the acknowledgement edge
+        # Release one own edge after the assertion, or relative to the round trip: the other side
+        # sees the hold at its edge seen and records its clear one edge later, and the record
+        # passes the own side's synchronizer, which the own reset holds at zero until released
         seen = start[other] + SYNC_STAGES
         if length == "one edge":
             await self.release(side)
         else:
-            while self.edges[other] < seen:
+            while self.edges[other] < seen + 1:
                 await RisingEdge(self.clock[other])
-            acknowledged = self.other_edges_at[other][seen] + SYNC_STAGES
+            acknowledged = self.other_edges_at[other][seen + 1] + SYNC_STAGES
             shift = {"before the round trip": -1, "at the round trip": 0,
                      "after the round trip": 1, "long": 4}[length]
-            await self.release(side, acknowledged + shift)
+            await self.release(side, acknowledged - SYNC_STAGES + shift)
         released = self.release_edge[side]
         await self.recover(now_ps())
 
         # Work out the handshake's edges
-        acknowledged = self.other_edges_at[other][seen] + SYNC_STAGES
-        own_exit = max(released, acknowledged) + 1
+        acknowledged = self.other_edges_at[other][seen + 1] + SYNC_STAGES
+        own_exit = max(released + SYNC_STAGES, acknowledged) + 1
         other_exit = self.other_edges_at[side][own_exit] + SYNC_STAGES
         write_exit = own_exit if side == WRITE else other_exit
 
@@ -522,9 +535,9 @@ class Bench:
         # Check the first push and pop
         word, push_edge = self.first_push
         if side == WRITE and length == "long":
-            assert push_edge == released + 2, (
+            assert push_edge == released + SYNC_STAGES + 2, (
                 f"first push after a long write reset at write edge {push_edge - released} "
-                "after the release, expected 2")
+                f"after the release, expected {SYNC_STAGES + 2}")
         assert push_edge == write_exit + 1, (
             f"first push at write edge {push_edge}, expected {write_exit + 1}")
         pop_word, pop_edge = self.first_pop
