@@ -14,7 +14,9 @@ the bit synchronizer before layout, and each held against the RTL as it then sto
 comes from a reading of the correlator's RTL against the event record, and it held. Rows CR-19 to
 CR-21 come from a cross-unit review of the reset edges. CR-19 and CR-20 held against the RTL as it
 then stood, and CR-21 was a gap in the specification. Rows CR-22 and CR-23 come from a cross-unit
-review of late starts, and both held against the RTL as it then stood. Rows KI-1 to KI-9 come from
+review of late starts, and both held against the RTL as it then stood. Rows CR-24 to CR-27 come
+from a reading of the ports and constraints of the laid-out block, and each held against the RTL
+and constraints as they then stood. Rows KI-1 to KI-9 come from
 the known issues of the finished block, and each held against the RTL as it then stood, except
 KI-6, which holds at the front end's capture port but cannot be reached in the block. KI-5 is
 specified behaviour, which the specification now states in full. Rows TR-1 to TR-12 and HR-1 to
@@ -464,6 +466,59 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - ``test_top_late_start`` LateStartsWithEventsHeld; ``corr_2x2`` test_late_starts_held (8
        late starts with the output held, armed channels while held, all 8 events after release);
        ``dma`` test_events_lost_and_waiting_sources
+   * - CR-24
+     - With samples flowing and a capture running, ``fe_rst_ni`` falls in the last core cycle of a
+       slot, 13 times at each core-cycle phase of the slot. The raw reset cleared the sample FIFO's
+       read side and raised the core's view of the reset between core edges, so at the next slot
+       start the sequencer found the FIFO empty. That reset raised two
+       ``SAMPLE_DISCONTINUITY`` events (word 1 0x2, then 0x1) and ``DISCONTINUITY_COUNT`` read 14.
+       Core registers that the front-end reset does not clear (sequencer, DC accumulators,
+       capture abort, time-mark gate) sampled signals that changed between their edges.
+     - medium
+     - Each side of the sample FIFO takes only its own domain's synchronized reset and sees the
+       other side's hold through two flops of its own clock, clearing itself at its own edges and
+       masking its outputs from the edge at which the hold arrives. The core's view of the
+       front-end reset is that synchronizer's output. The sequencer drops a discontinuity found
+       in a cycle that sees the reset.
+     - ``test_top_reset_phases`` FrontEndResetEachSlotPhase (failed on the former RTL);
+       ``wrap_async_fifo`` write_reset_phases_read_fast, read_reset_phases_read_fast (every
+       output changes only at its own clock's edges; failed on the former RTL with the bench
+       adapted to its ports);
+       ``fe_capture`` test_request_in_last_reset_cycle, test_reset_meets_discontinuity
+   * - CR-25
+     - A core reset in mid-traffic cleared the FIFO's write side between front-end edges, where
+       the refused-push mark read its full flag and level, and a side's own reset moved its Gray
+       pointer and write address between edges, so the other side's synchronizers and the storage
+       saw them change beside the reset rather than at a clock edge.
+     - medium
+     - A reset that crosses through synchronizers alone can be shorter than the other side's
+       period, so a side stays held after its reset until the other side echoes that it has
+       cleared its pointer, and a reset of any length reaches both sides. The pointers have no asynchronous
+       reset and are cleared at their own clock's edges while the side is held.
+     - ``test_top_reset_phases`` ShortCoreResets (core resets of 1 to 12 cycles);
+       ``wrap_async_fifo`` one_edge_read_reset, one_edge_write_reset,
+       overlapping_resets_read_fast, overlapping_resets_write_fast
+   * - CR-26
+     - ``CHAN_CODE`` of an m-sequence (LFSR, A stages 10, taps 0x204, initial 0x3FF, length 1,023)
+       with B enable 0 and B stages 0, 1, 18 or 31, then ``CHAN_START``. Both were accepted and
+       the dumps were exact, but a setup assertion of the code engine required B stages 2 to 17
+       for every LFSR setup and stopped the simulation.
+     - low
+     - The assertion checks B stages only with B enable, as the dispatcher does. No other setup
+       or argument assertion of any unit is stricter than the dispatcher's checks.
+     - ``test_top_codes`` UnreadBStages (failed on the former RTL); ``codeng_stages``
+       test_b_stages_without_b (failed on the former RTL)
+   * - CR-27
+     - The read pointer is launched in the core clock and changes in every core cycle while the
+       sequencer flushes, but its crossing was bounded by the front-end period (24,440 ps), so up
+       to 13 successive values could be in flight and the write side could take a mixture that
+       is none of them.
+     - medium
+     - Both pointers and the handshake flags are bounded by the core period. The layout report
+       fails on any crossing endpoint with a slack of the core period or more, which only a looser
+       bound gives.
+     - ``make pnr UNIT=az_fe`` (the check found the five read pointer bits at both corners on the
+       former constraints)
    * - KI-1
      - A capture that met a sample discontinuity (the front-end FIFO empty at a slot or full at a
        push) joined the samples from both sides of the gap into one snapshot, and the job searched
