@@ -69,7 +69,8 @@ Checks
        propagated clocks, and include recovery and removal of the asynchronous resets.
    * - bounded crossings, slow and fast corner
      - In a unit with both clocks, the worst path from each clock into the other is timed and
-       its slack is not negative.
+       its slack is not negative. No crossing endpoint has a slack of one core period or more,
+       which would show a bound looser than the core period.
    * - constraint gaps
      - The timer finds no unclocked register, no port without a minimum or maximum delay, no
        unconstrained endpoint and no combinational loop.
@@ -153,12 +154,12 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - proved, 23 s
      - 271 s
    * - ``make pnr UNIT=az_fe PNR_CORES=2``
-     - 5,722
-     - 6,944 (0)
-     - +339.7, +651.3
-     - +27.9, +13.9
-     - proved, 4 s
-     - 59 s
+     - 5,716
+     - 6,985 (0)
+     - +362.6, +675.5
+     - +32.2, +14.3
+     - proved, 3 s
+     - 56 s
    * - ``make pnr UNIT=az_time PNR_CORES=2``
      - 3,554
      - 4,760 (0)
@@ -280,9 +281,10 @@ read pointer can change in every core cycle while the sequencer flushes, so the 
 bits must stay below one core period, and the write pointer and the flags take the same bound. The
 bound also makes a word settle before the write pointer that covers it has passed the two
 synchronizer stages. The front-end reset port (``fe_rst_ni``) reaches only the front end's reset
-synchronizer, and only that path is cut. The core reset (``core_rst_ni``) arrives
-synchronized and is timed as a core-clock input. Each side of the FIFO sees the other side's reset
-only through the handshake flags. The timer finds no constraint gap.
+synchronizer. Only the path from the port is cut, and the paths between the synchronizer's stages
+stay timed. The core reset (``core_rst_ni``) arrives synchronized and is timed as a core-clock
+input. Each side of the FIFO sees the other side's reset only through the handshake flags. The timer
+finds no constraint gap.
 
 .. list-table::
    :header-rows: 1
@@ -293,13 +295,13 @@ only through the handshake flags. The timer finds no constraint gap.
      - Slack, slow (ps)
      - Slack, fast (ps)
    * - Into the core clock
-     - the FIFO word into band 1's DC removal accumulator (``dc_acc_q``)
-     - +569.8
-     - +1,241.3
+     - the FIFO word into band 2's DC removal accumulator (``dc_acc_q``)
+     - +566.8
+     - +1,241.5
    * - Into the front-end clock
-     - the top bit of the read pointer into its synchronizer
-     - +1,724.7
-     - +1,808.4
+     - the read side's hold flag (``rd_held_q``) into its synchronizer
+     - +1,726.3
+     - +1,810.7
 
 The 16 macros of the snapshot RAM give ``az_acq_feed`` a die of 373
 um and a clock tree of about 300 ps at the slow corner and 180 ps at the fast corner, while the
