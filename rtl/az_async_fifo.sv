@@ -198,7 +198,7 @@ module az_async_fifo #(
   // Show a cleared side as full, so that no push lands while either side is held. The registers
   // can take a mixed pointer in the cycle that the other side's reset arrives, and the hold flag
   // crosses beside that pointer, so the outputs are masked from the same edge.
-  assign wr_full_o  = wr_full_q || wr_clear;
+  assign wr_full_o = wr_full_q || wr_clear;
   assign wr_level_o = wr_clear ? '0 : wr_level_q;
 
   // Advance the read pointer
@@ -244,11 +244,11 @@ module az_async_fifo #(
 
   `AZ_ASSERT(no_pop_when_empty, rd_clk_i, rd_rst_ni, rd_pop_i |-> !rd_empty_o)
 
-  `AZ_ASSERT(write_gray_one_bit, wr_clk_i, wr_rst_ni,
-             !wr_clear && !$past(wr_clear) |-> $countones(wr_gray_q ^ $past(wr_gray_q)) <= 1)
+  `AZ_ASSERT(write_gray_one_bit, wr_clk_i, wr_rst_ni, !wr_clear && !$past(wr_clear) |-> $countones
+                                                      (wr_gray_q ^ $past(wr_gray_q)) <= 1)
 
-  `AZ_ASSERT(read_gray_one_bit, rd_clk_i, rd_rst_ni,
-             !rd_clear && !$past(rd_clear) |-> $countones(rd_gray_q ^ $past(rd_gray_q)) <= 1)
+  `AZ_ASSERT(read_gray_one_bit, rd_clk_i, rd_rst_ni, !rd_clear && !$past(rd_clear) |-> $countones
+                                                     (rd_gray_q ^ $past(rd_gray_q)) <= 1)
 
   `AZ_ASSERT(write_level_in_range, wr_clk_i, wr_rst_ni, wr_level_q <= FULL_LEVEL)
 
@@ -258,11 +258,11 @@ module az_async_fifo #(
 
   `AZ_ASSERT(empty_matches_level, rd_clk_i, rd_rst_ni, rd_empty_o == (rd_level_o == '0))
 
-  `AZ_ASSERT(write_cleared_at_zero, wr_clk_i, wr_rst_ni,
-             $past(wr_clear) |-> wr_binary_q == '0 && wr_gray_q == '0)
+  `AZ_ASSERT(write_cleared_at_zero, wr_clk_i, wr_rst_ni, $past(wr_clear)
+                                                         |-> wr_binary_q == '0 && wr_gray_q == '0)
 
-  `AZ_ASSERT(read_cleared_at_zero, rd_clk_i, rd_rst_ni,
-             $past(rd_clear) |-> rd_binary_q == '0 && rd_gray_q == '0)
+  `AZ_ASSERT(read_cleared_at_zero, rd_clk_i, rd_rst_ni, $past(rd_clear)
+                                                        |-> rd_binary_q == '0 && rd_gray_q == '0)
 
   `AZ_ASSERT(write_hold_ends_once_echoed, wr_clk_i, wr_rst_ni, $fell(wr_held_q) |-> $past(wr_echo))
 
