@@ -85,9 +85,9 @@ Results
 =======
 
 The figures come from one run of ``make gates`` on the current RTL, the three-band full build, on
-an 8-core machine that also ran a CI run and two Verilator simulations at the time. The synthesis
-used two threads and the simulation one. The netlist is synthesized as ``make synth`` does, with the
-period aimed at the core clock (``doc/timing.rst``), and both gave 964,617 cells.
+an 8-core machine shared with other jobs. The synthesis used two threads and the simulation one.
+The netlist is synthesized as ``make synth`` does, with the period aimed at the core clock
+(``doc/timing.rst``), and both gave the same netlist of 953,607 cells.
 
 .. list-table::
    :header-rows: 1
@@ -98,15 +98,15 @@ period aimed at the core clock (``doc/timing.rst``), and both gave 964,617 cells
      - Wall time
      - Peak memory
    * - Synthesis of the full build (``make gates``)
-     - 964,617 cells, 283,312 registers, 327 processor-seconds
-     - 8.1 minutes
+     - 953,607 cells, 283,317 registers, 459 processor-seconds
+     - 5.0 minutes
      - 3.7 GB
    * - ``RegisterResetAndAccess`` on the netlist (``make gates``)
-     - passed, 560 cycles checked, no unknown output, 432 processor-seconds
-     - 8.2 minutes
-     - 14.5 GB
+     - passed, 560 cycles checked, no unknown output, 571 processor-seconds
+     - 6.7 minutes
+     - 15.0 GB
 
-The simulation's wall time covers the build of the netlist and the test. The test itself took 399
+The simulation's wall time covers the build of the netlist and the test. The test itself took 366
 seconds for 1,075 ns of simulated time, about 572 core cycles. The two-band netlist of version 1.0
 (969,367 cells, 282,837 registers) passed the same test with 500 cycles checked.
 

@@ -1,7 +1,7 @@
 Layout
 ######
 
-The design is laid out unit by unit on ASAP7, because the full build synthesizes to 964,617
+The design is laid out unit by unit on ASAP7, because the full build synthesizes to 953,607
 cells (``make synth``). ``make pnr`` takes one unit at a time from its RTL to a routed layout with
 GDS, checks its timing at the slow and the fast corner, and proves the routed netlist equal to the
 RTL. Every unit uses the same layout configuration (``syn/config.mk``) and the same constraints

@@ -107,10 +107,10 @@ macros, and counters that synthesis merged across pipeline stages.
 The ``az_acq`` row is from the current RTL, with the product's 18-bit parts. Its worst path before
 repair is a twiddle multiply in stage 12 of the inverse transform.
 
-The front end with its three bands misses the clock in the netlist before repair by 37 ps and
-meets it by 6 ps after the estimated repair (``make synth-unit UNIT=az_fe``, 5,678 cells). Its
-worst path before repair runs from the sample FIFO's read pointer through the FIFO word into
-band 0's DC removal accumulator. The dispatcher, with the parameters of the full build, misses it before repair by 111 ps
+The front end with its three bands meets the clock in the netlist before repair by 5 ps and by
+30 ps after the estimated repair (``make synth-unit UNIT=az_fe``, 5,716 cells, 1,417 registers).
+Its worst path runs from the sample FIFO's read pointer through the FIFO word into band 1's DC
+removal accumulator. The dispatcher, with the parameters of the full build, misses it before repair by 111 ps
 and meets it by 37 ps after the estimated repair (``make synth-unit UNIT=az_dispatch
 PARAMS="HAS_WEIL=1 HAS_LOOP=1 HAS_ACQ=1 HAS_BSYNC=1"``, 22,635 cells). Its worst path before
 repair is the 64-bit increment of the sample count from the input port. Its layout meets the clock
@@ -151,8 +151,8 @@ At the given clock, synthesis judged the full build out of reach and relaxed its
 of the clock, so the full build is synthesized with a free period aimed at the core period, with
 area traded against time. A period shorter than 1,880 ps earns nothing, and the slacks below are
 timed at 1,880 ps. ``tools/README.rst`` gives the settings. The figures come from one run on the
-current RTL, with three bands, on an 8-core machine that other jobs loaded heavily, with two
-synthesis threads.
+current RTL, with three bands, on an 8-core machine shared with other jobs, with two synthesis
+threads.
 
 .. list-table::
    :header-rows: 1
@@ -161,25 +161,31 @@ synthesis threads.
    * - Figure (``make synth``)
      - Value
    * - Cells (registers)
-     - 964,617 (283,312)
+     - 953,607 (283,317)
    * - Period reached by the layout estimate
      - 1,880 ps
    * - Worst setup slack, netlist before repair
-     - -1,051 ps, total negative slack -3,280,226 ps
+     - -1,048 ps, total negative slack -3,227,294 ps
    * - Worst setup slack, layout estimate after repair
-     - +79.3 ps
+     - +13.7 ps
    * - Wall time
-     - 7 minutes 54 seconds, 327 processor-seconds
+     - 4 minutes 44 seconds, 430 processor-seconds
    * - Peak memory
      - 3.5 GB
 
 The full build therefore meets the core clock in the layout estimate of synthesis. Its worst path
-after the estimated repair is a path-metric add of the bit synchronizer's trellis
-(``u_bsync.u_trellis.d_stay_minus_cost_q[2]`` into ``e_minus_minus_q[0][35]``), with 79.3 ps to
-spare. The closest path of the loop engine is the 34-bit add-subtract of the CORDIC's second stage
-(``gen_loop.u_loop.u_cordic.y_q[1]`` into ``x_q[2]``), which synthesis built mostly as a ripple
-chain of 21 full adders, with 86.7 ps to spare. Because synthesis spends spare time on area, these
-figures show that the paths fit the period, not how much margin the logic leaves.
+after the estimated repair is a butterfly difference in stage 13 of the inverse transform, from the
+frame's shift (``u_acq.u_inverse.gen_stage[13].u_stage.shift_q[0]``) through the rounding add, a
+ripple chain of 17 full adders, and the saturation into the stage's delay line
+(``u_delay.gen_ram.pair_write_q[78]``), with 13.7 ps to spare. The estimate names only the latest
+path of each kind, so it gives no figure for the loop engine. In the netlist of 964,617 cells,
+before the sample FIFO took its reset through a handshake, the worst path was a path-metric add of
+the bit synchronizer's trellis (``u_bsync.u_trellis.d_stay_minus_cost_q[2]`` into
+``e_minus_minus_q[0][35]``) with 79.3 ps to spare, and the closest path of the loop engine was the
+34-bit add-subtract of the CORDIC's second stage (``gen_loop.u_loop.u_cordic.y_q[1]`` into
+``x_q[2]``), built mostly as a ripple chain of 21 full adders, with 86.7 ps to spare. Because
+synthesis spends spare time on area, these figures show that the paths fit the period, not how much
+margin the logic leaves.
 
 The three-band RTL before the lock monitor resolved its wide-band sums in parts, which differs only
 in the monitor, reached a period of 1,905 ps, so it missed the core clock by 25 ps after the
@@ -200,8 +206,8 @@ register file and the ring writer, gave 957,880 cells and met the clock by +71 p
 estimated repair. How synthesis builds a wide add in the full build therefore turns on small changes
 elsewhere, so the filter's adds now resolve 16 bits a stage.
 
-Before repair the netlist is 1,051 ps short, where the bit synchronizer's fold flag
-(``u_bsync.u_search.fold_q``) drives 39 loads through one small inverter, and all 20 endpoints of
+Before repair the netlist is 1,048 ps short, where the bit synchronizer's fold flag
+(``u_bsync.u_search.fold_q``) drives 38 loads through one small inverter, and all 20 endpoints of
 ``build/synth/endpoints.txt`` start at that flag. An earlier RTL was also 807 ps short where the
 read pointer of the code RAM's write queue (``gen_weil.u_weil.u_writes.read_pointer_q``) selects
 the write data of the 64 macros of a bank without buffers. Synthesis leaves such trees to the
