@@ -158,8 +158,8 @@ former RTL of ``az_loop`` with 367 violations, all at those pins. At 4 um that R
      - 6,985 (0)
      - +362.6, +675.5
      - +32.2, +14.3
-     - proved, 3 s
-     - 56 s
+     - proved, 12 s
+     - 126 s
    * - ``make pnr UNIT=az_time PNR_CORES=2``
      - 3,554
      - 4,760 (0)
