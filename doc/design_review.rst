@@ -608,8 +608,8 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - low
      - The front end marks a push only when the FIFO's write level is full, which it never is in
        reset, so either reset clears a mark that no sample has taken. The core reset reaches it
-       through the FIFO's own reset synchronizer. An assertion checks that the first run after a
-       core reset starts on an unmarked sample.
+       through the FIFO's reset handshake. An assertion checks that the first run after a core
+       reset starts on an unmarked sample.
      - ``fe_full`` test_core_reset_after_refused_pushes and test_marked_sample_discarded (both
        fail on the former RTL, as does ``first_run_starts_unmarked``)
    * - KI-8
@@ -689,9 +689,9 @@ test. A test listed in ``dv/known_issues.txt`` is named as failing.
      - The Gray pointers and the word of the sample FIFO were false paths, so after layout nothing
        bounded the skew between pointer bits or the word against the pointer that covers it.
      - medium
-     - They are bounded by one period of the reading clock, with clock latency left out and no
-       hold check. Only the reset crossings into the reset synchronizers stay cut. The layout
-       report times each direction of the crossing.
+     - They are bounded by the core period (CR-27), with clock latency left out and no hold
+       check. Only the reset ports into their reset synchronizers stay cut. The layout report
+       times each direction of the crossing.
      - ``make pnr UNIT=az_fe PNR_CORES=2`` (crossings met at both corners, no constraint gap)
    * - TR-7
      - A slice whose measurement FIFO stays full while every context latches on each sample loses

@@ -155,8 +155,7 @@ Front-end FIFO
 ==============
 
 In every front-end cycle in which neither side of the FIFO is held in reset, one entry is pushed
-into a 16-deep asynchronous FIFO: every
-band's sample and the ``fe_valid_i`` bit. All bands share the front-end clock, its reset and
+into a 16-deep asynchronous FIFO: every band's sample and the ``fe_valid_i`` bit. All bands share the front-end clock, its reset and
 ``fe_valid_i``, so one sample count and one epoch cover every band. A cycle with ``fe_valid_i`` low pushes an entry marked
 invalid, whose samples are taken as zero. An invalid sample is counted and processed exactly like a
 valid one (the NCOs advance, the sample counter counts it), so the mapping from sample count to sample
