@@ -208,13 +208,13 @@ Results of the routed units
 ---------------------------
 
 The front end's figures come from runs on its current three-band layout (``make pnr UNIT=az_fe
-PNR_CORES=2``, 6,775 cells, 60 s), but for ``test_capture_next_sample``, which ran on an earlier
-two-band layout, before the capture-abort fix (5,739 cells). The dispatcher's run is on a layout of its reduced
-parameters and of the RTL before its last changes (``make pnr UNIT=az_dispatch PNR_CORES=2``,
-20,555 cells and 3 macros), so it does not stand for its current layout row in
+PNR_CORES=2``, 6,985 cells). Each of its commands also set ``ROUTED_OUT`` to a folder of its own, so
+that one run does not remove the results of another. The dispatcher's run is on a layout of its
+reduced parameters and of the RTL before its last changes (``make pnr UNIT=az_dispatch
+PNR_CORES=2``, 20,555 cells and 3 macros), so it does not stand for its current layout row in
 ``doc/layout.rst``, which is of the full build's parameters. That row's layout ran
-``test_reserved_bits`` of row ``host_units``. Every command ran on an 8-core machine
-shared with other jobs.
+``test_reserved_bits`` of row ``host_units``. Every command ran on an 8-core machine shared with
+other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -229,15 +229,23 @@ shared with other jobs.
      - 4 passed, 0 failed in 7 s, 40,284 to 40,297 cycles checked a test
    * - ``make gates-routed UNIT=az_fe ROUTED_ROWS=fe_agc COCOTB_TEST_FILTER=test_agc_windows``
      - ``test_agc_windows`` of ``fe_agc``, three bands
-     - passed in 40 s, 21,564 cycles checked
+     - passed in 80 s, 21,564 cycles checked
    * - ``make gates-routed UNIT=az_fe ROUTED_ROWS=fe_capture
        COCOTB_TEST_FILTER=test_discontinuity_fifo_full``
      - ``test_discontinuity_fifo_full`` of ``fe_capture``
-     - passed in 68 s, 33,499 cycles checked
-   * - ``make gates-routed UNIT=az_fe`` on the two-band layout, ``COCOTB_TEST_FILTER`` naming
-       ``test_capture_next_sample``
+     - passed in 145 s, 33,586 cycles checked
+   * - ``make gates-routed UNIT=az_fe ROUTED_ROWS=fe_capture
+       COCOTB_TEST_FILTER=test_request_in_last_reset_cycle``
+     - ``test_request_in_last_reset_cycle`` of ``fe_capture``
+     - passed in 6 s, 996 cycles checked
+   * - ``make gates-routed UNIT=az_fe ROUTED_ROWS=fe_capture
+       COCOTB_TEST_FILTER=test_front_end_reset_mid_capture``
+     - ``test_front_end_reset_mid_capture`` of ``fe_capture``
+     - passed in 2,286 s, 598,960 cycles checked
+   * - ``make gates-routed UNIT=az_fe ROUTED_ROWS=fe_capture
+       COCOTB_TEST_FILTER=test_capture_next_sample``
      - ``test_capture_next_sample`` of ``fe_capture``
-     - passed in 3,687 s, 536,000 cycles checked
+     - passed in 1,656 s, 536,100 cycles checked
    * - ``make gates-routed UNIT=az_dispatch``
      - row ``host`` whole, 34 tests, ``JOBS=1``
      - 33 passed, 1 failed in 3,686 s, from 18 to 4,802 cycles checked a test. The failure was
@@ -250,28 +258,27 @@ shared with other jobs.
      - 13 passed, 0 failed in 513 s (568 processor-seconds), from 764 to 4,432 cycles checked a
        test
 
-The front end's run of ``test_capture_next_sample`` also used the former minimum, which it passed
-many times over.
-Every passing test saw every checked output known. The capture test read cause ``100`` (a full
-sample FIFO) through the register cells, as it expects. The check was shown to fail with an
-X planted on the netlist's ``running_o`` of the front end, which fired on each of the 40,297 cycles
-of ``fe_phase0``, and on the dispatcher's ``cmd_ready_o``, which fired from the first cycle of
-``test_fifo_fill``.
+Every passing test saw every checked output known. The capture tests read their causes through the
+register cells, as they expect: ``100`` (a full sample FIFO) in ``test_discontinuity_fifo_full`` and
+``001`` (a front-end reset) in ``test_front_end_reset_mid_capture`` and
+``test_request_in_last_reset_cycle``. The check was shown to fail with an X planted on the netlist's
+``running_o`` of the front end, which fired on each of the 40,297 cycles of ``fe_phase0``, and on
+the dispatcher's ``cmd_ready_o``, which fired from the first cycle of ``test_fifo_fill``.
 
 A routed front end runs its SystemVerilog testbench rows at about 20,000 core cycles per second
-(40,297 cycles of ``fe_phase0`` in 2 s). Under cocotb the same netlist runs at about 146 core cycles
-per second, even with no Python work per cycle, so ``test_capture_next_sample`` (536,000 cycles)
-took 3,687 s where the RTL takes about 14 s. By that ratio the nine tests of ``fe_capture`` would
-take about 8 processor-hours, and seven of them were not run. Row ``host`` took 2,455
-processor-seconds with the routed dispatcher, where the RTL row takes about 32, and
-``test_counters_and_sticky_bits`` alone (65,541 cycles of a saturating counter) took 2,653 s.
+(40,297 cycles of ``fe_phase0`` in 2 s). Under cocotb the same netlist runs at about 230 to 330 core
+cycles per second in the longer tests, so ``test_capture_next_sample`` (536,100 cycles) took 1,656 s
+where the RTL takes about 18 s. By that ratio the seven tests of ``fe_capture`` that were not run
+would take about 4 processor-hours. Row ``host`` took 2,455 processor-seconds with the routed
+dispatcher, where the RTL row takes about 32, and ``test_counters_and_sticky_bits`` alone (65,541
+cycles of a saturating counter) took 2,653 s.
 
 What was not run
 ================
 
 - The smoke test, and every other top-level test, to completion on the netlist.
 - Any run with timing (SDF) annotation.
-- On a routed netlist: seven of the nine tests of ``fe_capture``, the dispatcher with the full
+- On a routed netlist: seven of the eleven tests of ``fe_capture``, the dispatcher with the full
   build's parameters but for ``test_reserved_bits`` (row ``host_units``), the rows ``host_nb1`` and ``host_units_nb1``, and every
   unit other than the front end and the dispatcher. Rows ``fe_phase0_verilator`` and
   ``host_verilator`` run in Verilator, which has no X state.
