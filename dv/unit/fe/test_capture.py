@@ -380,6 +380,7 @@ async def test_request_in_last_reset_cycle(dut):
         seen_for += 1
         assert seen_for < 13 * 8, "the front-end reset is still seen 8 front-end periods on"
         await FallingEdge(dut.core_clk)
+    assert seen_for > 0, "the core no longer sees the front-end reset at its release"
     dut._log.info("the core sees the reset for %d cycles after the release", seen_for)
     await bench.wait_new_count(bench.last_count)
 
